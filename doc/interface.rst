@@ -1,0 +1,741 @@
+Arnprior-MIMO interface specification
+=====================================
+
+Arnprior-MIMO detects 1 to 4 spatial layers over 1 to 8 receive antennas with a
+breadth-first K-best search over the real-valued tree and emits max-log LLRs and
+hard decisions. Channel matrices arrive on ``s_chan``, one 8x4 group matrix at a
+time, and are turned into a sorted MMSE QR decomposition that is stored per
+group. Samples arrive on ``s_samp``, one resource element (RE) a beat, are
+rotated by the stored Q^H of their group and searched. One output beat per RE
+leaves on ``m_out`` in input order. Software configures the block over APB. The
+whole block runs on one clock.
+
+This page fixes everything seen at the ports and registers, including every
+fixed-point step, so that a bit-exact model can be written from it. The
+reference paper on a configurable K-best MIMO detector architecture (Section IV)
+describes the level processing elements and the sorter structure that this
+design follows.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``
+     - in
+     - Clock, 400 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - Asynchronous active-low reset, released synchronously inside the block
+   * - ``paddr[11:0]``, ``psel``, ``penable``, ``pwrite``, ``pwdata[31:0]``, ``pstrb[3:0]``
+     - in
+     - APB4 requester signals. ``pprot`` is not used
+   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - out
+     - APB4 completer signals
+   * - ``s_chan_tdata[31:0]``, ``s_chan_tuser[24:0]``, ``s_chan_tlast``, ``s_chan_tvalid``
+     - in
+     - Channel stream, one complex channel entry a beat
+   * - ``s_chan_tready``
+     - out
+     - Channel stream ready
+   * - ``s_samp_tdata[255:0]``, ``s_samp_tuser[7:0]``, ``s_samp_tlast``, ``s_samp_tvalid``
+     - in
+     - Sample stream, one RE with all 8 antennas a beat
+   * - ``s_samp_tready``
+     - out
+     - Sample stream ready
+   * - ``m_out_tdata[OUT_DATA_W-1:0]``, ``m_out_tuser[15:0]``, ``m_out_tlast``, ``m_out_tvalid``
+     - out
+     - Result stream, one beat per RE
+   * - ``m_out_tready``
+     - in
+     - Result stream ready
+   * - ``irq``
+     - out
+     - Level interrupt, the OR of the enabled sticky status bits
+
+All three streams follow AXI4-Stream rules: a beat transfers in a cycle with
+``tvalid`` and ``tready`` both high, and ``m_out`` holds its data stable while
+``tvalid`` is high and ``tready`` is low. ``OUT_DATA_W`` is ``32*LLR_W + 32``
+in soft-output builds and 32 in the hard-only build.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Effect
+   * - ``NUM_LANES``
+     - 2
+     - 1, 2
+     - Search lanes
+   * - ``SOFT_OUTPUT``
+     - 1
+     - 0, 1
+     - 0 removes the LLR datapath and the LLR field of ``m_out``
+   * - ``QAM256``
+     - 1
+     - 0, 1
+     - 0 refuses 256-QAM at commit
+   * - ``KMAX``
+     - 32
+     - 2 to 32, a power of two
+     - Largest K
+   * - ``LLR_W``
+     - 8
+     - 4 to 8
+     - LLR width on ``m_out``
+   * - ``GROUPS_PER_BANK``
+     - 1024
+     - a power of two
+     - Groups a job can hold. Reduced only for layout at reduced size
+
+Stream formats
+--------------
+
+Complex values on the input streams carry I in the low half and Q in the high
+half of each 32-bit field, as signed 16-bit values with 15 fractional bits
+(full scale 1.0).
+
+``s_chan``
+~~~~~~~~~~
+
+A group is 32 beats in layer-major order. Beat ``b`` holds the channel entry
+H[a][l] from layer ``l = b / 8`` to antenna ``a = b % 8``. ``tlast`` marks beat
+31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - channel entry
+     - ``tdata[31:0]``
+     - I in ``[15:0]``, Q in ``[31:16]``
+   * - noise variance
+     - ``tuser[15:0]``
+     - Unsigned, the group's noise variance per complex sample in units of 2^-20 of full scale squared. Taken from the group's first beat
+   * - last group
+     - ``tuser[16]``
+     - Set on the job's last group. Taken from the group's first beat
+   * - slot number
+     - ``tuser[24:17]``
+     - Slot number of the job. Checked on every beat
+
+``s_samp``
+~~~~~~~~~~
+
+One beat carries one RE. Antenna ``a`` is in ``tdata[32a+31:32a]`` with I in
+the low half. REs come symbol by symbol, each symbol in subcarrier order.
+``tuser[7:0]`` carries the slot number of the job that the RE belongs to, and
+``tlast`` marks the job's last RE.
+
+The source must give consecutive jobs different slot numbers, normally
+incrementing modulo 256 per slot, and must send a job's samples with the same
+slot number as its channel. The block pairs samples with matrices by slot
+number, as described under Framing and slot numbers.
+
+``m_out``
+~~~~~~~~~
+
+One beat per RE, in input order, including the pad REs described under Framing
+and slot numbers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - LLR slot ``s``
+     - ``tdata[s*LLR_W +: LLR_W]``, ``s`` = 0 to 31
+     - Signed LLR of bit ``b`` of layer ``l``, ``s = 8l + b``. Soft-output builds only
+   * - hard bit ``s``
+     - ``tdata[32*LLR_W + s]`` (``tdata[s]`` in the hard-only build)
+     - Hard decision of bit ``b`` of layer ``l``, ``s = 8l + b``
+   * - job id
+     - ``tuser[7:0]``
+     - Job id assigned at job start
+   * - saturated PED
+     - ``tuser[8]``
+     - The RE's final list held a valid entry with PED 0xFFFF
+   * - clipped
+     - ``tuser[9]``
+     - At least one LLR of the RE was clipped (soft-output builds)
+   * - pad
+     - ``tuser[10]``
+     - Pad RE that closes a job cut short by a slot change
+   * - reserved
+     - ``tuser[15:11]``
+     - Zero
+
+``tlast`` marks each job's last RE. Layers are in their input order (the
+layer index of the channel stream). Slots of unused layers and of bits beyond a
+layer's modulation are zero. A pad RE carries zero in every LLR and hard bit.
+
+Registers
+---------
+
+The register file is a 32-bit APB4 completer with zero wait states. An access
+to an address not listed completes with ``pslverr`` high, reads zero and writes
+nothing. Writes honour ``pstrb`` per byte. Writes to read-only registers are
+ignored without an error. ``pready`` is low while the block is in reset and in
+the first cycle after the internal reset is released, so no transfer completes
+then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x414E5001
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - ``[1:0]`` NUM_LANES, ``[2]`` SOFT_OUTPUT, ``[3]`` QAM256, ``[7:4]`` LLR_W, ``[15:8]`` KMAX, ``[31:16]`` GROUPS_PER_BANK (0 means 65536)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - ``[0]`` ENABLE (reset 0). ``[1]`` COMMIT, write 1 to commit the shadow set, reads 0
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - ``[0]`` ARMED, ``[1]`` CONFIGURED, ``[3:2]`` bank 0 state, ``[5:4]`` bank 1 state, ``[6]`` STATS_VALID
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RW1C
+     - Sticky status bits, see below. Reset 0
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Enable per status bit. Reset 0
+   * - 0x018
+     - ``COMMIT_ERR``
+     - RO
+     - Reasons of the last refused commit, see below. Reset 0
+   * - 0x01C
+     - ``JOB_INFO``
+     - RO
+     - ``[7:0]`` job id of the last job started, ``[8]`` a job has started since reset, ``[23:16]`` its slot number
+   * - 0x020
+     - ``CFG0``
+     - RW
+     - Shadow. ``[2:0]`` LAYERS, ``[7:4]`` ANTENNAS, ``[9:8]`` MOD0, ``[11:10]`` MOD1, ``[13:12]`` MOD2, ``[15:14]`` MOD3, ``[21:16]`` K, ``[27:24]`` GROUP_SIZE, ``[28]`` BIT_ORDER
+   * - 0x024
+     - ``CFG1``
+     - RW
+     - Shadow. ``[11:0]`` SUBCARRIERS, ``[23:16]`` SYMBOLS
+   * - 0x028
+     - ``CFG2``
+     - RW
+     - Shadow. ``[7:0]`` LLR_SCALE, ``[14:8]`` LLR_CLIP
+   * - 0x040
+     - ``STAT_JOB``
+     - RO
+     - Statistics FIFO head. ``[7:0]`` job id, ``[8]`` head valid
+   * - 0x044
+     - ``STAT_CLIP``
+     - RO
+     - Head entry's count of clipped LLRs, 24 bits, saturating
+   * - 0x048
+     - ``STAT_SAT``
+     - RO
+     - Head entry's count of REs with a saturated PED, 24 bits, saturating
+   * - 0x04C
+     - ``STAT_POP``
+     - WO
+     - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
+
+Shadow fields reset to zero. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
+and 3 for 256-QAM, for layer n. LLR_SCALE is unsigned with 4 fractional bits.
+BIT_ORDER selects the bit order within a layer (see LLR generation).
+
+.. list-table:: IRQ_STATUS, IRQ_ENABLE and COMMIT_ERR bits
+   :header-rows: 1
+
+   * - Bit
+     - IRQ_STATUS name
+     - Set when
+     - COMMIT_ERR reason
+   * - 0
+     - ``CFG_TAKEN``
+     - An armed pending set became a job's configuration
+     - K is 0 or above KMAX
+   * - 1
+     - ``JOB_DONE``
+     - A job's last RE left ``m_out`` and its statistics entry was offered to the FIFO
+     - LAYERS is 0 or above 4, or ANTENNAS is 0 or above 8
+   * - 2
+     - ``COMMIT_ERR``
+     - A commit was refused
+     - LAYERS above ANTENNAS
+   * - 3
+     - ``CHAN_FRAME``
+     - A framing error on ``s_chan``
+     - 256-QAM on a used layer in a build without QAM256
+   * - 4
+     - ``SAMP_FRAME``
+     - A framing error on ``s_samp``
+     - GROUP_SIZE is 0 or above 12
+   * - 5
+     - ``STATS_OVF``
+     - A statistics entry was dropped because the FIFO was full
+     - SUBCARRIERS or SYMBOLS is 0
+   * - 6
+     - ``JOB_SKIPPED``
+     - A filled bank was discarded without samples (slot mismatch)
+     - SUBCARRIERS above GROUP_SIZE x GROUPS_PER_BANK
+   * - 7
+     - none
+     - none
+     - LLR_CLIP is 0 or above 2^(LLR_W-1)-1 (soft-output builds only)
+
+``irq`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing
+one to an IRQ_STATUS bit clears it unless the same bit is set in that cycle,
+in which case it stays set. COMMIT_ERR holds every reason found at the last
+refused commit and is overwritten by the next refused commit.
+
+Jobs and configuration
+----------------------
+
+A job is one slot: ``SUBCARRIERS x SYMBOLS`` REs, whose channel comes in
+``G = ceil(SUBCARRIERS / GROUP_SIZE)`` groups. Group ``n`` covers subcarriers
+``n*GROUP_SIZE`` to ``(n+1)*GROUP_SIZE - 1`` in every symbol of the job. The
+block counts groups and REs with counters and never divides.
+
+Configuration passes through three sets of registers.
+
+* The shadow set (CFG0 to CFG2) is written freely by software.
+* The pending set is written only by an accepted commit, which copies the
+  shadow set into it and arms it.
+* The active set is the configuration of the most recent job start.
+
+A write of one to ``CTRL.COMMIT`` checks the shadow set. If any reason in the
+COMMIT_ERR table holds, the commit is refused: ``IRQ_STATUS.COMMIT_ERR`` is set,
+COMMIT_ERR records the reasons, and the pending set and its arm are left as
+they were. Otherwise the shadow set is copied into the pending set, ARMED is
+set, and CONFIGURED is set. MOD fields of unused layers (index at or above
+LAYERS) are not checked. The group limit is checked as ``SUBCARRIERS <=
+GROUP_SIZE * GROUPS_PER_BANK``. A later shadow write never changes a pending
+or active set.
+
+A job starts when the first beat of a new job is accepted on ``s_chan``. In
+that cycle, if ARMED is set, the pending set becomes the active set, ARMED is
+cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set. The
+job gets the next job id (0 for the first job after reset, then incrementing
+modulo 256), and its descriptor (active set, job id and slot number) is
+written to the bank that the job fills. Nothing after the channel ingest reads
+a configuration register. Every later unit takes the job's settings from the
+bank descriptor or from the vector context.
+
+``s_chan_tready`` is low while ENABLE is 0, while CONFIGURED is 0 (after reset
+until the first accepted commit), and while a new job would start and the next
+bank is not FREE. ``s_samp_tready`` is low while ENABLE is 0 and while no job is
+open and the next bank is not READY. Clearing ENABLE stops both inputs at a
+beat boundary and lets the work already accepted finish.
+
+Matrix store and bank ownership
+-------------------------------
+
+The matrix store has two banks of GROUPS_PER_BANK group entries. Jobs use them
+alternately, starting with bank 0 after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Owner
+     - Left when
+   * - FREE
+     - none
+     - The ingest starts a job in it (FILL)
+   * - FILL
+     - ingest and QR unit
+     - The QR unit has written the job's last group (READY)
+   * - READY
+     - none
+     - The rotation unit starts the job (READ), or discards it (FREE)
+   * - READ
+     - rotation unit
+     - The job's last RE has left the rotation unit (FREE)
+
+A bank counts the groups written to it. A job is detected only after all its
+groups are in the bank, so jobs with fewer than 8 REs a group are limited by
+the QR unit's rate of one group every 32 cycles.
+
+Framing and slot numbers
+------------------------
+
+The ingest frames groups by beat count and ``tlast``, and jobs by group count,
+the last-group flag and the slot number. The rotation unit frames jobs by RE
+count, ``tlast`` and the slot number. Every framing error sets a sticky status
+bit and the stream realigns without software action.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Behaviour
+   * - Refused commit
+     - ``COMMIT_ERR`` set. Pending set and arm unchanged
+   * - ``s_chan`` tlast before beat 31
+     - ``CHAN_FRAME``. The group ends at that beat and its missing entries are zero
+   * - ``s_chan`` beat 31 without tlast
+     - ``CHAN_FRAME``. The group is complete. Later beats up to and including the next tlast are dropped
+   * - ``s_chan`` last-group flag before group G-1
+     - ``CHAN_FRAME``. The job closes with the groups received. Its later groups read as zero
+   * - ``s_chan`` group G-1 without the last-group flag
+     - ``CHAN_FRAME``. The job closes at group G-1
+   * - ``s_chan`` beat with the slot number of the job that closed last, no job open
+     - ``CHAN_FRAME``. The beat is dropped
+   * - ``s_chan`` beat whose slot number differs from the open job's
+     - ``CHAN_FRAME``. The open group ends as if tlast had come (missing entries zero) and the open job closes as if the last-group flag had come. The beat starts a new job as beat 0 of group 0
+   * - ``s_samp`` beat, no job open, slot number older than the READY bank's
+     - ``SAMP_FRAME``. The beat is dropped
+   * - ``s_samp`` beat, no job open, slot number newer than the READY bank's
+     - ``JOB_SKIPPED``. The bank is freed without output. The beat is then compared with the next READY bank
+   * - ``s_samp`` tlast before the job's last RE by count
+     - ``SAMP_FRAME``. The job ends at that RE, which carries tlast on ``m_out``
+   * - ``s_samp`` job's last RE by count without tlast
+     - ``SAMP_FRAME``. The job ends at that RE, which carries tlast on ``m_out``
+   * - ``s_samp`` beat whose slot number differs from the open job's
+     - ``SAMP_FRAME``. The job ends with one pad RE, which carries tlast, the job id, the pad flag and zero data. The beat is then handled as a beat with no job open
+   * - Group beyond the bank's written count
+     - No error. The RE is rotated with the zero entry (all fields zero, permutation k to k)
+   * - Zero or rank-deficient channel, zero noise
+     - No error. Zero rows of R give equal PEDs and the sort key decides ties
+   * - PED saturation
+     - Counted per job in STAT_SAT and flagged per RE
+   * - Statistics FIFO full at a job's end
+     - The new entry is dropped and ``STATS_OVF`` is set. ``JOB_DONE`` is still set
+   * - Unmapped APB address
+     - ``pslverr``, reads return zero, writes do nothing
+
+Slot numbers compare modulo 256. A slot number ``s`` is older than ``t`` when
+``(t - s) mod 256`` is 1 to 127 and newer when ``(s - t) mod 256`` is 1 to
+128. After a job has closed on the sample side, its later beats are therefore
+older than the next bank and are dropped. A job with no group received has no
+bank and takes no job id.
+
+A job that the ingest closes early still occupies its bank with the groups
+received. The sample side still expects ``SUBCARRIERS x SYMBOLS`` REs for it.
+
+Reset
+-----
+
+``rst_n`` resets every control register, flushes every job and vector,
+returns both banks to FREE, the shadow, pending and active sets to zero and
+CONFIGURED and ARMED to 0, and empties the statistics FIFO. While reset is
+asserted and in the cycle it is released, ``s_chan_tready`` and
+``s_samp_tready`` are low, ``m_out_tvalid`` is low and ``pready`` is low.
+After reset, the first beat accepted on each input is taken as the first beat
+of a group on ``s_chan`` and of a job on ``s_samp``, and ``tlast`` realigns a
+stream that resumes in mid-packet. The first job after reset gets job id 0 and
+uses bank 0. Samples left over from before the reset carry older slot numbers
+than the first bank filled after it and are dropped by the slot rule.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Commit and job start
+     - The job start takes the pending set as it was before the commit. The commit is checked and, if accepted, arms the following job
+   * - Commit and a shadow write
+     - Cannot meet, because APB carries one transfer at a time. A commit checks the shadow set as written by earlier transfers
+   * - IRQ_STATUS bit set by hardware and cleared by a write of one
+     - The bit stays set
+   * - Statistics push and pop
+     - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted
+   * - Job start on a bank and the rotation unit freeing it
+     - The ingest sees the bank FREE one cycle after the rotation unit frees it
+   * - QR write and rotation read of the store
+     - Cannot meet on one bank. FILL and READ never overlap on a bank
+
+Arithmetic
+----------
+
+Notation
+~~~~~~~~
+
+All values are integers. ``x >> k`` is an arithmetic right shift (floor).
+``rnd(x, k) = (x + 2^(k-1)) >> k`` for k of at least 1. ``sat_n(x)`` clamps x
+to the signed n-bit range and ``usat_n(x)`` to ``[0, 2^n - 1]``. Complex
+products are formed exactly and each real part is rounded once after its two
+products are summed. ``bitlen(x)`` is the position of the leading one plus
+one (0 for x = 0). A complex conjugate is ``conj()``.
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - LSB
+     - Notes
+   * - Sample y, channel H
+     - signed 16 + 16
+     - 2^-15
+     - Full scale 1.0
+   * - Noise variance
+     - unsigned 16
+     - 2^-20
+     - Per complex sample
+   * - Scaled channel A24
+     - signed 24 + 24
+     - 2^-23
+     - Before normalization
+   * - Working matrix a
+     - signed 18 + 18
+     - 2^-17
+     - After normalization, 12 rows
+   * - Column norm
+     - unsigned 36
+     - 2^-34
+     -
+   * - Q^H entry
+     - signed 16 + 16
+     - 2^-14
+     - Normalized units
+   * - R entry
+     - signed 16 + 16, diagonal unsigned 15
+     - 2^-15
+     - Normalized units
+   * - beta, rho
+     - unsigned 30
+     - 2^-30
+     - Per layer
+   * - Exponent g
+     - signed 5
+     - 1
+     - -4 to 13
+   * - Noise scale
+     - mantissa unsigned 16, exponent unsigned 6
+     - 2^-E
+     -
+   * - Rotated observation z, residual u
+     - signed 22 + 22
+     - 2^-15
+     -
+   * - Symbol
+     - signed 5 per axis
+     - 1
+     - Odd values -15 to 15
+   * - PED
+     - unsigned 16
+     - 2^-13 of the normalized metric
+     - Saturates at 0xFFFF
+   * - LLR
+     - signed LLR_W
+     - LLR_SCALE/16 per natural unit
+     - Clipped to LLR_CLIP
+
+Constellations
+~~~~~~~~~~~~~~
+
+Every layer's symbols are taken on the odd-integer grid. Modulation with
+``2b`` bits has ``P = 2^b`` points per real axis, ``-S`` to ``S`` in steps of
+2 with ``S = P - 1``, and mean energy ``E`` of 2, 10, 42 and 170 for QPSK,
+16-QAM, 64-QAM and 256-QAM. The normalization constants are
+``c = round(2^16 / sqrt(E))``: 46341, 20724, 10112 and 5026.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``RSQRT(x)`` for an integer x of at least 1 returns ``(y, s)`` with
+``1/sqrt(x)`` approximately ``y * 2^(s-32)``.
+
+1. s is the integer (possibly negative) with ``2^32 <= x * 4^s < 2^34``.
+   ``m = x * 4^s`` for s of at least 0, else ``m = x >> (-2s)``.
+2. ``y = SEED[m >> 28]`` where ``SEED[i] = round(2^16 / sqrt((i + 0.5) / 16))``
+   for i from 16 to 63.
+3. ``mm = m >> 17``.
+4. Two Newton steps, each: ``t = (y*y) >> 16``, ``w = (mm*t) >> 15``,
+   ``d = max(0, 3*2^16 - w)``, ``y = (y*d) >> 17``.
+
+``ISQRT(x)`` is the exact integer square root, rounded down.
+
+QR unit
+~~~~~~~
+
+The QR unit works on one group with the job's layers N, antennas M and
+modulation per layer, read from the bank descriptor named by the group's tag.
+
+Scaling. For layer ``l < N`` with normalization constant ``c_l``:
+
+* antenna rows ``a < M``: ``A24[a][l] = rnd(H[a][l] * c_l, 8)``, I and Q
+  separately. Rows ``a`` from M to 7 are zero.
+* noise rows: ``sigma = ISQRT(noise * 2^26)``, and
+  ``A24[8+l][l] = rnd(sigma * c_l, 16)`` as a real value. Every other entry of
+  rows 8 to 11 is zero.
+
+Columns ``l >= N`` are not used.
+
+Exponent. ``T = A24 >> 8`` per real component. ``P_l`` is the sum of ``T^2``
+over the 24 real components of column l, and ``P`` the largest ``P_l``. The
+exponent is ``g = 0`` for ``P = 0``, else ``g = floor((28 - bitlen(P)) / 2)``
+(rounded toward minus infinity), which is in -4 to 13.
+
+Working matrix. ``a[i][l] = sat_18(A24[i][l] << (g-6))`` when g is at least 6,
+else ``sat_18(rnd(A24[i][l], 6-g))``, for rows 0 to 11, I and Q separately.
+Column norms ``nu_l`` are the sums of the 24 squared components. The bias
+terms are ``b_l = (a[8+l][l].re)^2 >> 4``.
+
+Column steps. For step ``k`` from 0 to N-1, with the set of remaining columns:
+
+1. Pivot ``p`` is the remaining column with the smallest ``nu``, the smallest
+   layer index on a tie. ``perm[k] = p``.
+2. ``n`` is the exact sum of the 24 squared components of column p.
+3. If ``n < 2^10`` the column is null: row k of R is zero, ``q[i] = 0``, and
+   the remaining columns and norms are unchanged.
+4. Otherwise ``(y, s) = RSQRT(n)`` and
+   ``q[i] = sat_16(rnd(a[i][p] * y, 18 - s))`` per component. For n of at
+   least 2^10, s is at most 11.
+5. ``R[k][k] = usat_15(rnd(sum_i(q.re*a.re + q.im*a.im), 16))`` over column p.
+   For every other remaining column l,
+   ``r_kl = sat_16(rnd(sum_i(conj(q[i]) * a[i][l]), 16))``.
+6. Projection: ``a[i][l] = sat_18(a[i][l] - rnd(q[i] * r_kl, 12))`` and
+   ``nu_l = max(0, nu_l - ((r_kl.re^2 + r_kl.im^2) << 4))``.
+7. Bias: ``beta[k] = min(b_p, R[k][k]^2)`` and
+   ``rho[k] = R[k][k]^2 - beta[k]``.
+
+``R[k][j]`` for ``j > k`` is ``r_k,perm[j]``. Steps at or above N give zero
+rows and ``perm[k] = k``.
+
+Noise scale. For noise 0 the mantissa is 0xFFFF and the exponent 0. Otherwise
+``(y, s) = RSQRT(noise)``, mantissa ``usat_16((y*y) >> 16)`` and exponent
+``E = 41 + 2g - 2s``, which is in 1 to 49.
+
+Accuracy bound. For channels without saturation the independent floating-point
+check requires, per group, ``max|A_n - Q R|`` below 2^-9 of the largest column
+norm and every diagonal entry of R real and non-negative, where ``A_n`` is the
+normalized augmented matrix in the layer order of perm.
+
+Group entry
+~~~~~~~~~~~
+
+The store holds per group: ``qh[k][a]``, the entry ``q[a]`` of step k for
+steps 0 to 3 and antennas 0 to 7 (not conjugated), the R diagonal, the six off-diagonal R entries (``(0,1)``, ``(0,2)``,
+``(0,3)``, ``(1,2)``, ``(1,3)``, ``(2,3)`` in step order), perm, beta and rho
+per step, the noise scale and g. A group that was never written reads as the
+zero entry.
+
+Rotation
+~~~~~~~~
+
+For each RE, the group index comes from counters over subcarriers. With
+antennas ``a < M`` (samples of other antennas are ignored) and ``k < N``,
+
+``z[k] = sat_22(rnd(sum_a(conj(qh[k][a]) * y[a]), 14 - g))``
+
+and ``z[k] = 0`` for ``k >= N``.
+
+The search uses detection order ``j = 0`` to ``N-1``, where detection index j
+is step ``k = N-1-j``. The vector context holds, per detection index, the
+diagonal ``d[j] = R[k][k]``, the off-diagonals ``R[N-1-j][N-1-j']`` for
+``j' < j``, ``beta``, ``rho``, the modulation of layer ``perm[k]`` and
+``perm[k]``, together with K, N, the LLR scale, clip and bit order, the noise
+scale, the job id, a last-of-job flag, the pad flag and the narrow flag.
+``narrow`` is set when N is 2 and K is at least twice the number of complex
+points (4, 16, 64 or 256) of the constellation at detection index 0.
+
+Search
+~~~~~~
+
+Levels 0 to 7 form the tree. Level ``2j`` is the real axis and level ``2j+1``
+the imaginary axis of detection index j. Levels ``2N`` to 7 pass their list on
+unchanged.
+
+The list entering level 0 holds one valid parent (PED 0, all symbols 0). Every
+list has K positions, and positions without a candidate are invalid. A parent
+carries its PED, its partial symbol vector ``x[0..3]`` and the imaginary
+residual. Its parent slot is its position in the list.
+
+For each valid parent at level ``2j``, the residual is
+``u = z[j] - sum_{j'<j}(R[N-1-j][N-1-j'] * x[j'])``, computed exactly and
+saturated to 22 bits per component. The axis value is ``v0 = u.re`` and
+``u.im`` is carried by each child. At level ``2j+1`` the axis value is the
+carried ``u.im``. With ``r = d[j]``, ``beta``, ``rho``, P and S of the layer's
+constellation:
+
+1. ``w = v0 * r``.
+2. Nearest point: ``s0 = -S + 2 * count(t)`` over even t from ``-(S-1)`` to
+   ``S-1`` with ``w > rho * t``.
+3. Side: ``up = (w > rho * s0)``.
+4. Order: ``s0``, then alternately one step further up and one further down
+   (up first when ``up``, else down first), each step 2 apart, skipping points
+   outside ``[-S, S]``.
+5. The first ``C = min(cap, P)`` points are the children of ranks 0 to C-1.
+   ``cap`` is 8 at levels 0 and 1, 2 at level 2 when ``narrow`` is set, and 4
+   otherwise. Ranks from C up to the element's width (8 at levels 0 and 1, 4
+   below) are invalid.
+6. For a valid child s: ``e = v0 - r*s``,
+   ``delta = e^2 + beta * (S^2 - s^2)``,
+   ``PED = min(0xFFFF, PED_parent + min(0xFFFF, delta >> 17))``.
+
+A child of an invalid parent is invalid. An invalid child has PED 0xFFFF.
+Because ``rho`` is never negative, the children of a parent come in
+non-decreasing PED.
+
+Sort key. Candidates are ordered by ``(invalid, PED, parent slot, child
+rank)``, ascending, with invalid last. Each level keeps the K first
+candidates of its children in key order as the next list. The survivors of
+level 7 form the final list, which is sorted by key.
+
+LLR generation
+~~~~~~~~~~~~~~
+
+The first entry of the final list is the ML candidate. Each used layer l is
+detection index j with ``perm[N-1-j] = l``. Each axis value ``s`` of its
+symbol ``x[j]`` gives ``b = log2(P)`` label bits by the Gray labeling of 3GPP
+TS 38.211, clause 5.1: ``a0 = 1`` when ``s < 0``, then with ``m = |s|``, for
+n from 1 to b-1, ``a_n = (m > 2^(b-n))`` and ``m = |m - 2^(b-n)|``. With
+BIT_ORDER 0 the layer's bits are ``I.a0, Q.a0, I.a1, Q.a1, ...`` (the clause's
+interleaved order). With BIT_ORDER 1 they are ``I.a0 ... I.a(b-1)`` followed
+by ``Q.a0 ... Q.a(b-1)``.
+
+Hard bits are the ML candidate's bits. For each bit the counter-hypothesis is
+the first valid entry of the final list whose bit differs. With
+``delta = PED_counter - PED_ML``, mantissa M, exponent E and scale F,
+
+``mag = (delta * M * F + 2^(E+3)) >> (E+4)``.
+
+The LLR magnitude is ``min(mag, LLR_CLIP)``, and the LLR is clipped when
+``mag > LLR_CLIP``. Without a counter-hypothesis the magnitude is LLR_CLIP and
+the LLR counts as clipped. The sign is positive when the hard bit is 0.
+
+Statistics
+~~~~~~~~~~
+
+At each job's last RE the output packer offers the job id, the number of
+clipped LLRs and the number of REs whose final list held a valid entry with
+PED 0xFFFF to the statistics FIFO of 8 entries. Pad REs add nothing to either
+count.
+
+Throughput and latency
+----------------------
+
+A lane accepts a vector every ``ceil(K/2)`` cycles. With two lanes the block
+issues one vector every 4 cycles at K=16. The rotation unit can deliver one
+vector every 2 cycles. The target latency from the last sample of a vector to
+its output beat is at most 200 cycles at K=16.

@@ -1,0 +1,101 @@
+Arnprior-MIMO microarchitecture
+===============================
+
+The block is a chain of units in one clock domain. Shared types and widths are
+in ``anp_pkg``. Signals between units are named
+``source_destination_meaning``. This page lists what passes between units.
+The port-level behaviour is in the interface specification.
+
+.. code-block:: text
+
+   APB ---> anp_regs ------------------------------------------------+--> irq
+              | cfg, job id, enables             statistics push    ^
+              v                                                      |
+   s_chan -> anp_chan_ingest --beats--> anp_qr --entries--> anp_matrix_store
+              | start, close (descriptor, groups sent)   (2 banks)   |
+              +------------------------------------------>           |
+                                                    entry, state     |
+   s_samp ------------------------------------> anp_rotate           |
+                                                    | vec_t          |
+                                               anp_dispatch          |
+                                        lane 0 |          | lane 1   |
+                                anp_search_lane      anp_search_lane |
+                                   anp_llr_gen         anp_llr_gen   |
+                                               |          |          |
+                                          anp_dispatch (reorder)     |
+                                                    | result_t       |
+                                               anp_out_pack ---------+--> m_out
+
+Register file and ingest
+------------------------
+
+``anp_regs`` offers the configuration that a job starting in the current cycle
+takes (``regs_ingest_cfg``, the pending set when armed, else the active set)
+and its job id (``regs_ingest_job_id``). The ingest pulses
+``ingest_regs_job_start`` in the cycle it accepts a new job's first beat and
+writes the descriptor (``desc_t``) into the bank in the same cycle. The
+register file updates the active set, the arm and the job id on that pulse.
+``regs_ingest_enable`` is ENABLE and CONFIGURED. ``regs_rot_enable`` is
+ENABLE. Framing errors, job skips and statistics arrive as single-cycle
+pulses.
+
+Ingest, QR unit and matrix store
+--------------------------------
+
+The ingest sends exactly 32 beats a group to the QR unit in beat order
+(``ingest_qr_valid``, ``qr_ingest_ready``, ``ingest_qr_data``,
+``ingest_qr_beat``, ``ingest_qr_noise``, ``ingest_qr_tag``), inserting zero
+beats itself where a group ended early. The tag (``mtag_t``) names the bank
+and the group index. The QR unit accepts a group every 32 cycles.
+
+The ingest opens a job with ``ingest_store_start`` (bank, descriptor) before
+its first group reaches the QR unit, and closes it with ``ingest_store_close``
+(bank, number of groups sent) after the last one. The store moves the bank
+from FILL to READY once it is closed and the QR unit has written as many
+groups as were sent. The QR unit reads the modulation, layers and antennas
+from ``store_bank_desc[tag.bank]`` and writes a ``grp_entry_t`` with
+``qr_store_valid``, bank and group. It is never stalled by the store.
+
+Rotation and store
+------------------
+
+The rotation unit reads one group entry per RE (``rot_store_rd_valid``, bank,
+group, data one cycle later). It starts a job with ``rot_store_start``
+(READY to READ), copies ``store_bank_desc`` into its own registers, and frees
+the bank with ``rot_store_free`` when the job's last RE has left it, or when
+it discards a READY bank. It reads ``store_bank_count`` to give groups beyond
+the written count the zero entry. The rotation unit emits ``vec_t`` (the four
+rotated observations and the vector context ``vctx_t``) with valid and ready,
+at most one every 2 cycles.
+
+Dispatch, lanes and reorder
+---------------------------
+
+``anp_dispatch`` offers each vector to lane 0, else lane 1. A lane raises
+``lane_disp_ready`` when it can take a vector in this cycle, which is
+``max(ceil(K/2), 2)`` cycles after the previous vector, K being the previous
+vector's. A vector whose K is smaller than the K of the last vector sent to a
+lane waits for ``lane_disp_empty`` of that lane. Each lane has a result FIFO
+of 32 entries, and a vector is sent only with a free credit. The lane number
+of each vector enters a lane-order queue, and results leave in that order to
+the packer as ``result_t`` with valid and ready.
+
+Search lane
+-----------
+
+``anp_search_lane`` holds eight pairs of ``anp_level_pe`` and
+``anp_survivor_sorter``. A level takes 2 parents a cycle (``surv_t``) for
+``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
+order. The per-layer slice of the context (``lvl_ctx_t``) travels beside the
+levels, and the LLR fields (``lctx_t``) travel to the lane's output with the
+final list. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
+each parent's children sorted by key, with the parent slot and child rank
+filled in. Levels 0 and 1 have 8 children a parent, the others 4.
+
+LLR generator and packer
+------------------------
+
+``anp_llr_gen`` takes the final list 2 entries a cycle with ``lctx_t`` and
+gives one ``result_t`` per vector. ``anp_out_pack`` turns each result into an
+``m_out`` beat and pushes the job's statistics to the register file at each
+job's last RE.

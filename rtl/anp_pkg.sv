@@ -1,0 +1,266 @@
+package anp_pkg;
+
+  // build defaults
+  localparam int unsigned NUM_LANES_DEF = 2;
+  localparam bit SOFT_OUTPUT_DEF = 1'b1;
+  localparam bit QAM256_DEF = 1'b1;
+  localparam int unsigned KMAX_DEF = 32;
+  localparam int unsigned LLR_W_DEF = 8;
+  localparam int unsigned GROUPS_PER_BANK_DEF = 1024;
+
+  // block dimensions
+  localparam int unsigned NUM_ANT = 8;
+  localparam int unsigned NUM_LAYERS = 4;
+  localparam int unsigned NUM_LEVELS = 2 * NUM_LAYERS;
+  localparam int unsigned NUM_OFFDIAG = 6;
+  localparam int unsigned BEATS_PER_GROUP = NUM_ANT * NUM_LAYERS;
+  localparam int unsigned NUM_BITS = 32;
+  localparam int unsigned BITS_PER_LAYER = 8;
+  localparam int unsigned NUM_BANKS = 2;
+
+  // port widths
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned CPLX_W = 2 * SAMPLE_W;
+  localparam int unsigned CHAN_DATA_W = CPLX_W;
+  localparam int unsigned NOISE_W = 16;
+  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned CHAN_USER_W = NOISE_W + 1 + SLOT_W;
+  localparam int unsigned SAMP_DATA_W = NUM_ANT * CPLX_W;
+  localparam int unsigned SAMP_USER_W = SLOT_W;
+  localparam int unsigned JOB_ID_W = 8;
+  localparam int unsigned OUT_USER_W = 16;
+
+  // configuration fields
+  localparam int unsigned LAYERS_W = 3;
+  localparam int unsigned ANT_W = 4;
+  localparam int unsigned MOD_W = 2;
+  localparam int unsigned K_W = 6;
+  localparam int unsigned GSIZE_W = 4;
+  localparam int unsigned SUBC_W = 12;
+  localparam int unsigned SYMB_W = 8;
+  localparam int unsigned LLR_SCALE_W = 8;
+  localparam int unsigned LLR_CLIP_W = 7;
+  localparam int unsigned GSIZE_MAX = 12;
+
+  // datapath formats
+  localparam int unsigned A_W = 18;
+  localparam int unsigned QH_W = 16;
+  localparam int unsigned R_W = 16;
+  localparam int unsigned Z_W = 22;
+  localparam int unsigned U_W = 22;
+  localparam int unsigned BETA_W = 30;
+  localparam int unsigned RHO_W = 30;
+  localparam int unsigned EXP_W = 5;
+  localparam int unsigned NSM_W = 16;
+  localparam int unsigned NSE_W = 6;
+  localparam int unsigned PED_W = 16;
+  localparam int unsigned SYM_W = 5;
+  localparam int unsigned SLOT_IDX_W = 5;
+  localparam int unsigned RANK_W = 3;
+  localparam int unsigned PERM_W = 2;
+  localparam int unsigned PED_SHIFT = 17;
+  localparam logic [PED_W-1:0] PED_MAX = '1;
+
+  // children per parent
+  localparam int unsigned CAP_TOP = 8;
+  localparam int unsigned CAP_LOW = 4;
+  localparam int unsigned CAP_NARROW = 2;
+
+  // group and job counters
+  localparam int unsigned GROUP_W = 10;
+  localparam int unsigned GCOUNT_W = GROUP_W + 1;
+  localparam int unsigned RE_W = SUBC_W + SYMB_W;
+  localparam int unsigned STAT_CNT_W = 24;
+  localparam int unsigned STATS_DEPTH = 8;
+  localparam int unsigned RESULT_DEPTH = 32;
+
+  typedef enum logic [MOD_W-1:0] {
+    MOD_QPSK  = 2'd0,
+    MOD_QAM16 = 2'd1,
+    MOD_QAM64 = 2'd2,
+    MOD_QAM256 = 2'd3
+  } mod_e;
+
+  typedef enum logic [1:0] {
+    BANK_FREE  = 2'd0,
+    BANK_FILL  = 2'd1,
+    BANK_READY = 2'd2,
+    BANK_READ  = 2'd3
+  } bank_state_e;
+
+  // constellation normalization, round(2^16 / sqrt(E))
+  localparam logic [15:0] NORM_QPSK = 16'd46341;
+  localparam logic [15:0] NORM_QAM16 = 16'd20724;
+  localparam logic [15:0] NORM_QAM64 = 16'd10112;
+  localparam logic [15:0] NORM_QAM256 = 16'd5026;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } cplx16_t;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] im;
+    logic signed [Z_W-1:0] re;
+  } cplxz_t;
+
+  typedef struct packed {
+    logic signed [SYM_W-1:0] im;
+    logic signed [SYM_W-1:0] re;
+  } sym_t;
+
+  // job configuration
+  typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    logic [ANT_W-1:0] antennas;
+    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [K_W-1:0] k;
+    logic [GSIZE_W-1:0] group_size;
+    logic [SUBC_W-1:0] subcarriers;
+    logic [SYMB_W-1:0] symbols;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+  } cfg_t;
+
+  // bank descriptor
+  typedef struct packed {
+    cfg_t cfg;
+    logic [JOB_ID_W-1:0] job_id;
+    logic [SLOT_W-1:0] slot;
+  } desc_t;
+
+  // matrix tag from ingest to qr
+  typedef struct packed {
+    logic bank;
+    logic [GROUP_W-1:0] group;
+  } mtag_t;
+
+  // group entry, rows and columns in qr step order
+  typedef struct packed {
+    cplx16_t [NUM_LAYERS-1:0][NUM_ANT-1:0] qh;
+    logic [NUM_LAYERS-1:0][R_W-1:0] r_diag;
+    cplx16_t [NUM_OFFDIAG-1:0] r_off;
+    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic [NUM_LAYERS-1:0][BETA_W-1:0] beta;
+    logic [NUM_LAYERS-1:0][RHO_W-1:0] rho;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic signed [EXP_W-1:0] exponent;
+  } grp_entry_t;
+
+  localparam int unsigned GRP_ENTRY_W = $bits(grp_entry_t);
+
+  // vector context, level fields in detection order
+  typedef struct packed {
+    logic [K_W-1:0] k;
+    logic [LAYERS_W-1:0] layers;
+    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic narrow;
+    logic [NUM_LAYERS-1:0][R_W-1:0] r_diag;
+    cplx16_t [NUM_OFFDIAG-1:0] r_off;
+    logic [NUM_LAYERS-1:0][BETA_W-1:0] beta;
+    logic [NUM_LAYERS-1:0][RHO_W-1:0] rho;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [JOB_ID_W-1:0] job_id;
+    logic last;
+    logic pad;
+  } vctx_t;
+
+  // rotated observation of one RE
+  typedef struct packed {
+    cplxz_t [NUM_LAYERS-1:0] z;
+    vctx_t ctx;
+  } vec_t;
+
+  // per-layer slice used by one pair of levels
+  typedef struct packed {
+    logic used;
+    logic [K_W-1:0] k;
+    mod_e modulation;
+    logic narrow;
+    logic [R_W-1:0] r_diag;
+    cplx16_t [NUM_LAYERS-2:0] r_off;
+    logic [BETA_W-1:0] beta;
+    logic [RHO_W-1:0] rho;
+    cplxz_t z;
+  } lvl_ctx_t;
+
+  // fields the llr generator needs
+  typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [JOB_ID_W-1:0] job_id;
+    logic last;
+    logic pad;
+  } lctx_t;
+
+  // sort key, most significant field first
+  typedef struct packed {
+    logic invalid;
+    logic [PED_W-1:0] ped;
+    logic [SLOT_IDX_W-1:0] parent_slot;
+    logic [RANK_W-1:0] child_rank;
+  } skey_t;
+
+  localparam int unsigned SKEY_W = $bits(skey_t);
+
+  typedef struct packed {
+    sym_t [NUM_LAYERS-1:0] x;
+    logic signed [U_W-1:0] u_im;
+  } spay_t;
+
+  // survivor and parent entry
+  typedef struct packed {
+    skey_t key;
+    spay_t pay;
+  } surv_t;
+
+  localparam int unsigned SURV_W = $bits(surv_t);
+
+  // detection result of one RE
+  typedef struct packed {
+    logic [NUM_BITS-1:0][LLR_W_DEF-1:0] llr;
+    logic [NUM_BITS-1:0] hard;
+    logic [JOB_ID_W-1:0] job_id;
+    logic ped_sat;
+    logic [5:0] clip_count;
+    logic last;
+    logic pad;
+  } result_t;
+
+  localparam int unsigned RESULT_W = $bits(result_t);
+
+  // points per real axis
+  function automatic logic [4:0] axis_points(input mod_e modulation);
+    case (modulation)
+      MOD_QPSK: axis_points = 5'd2;
+      MOD_QAM16: axis_points = 5'd4;
+      MOD_QAM64: axis_points = 5'd8;
+      default: axis_points = 5'd16;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] norm_const(input mod_e modulation);
+    case (modulation)
+      MOD_QPSK: norm_const = NORM_QPSK;
+      MOD_QAM16: norm_const = NORM_QAM16;
+      MOD_QAM64: norm_const = NORM_QAM64;
+      default: norm_const = NORM_QAM256;
+    endcase
+  endfunction
+
+endpackage
