@@ -1,0 +1,77 @@
+# tool commands for the top Makefile
+
+NPROC := $(shell nproc)
+TOP ?= anp_top
+DESIGN_LIST ?= $(BUILD)/anp.f
+CHECKER_LIST ?= $(BUILD)/anp_chk.f
+LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0
+
+# simulation of one test, see tools/run_test.sh
+run_test = TEST_NAME='$(1)' TEST_DIR='$(BUILD)/test/$(1)' TEST_LIST='$($(1).f)' \
+  TEST_TOP='$($(1).top)' TEST_SEED='$($(1).seed)' TEST_PARAMS='$($(1).params)' \
+  TEST_PLUSARGS='$($(1).plusargs)' TEST_GEN='$(subst ','\'',$($(1).gen))' \
+  TEST_DUT='$($(1).dut)' tools/run_test.sh
+
+need_top = if ! grep -qsw "module $(TOP)" $$(cat $(DESIGN_LIST)); then \
+  echo "no module $(TOP) in $(DESIGN_LIST)" >&2; exit 1; fi
+
+# lint
+.PHONY: lint
+lint: $(DESIGN_LIST) $(CHECKER_LIST)
+	@$(need_top)
+	@mkdir -p $(BUILD)/lint
+	@status=0; for build in $(LINT_BUILDS); do \
+	  params=$$([ $$build = default ] || echo "-G$$build"); \
+	  log=$(BUILD)/lint/verilator_$$build.log; \
+	  if verilator --lint-only -Wall --timing --top-module $(TOP) $$params \
+	      -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
+	    echo "lint verilator $$build: clean"; \
+	  else echo "lint verilator $$build: FAILED"; cat $$log; status=1; fi; \
+	  log=$(BUILD)/lint/slang_$$build.log; \
+	  if slang --quiet -Werror --top $(TOP) $${params/-G/-G } \
+	      -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
+	    echo "lint slang $$build: clean"; \
+	  else echo "lint slang $$build: FAILED"; cat $$log; status=1; fi; \
+	done; exit $$status
+
+# elaboration for synthesis: no latches, loops, undriven or multiply driven nets
+.PHONY: elab
+elab: $(DESIGN_LIST)
+	@$(need_top)
+	@mkdir -p $(BUILD)/elab
+	@status=0; for build in $(LINT_BUILDS); do \
+	  params=$$([ $$build = default ] || echo "-G $$build"); \
+	  log=$(BUILD)/elab/$$build.log; \
+	  if gatesyn lint --top $(TOP) --rules chip --no-latches $$params \
+	      -f $(DESIGN_LIST) > $$log 2>&1; then \
+	    echo "elab $$build: clean"; \
+	  else echo "elab $$build: FAILED"; cat $$log; status=1; fi; \
+	done; exit $$status
+
+# synthesis at the slow corner, with arrays over 4,096 bits on macros
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DIR := $(BUILD)/synth
+
+# the standard cells go first, because the first library sets the time unit (ps)
+.PHONY: synth
+synth: $(DESIGN_LIST)
+	@$(need_top)
+	@mkdir -p $(SYNTH_DIR)
+	gatesyn --top $(TOP) \
+	  $(foreach lib,$(ASAP7_LIBS),--lib $(lib)) \
+	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
+	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
+	  --sdc syn/anp.sdc --same-polarity --threads $(NPROC) -D ANP_SYNTH_MACROS \
+	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/cells.txt \
+	  -o $(SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -h "FLOW-04[012]" $(SYNTH_DIR)/synth.log || tail -5 $(SYNTH_DIR)/synth.log
