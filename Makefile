@@ -1,0 +1,68 @@
+SHELL := /bin/bash
+BUILD := build
+AREAS := common regs front qr search back
+AREA_LISTS := $(foreach area,$(AREAS),rtl/$(area)/$(area).f)
+CHECKER_LISTS := $(foreach area,$(AREAS),rtl/$(area)/$(area)_chk.f)
+TESTS :=
+
+# a gen command sees the test's build folder as the shell variable TEST_DIR
+TEST_DIR := $$TEST_DIR
+
+.PHONY: all
+all: lint test elab
+
+include tools/tools.mk
+include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
+
+# flattened file lists
+.PHONY: FORCE
+FORCE:
+
+list_body = grep -hv '^[[:space:]]*\(\#\|//\|$$\)' $(1)
+
+$(BUILD)/anp.f: FORCE
+	@mkdir -p $(@D)
+	@for list in $(AREA_LISTS); do \
+	  [ -f $$list ] || { echo "missing file list $$list" >&2; exit 1; }; done
+	@[ -f rtl/anp_pkg.sv ] || echo "warning: rtl/anp_pkg.sv is missing" >&2
+	@[ -f rtl/anp_top.sv ] || echo "warning: rtl/anp_top.sv is missing" >&2
+	@{ ls rtl/anp_pkg.sv 2>/dev/null; $(call list_body,$(AREA_LISTS)); \
+	  ls rtl/anp_top.sv 2>/dev/null; } > $@.tmp; mv $@.tmp $@
+
+$(BUILD)/anp_chk.f: FORCE
+	@mkdir -p $(@D)
+	@for list in $(CHECKER_LISTS); do \
+	  [ -f $$list ] || { echo "missing file list $$list" >&2; exit 1; }; done
+	@{ $(call list_body,$(CHECKER_LISTS)); } > $@.tmp; mv $@.tmp $@
+
+# tests
+test_area = $(word 2,$(subst /, ,$($(1).f)))
+area_tests = $(foreach test,$(TESTS),$(if $(filter $(1),$(call test_area,$(test))),$(test)))
+summarize = python3 dv/summarize.py --build $(BUILD)/test --known dv/known_failing.txt
+
+define test_rules
+.PHONY: run-$(1) test-$(1)
+run-$(1):
+	@echo "run $(1)"
+	@$$(call run_test,$(1))
+test-$(1): run-$(1)
+	@$$(summarize) $(1)
+endef
+
+define area_rules
+.PHONY: test-area-$(1)
+test-area-$(1): $$(addprefix run-,$$(call area_tests,$(1)))
+	@$$(summarize) $$(call area_tests,$(1))
+endef
+
+$(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
+$(foreach area,$(sort $(AREAS) $(foreach test,$(TESTS),$(call test_area,$(test)))), \
+  $(eval $(call area_rules,$(area))))
+
+.PHONY: test
+test: $(addprefix run-,$(TESTS))
+	@$(summarize) $(TESTS)
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f

@@ -1,0 +1,88 @@
+# reset synchronizer
+TESTS += common_reset_sync
+common_reset_sync.f    := dv/common/anp_common_tb.f
+common_reset_sync.top  := anp_reset_sync_tb
+common_reset_sync.seed := 11
+
+TESTS += common_reset_sync_3
+common_reset_sync_3.f      := dv/common/anp_common_tb.f
+common_reset_sync_3.top    := anp_reset_sync_tb
+common_reset_sync_3.seed   := 12
+common_reset_sync_3.params := STAGES=3
+
+# fifo
+TESTS += common_fifo_depth4
+common_fifo_depth4.f    := dv/common/anp_common_tb.f
+common_fifo_depth4.top  := anp_fifo_tb
+common_fifo_depth4.seed := 21
+common_fifo_depth4.dut  := anp_fifo
+
+TESTS += common_fifo_depth5
+common_fifo_depth5.f      := dv/common/anp_common_tb.f
+common_fifo_depth5.top    := anp_fifo_tb
+common_fifo_depth5.seed   := 22
+common_fifo_depth5.params := DEPTH=5 WIDTH=40
+common_fifo_depth5.dut    := anp_fifo
+
+TESTS += common_fifo_depth1
+common_fifo_depth1.f      := dv/common/anp_common_tb.f
+common_fifo_depth1.top    := anp_fifo_tb
+common_fifo_depth1.seed   := 23
+common_fifo_depth1.params := DEPTH=1 WIDTH=8
+common_fifo_depth1.dut    := anp_fifo
+
+# skid buffer
+TESTS += common_skid
+common_skid.f    := dv/common/anp_common_tb.f
+common_skid.top  := anp_skid_tb
+common_skid.seed := 31
+common_skid.dut  := anp_skid
+
+TESTS += common_skid_wide
+common_skid_wide.f      := dv/common/anp_common_tb.f
+common_skid_wide.top    := anp_skid_tb
+common_skid_wide.seed   := 32
+common_skid_wide.params := WIDTH=100
+common_skid_wide.dut    := anp_skid
+
+# rams in flops
+TESTS += common_ram_sp
+common_ram_sp.f    := dv/common/anp_common_tb.f
+common_ram_sp.top  := anp_ram_sp_tb
+common_ram_sp.seed := 41
+
+TESTS += common_ram_1r1w
+common_ram_1r1w.f    := dv/common/anp_common_tb.f
+common_ram_1r1w.top  := anp_ram_1r1w_tb
+common_ram_1r1w.seed := 42
+
+# rams on macro models, tiled over width and depth
+TESTS += common_ram_sp_macros
+common_ram_sp_macros.f      := dv/common/anp_common_macros_tb.f
+common_ram_sp_macros.top    := anp_ram_sp_tb
+common_ram_sp_macros.seed   := 43
+common_ram_sp_macros.params := WIDTH=70 DEPTH=300
+
+TESTS += common_ram_sp_macros_deep
+common_ram_sp_macros_deep.f      := dv/common/anp_common_macros_tb.f
+common_ram_sp_macros_deep.top    := anp_ram_sp_tb
+common_ram_sp_macros_deep.seed   := 44
+common_ram_sp_macros_deep.params := WIDTH=40 DEPTH=2500
+
+TESTS += common_ram_sp_macros_wide
+common_ram_sp_macros_wide.f      := dv/common/anp_common_macros_tb.f
+common_ram_sp_macros_wide.top    := anp_ram_sp_tb
+common_ram_sp_macros_wide.seed   := 45
+common_ram_sp_macros_wide.params := WIDTH=300 DEPTH=40
+
+TESTS += common_ram_1r1w_macros
+common_ram_1r1w_macros.f      := dv/common/anp_common_macros_tb.f
+common_ram_1r1w_macros.top    := anp_ram_1r1w_tb
+common_ram_1r1w_macros.seed   := 46
+common_ram_1r1w_macros.params := WIDTH=100 DEPTH=200
+
+TESTS += common_ram_1r1w_macros_small
+common_ram_1r1w_macros_small.f      := dv/common/anp_common_macros_tb.f
+common_ram_1r1w_macros_small.top    := anp_ram_1r1w_tb
+common_ram_1r1w_macros_small.seed   := 47
+common_ram_1r1w_macros_small.params := WIDTH=150 DEPTH=30

@@ -1,0 +1,124 @@
+module anp_ram_1r1w #(
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 64,
+    localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                  clk,
+    input  logic                  write_en,
+    input  logic [ADDR_WIDTH-1:0] write_addr,
+    input  logic [     WIDTH-1:0] write_data,
+    input  logic                  read_en,
+    input  logic [ADDR_WIDTH-1:0] read_addr,
+    output logic [     WIDTH-1:0] read_data
+);
+
+  // a read of the word being written returns the old word
+`ifdef ANP_SYNTH_MACROS
+  localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (!USE_MACRO) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (write_en) begin
+        mem[write_addr] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_data <= mem[read_addr];
+      end
+    end
+  end else begin : g_macros
+    // macro shape by depth, tiled over width and depth
+    localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam int MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int FULL_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    logic [ROW_WIDTH+MACRO_ADDR_WIDTH-1:0] write_addr_full;
+    logic [ROW_WIDTH+MACRO_ADDR_WIDTH-1:0] read_addr_full;
+    logic [ROW_WIDTH-1:0] write_row;
+    logic [ROW_WIDTH-1:0] read_row;
+    logic [ROW_WIDTH-1:0] read_row_q;
+    logic [FULL_WIDTH-1:0] write_data_full;
+    logic [ROWS-1:0] row_write_en;
+    logic [ROWS-1:0] row_read_en;
+    // padding bits of the top column and rows past the last are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [FULL_WIDTH-1:0] row_read_data[2**ROW_WIDTH];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign write_addr_full = (ROW_WIDTH + MACRO_ADDR_WIDTH)'(write_addr);
+    assign read_addr_full = (ROW_WIDTH + MACRO_ADDR_WIDTH)'(read_addr);
+    assign write_row = (ROWS > 1) ? write_addr_full[MACRO_ADDR_WIDTH+:ROW_WIDTH] : '0;
+    assign read_row = (ROWS > 1) ? read_addr_full[MACRO_ADDR_WIDTH+:ROW_WIDTH] : '0;
+    assign write_data_full = FULL_WIDTH'(write_data);
+
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign read_data = row_read_data[read_row_q][WIDTH-1:0];
+
+    // rows past the last keep the read mux a full power of two
+    for (genvar row = ROWS; row < 2 ** ROW_WIDTH; row++) begin : g_spare_row
+      assign row_read_data[row] = '0;
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign row_write_en[row] = write_en && (write_row == ROW_WIDTH'(row));
+      assign row_read_en[row]  = read_en && (read_row == ROW_WIDTH'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (MACRO_DEPTH == 32) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_write_en[row]),
+              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_read_en[row]),
+              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_write_en[row]),
+              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_read_en[row]),
+              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_write_en[row]),
+              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_read_en[row]),
+              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+  end
+
+endmodule
