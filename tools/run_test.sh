@@ -51,11 +51,18 @@ flatten() {
   flatten "${TEST_LIST:?}" 0 > "$dir/files.f" || exit 1
 ) >> "$log" 2>&1 || finish 1
 
-args=(sim -f "$dir/files.f" --top "${TEST_TOP:?}" --seed "${TEST_SEED:?}")
+mode=sim
+if [ -n "${TEST_BUILD_ONLY:-}" ]; then
+  mode=elab
+fi
+args=("$mode" -f "$dir/files.f" --top "${TEST_TOP:?}")
+if [ "$mode" = sim ]; then
+  args+=(--seed "${TEST_SEED:?}")
+fi
 for param in ${TEST_PARAMS:-}; do
   args+=(-G "$param")
 done
-if [ -n "${TEST_DUT:-}" ]; then
+if [ "$mode" = sim ] && [ -n "${TEST_DUT:-}" ]; then
   # a dotted name is an instance path, a plain one a module
   if [[ $TEST_DUT == *.* ]]; then
     args+=(--two-state="random:$TEST_SEED" --two-state-scope "$TEST_DUT")
@@ -63,10 +70,12 @@ if [ -n "${TEST_DUT:-}" ]; then
     args+=(--two-state="random:$TEST_SEED" --two-state-module "$TEST_DUT")
   fi
 fi
-args+=("+test_dir=$dir")
-for plusarg in ${TEST_PLUSARGS:-}; do
-  args+=("$plusarg")
-done
+if [ "$mode" = sim ]; then
+  args+=("+test_dir=$dir")
+  for plusarg in ${TEST_PLUSARGS:-}; do
+    args+=("$plusarg")
+  done
+fi
 
 echo "poppy ${args[*]}" >> "$log"
 poppy "${args[@]}" >> "$log" 2>&1
