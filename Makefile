@@ -41,10 +41,12 @@ area_tests = $(foreach test,$(TESTS),$(if $(filter $(1),$(call test_area,$(test)
 summarize = python3 dv/summarize.py --build $(BUILD)/test --known dv/known_failing.txt
 
 define test_rules
-.PHONY: run-$(1) test-$(1)
+.PHONY: run-$(1) test-$(1) build-$(1)
 run-$(1):
 	@echo "run $(1)"
 	@$$(call run_test,$(1))
+build-$(1):
+	@TEST_BUILD_ONLY=1 $$(call run_test,$(1)) && grep -qx "exit=0" $(BUILD)/test/$(1)/result
 test-$(1): run-$(1)
 	@$$(summarize) $(1)
 endef
