@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""Stimulus and expected vectors for the rotation unit testbench."""
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'model'))
+import anp_model as model  # noqa: E402
+
+NUM_ANT = 8
+NUM_LAYERS = 4
+
+
+class Packer:
+    """Builds a packed SystemVerilog value, most significant field first."""
+
+    def __init__(self):
+        self.value = 0
+        self.width = 0
+
+    def add(self, value, width):
+        self.value = (self.value << width) | (value & ((1 << width) - 1))
+        self.width += width
+
+    def cplx(self, c, width):
+        self.add(c[1], width)
+        self.add(c[0], width)
+
+    def hex(self):
+        return format(self.value, 'x')
+
+
+def pack_cfg(p, cfg):
+    p.add(cfg['layers'], 3)
+    p.add(cfg['antennas'], 4)
+    for layer in reversed(range(NUM_LAYERS)):
+        p.add(cfg['modulation'][layer], 2)
+    p.add(cfg['k'], 6)
+    p.add(cfg['group_size'], 4)
+    p.add(cfg['subcarriers'], 12)
+    p.add(cfg['symbols'], 8)
+    p.add(cfg['llr_scale'], 8)
+    p.add(cfg['llr_clip'], 7)
+    p.add(cfg['bit_order'], 1)
+
+
+def pack_desc(cfg, job_id, slot):
+    p = Packer()
+    pack_cfg(p, cfg)
+    p.add(job_id, 8)
+    p.add(slot, 8)
+    return p.hex()
+
+
+def pack_entry(entry):
+    p = Packer()
+    for step in reversed(range(NUM_LAYERS)):
+        for ant in reversed(range(NUM_ANT)):
+            p.cplx(entry['qh'][step][ant], 16)
+    for step in reversed(range(NUM_LAYERS)):
+        p.add(entry['r_diag'][step], 16)
+    for index in reversed(range(6)):
+        p.cplx(entry['r_off'][index], 16)
+    for step in reversed(range(NUM_LAYERS)):
+        p.add(entry['perm'][step], 2)
+    for step in reversed(range(NUM_LAYERS)):
+        p.add(entry['beta'][step], 30)
+    for step in reversed(range(NUM_LAYERS)):
+        p.add(entry['rho'][step], 30)
+    p.add(entry['ns_mant'], 16)
+    p.add(entry['ns_exp'], 6)
+    p.add(entry['exponent'], 5)
+    return p.hex()
+
+
+def pack_vec(z_det, ctx):
+    p = Packer()
+    for index in reversed(range(NUM_LAYERS)):
+        p.cplx(z_det[index], 22)
+    p.add(ctx['k'], 6)
+    p.add(ctx['layers'], 3)
+    for index in reversed(range(NUM_LAYERS)):
+        p.add(ctx['modulation'][index], 2)
+    for index in reversed(range(NUM_LAYERS)):
+        p.add(ctx['perm'][index], 2)
+    p.add(ctx['narrow'], 1)
+    for index in reversed(range(NUM_LAYERS)):
+        p.add(ctx['r_diag'][index], 16)
+    for index in reversed(range(6)):
+        p.cplx(ctx['r_off'][index], 16)
+    for index in reversed(range(NUM_LAYERS)):
+        p.add(ctx['beta'][index], 30)
+    for index in reversed(range(NUM_LAYERS)):
+        p.add(ctx['rho'][index], 30)
+    p.add(ctx['llr_scale'], 8)
+    p.add(ctx['llr_clip'], 7)
+    p.add(ctx['bit_order'], 1)
+    p.add(ctx['ns_mant'], 16)
+    p.add(ctx['ns_exp'], 6)
+    p.add(ctx['job_id'], 8)
+    p.add(ctx['last'], 1)
+    p.add(ctx['pad'], 1)
+    return p.hex()
+
+
+def pack_samples(y):
+    p = Packer()
+    for ant in reversed(range(NUM_ANT)):
+        p.cplx(y[ant], 16)
+    return p.hex()
+
+
+def s16(rng):
+    return rng.randint(-32768, 32767)
+
+
+def random_entry(rng, exponent):
+    return dict(
+        qh=[[(s16(rng), s16(rng)) for _ in range(NUM_ANT)] for _ in range(NUM_LAYERS)],
+        r_diag=[rng.randint(0, 32767) for _ in range(NUM_LAYERS)],
+        r_off=[(s16(rng), s16(rng)) for _ in range(6)],
+        perm=rng.sample(range(NUM_LAYERS), NUM_LAYERS),
+        beta=[rng.getrandbits(30) for _ in range(NUM_LAYERS)],
+        rho=[rng.getrandbits(30) for _ in range(NUM_LAYERS)],
+        ns_mant=rng.getrandbits(16),
+        ns_exp=rng.randint(1, 49),
+        exponent=exponent)
+
+
+def random_samples(rng, scale):
+    if scale == 0:
+        return [(s16(rng), s16(rng)) for _ in range(NUM_ANT)]
+    return [(rng.randint(-scale, scale), rng.randint(-scale, scale)) for _ in range(NUM_ANT)]
+
+
+def groups_of(cfg):
+    return -(-cfg['subcarriers'] // cfg['group_size'])
+
+
+def older(s, t):
+    return 1 <= (t - s) % 256 <= 127
+
+
+def newer(s, t):
+    return 1 <= (s - t) % 256 <= 128
+
+
+def random_cfg(rng, short):
+    layers = rng.randint(1, 4)
+    if short:
+        subcarriers = rng.randint(1, 3)
+        symbols = rng.randint(1, 2)
+    else:
+        subcarriers = rng.randint(1, 30)
+        symbols = rng.randint(1, 3)
+    return model.make_cfg(
+        layers=layers, antennas=rng.randint(layers, 8),
+        modulation=[rng.randint(0, 3) for _ in range(NUM_LAYERS)], k=rng.randint(1, 63),
+        group_size=rng.randint(1, 12), subcarriers=subcarriers, symbols=symbols,
+        llr_scale=rng.getrandbits(8), llr_clip=rng.randint(1, 127), bit_order=rng.randint(0, 1))
+
+
+def build(rng, scenario, job_total):
+    jobs = []
+    beats = []
+    slot = rng.randint(0, 255)
+    exponent = -4
+    for job_id in range(job_total):
+        short = scenario == 'short'
+        cfg = random_cfg(rng, short)
+        if job_id % 7 == 3 and not short:
+            cfg['layers'] = 2
+            cfg['modulation'][0] = cfg['modulation'][1] = rng.randint(0, 1)
+            cfg['k'] = rng.choice([8, 32, 40, 63])
+        groups = groups_of(cfg)
+        count = groups
+        if not short and rng.random() < 0.3:
+            count = rng.randint(0, groups - 1)
+        entries = []
+        for _ in range(count):
+            entries.append(random_entry(rng, exponent))
+            exponent = -4 if exponent == 13 else exponent + 1
+        job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=count, entries=entries)
+        jobs.append(job)
+        res = cfg['subcarriers'] * cfg['symbols']
+        fault = 'none' if short else rng.choice(
+            ['none'] * 6 + ['early_tlast', 'no_tlast', 'extra', 'cut', 'skip', 'stale_before'])
+        scale = rng.choice([0, 0, 300, 4000])
+        if fault == 'skip':
+            job['skipped'] = True
+        else:
+            if fault == 'stale_before':
+                for _ in range(rng.randint(1, 3)):
+                    beats.append(((slot - rng.randint(1, 100)) % 256, rng.randint(0, 1),
+                                  random_samples(rng, 0)))
+            length = res
+            if fault == 'early_tlast' and res > 1:
+                length = rng.randint(1, res - 1)
+            if fault == 'cut' and res > 1:
+                length = rng.randint(1, res - 1)
+            for index in range(length):
+                tlast = int(index == length - 1)
+                if fault in ('no_tlast', 'extra', 'cut'):
+                    tlast = 0
+                beats.append((slot, tlast, random_samples(rng, scale)))
+            if fault == 'extra':
+                for _ in range(rng.randint(1, 3)):
+                    beats.append((slot, rng.randint(0, 1), random_samples(rng, 0)))
+        slot = (slot + 1) % 256
+    # a final clean job closes the stream
+    cfg = random_cfg(rng, True)
+    jobs.append(dict(cfg=cfg, job_id=job_total & 0xFF, slot=slot, count=groups_of(cfg),
+                     entries=[random_entry(rng, 0) for _ in range(groups_of(cfg))]))
+    for index in range(cfg['subcarriers'] * cfg['symbols']):
+        beats.append((slot, int(index == cfg['subcarriers'] * cfg['symbols'] - 1),
+                      random_samples(rng, 0)))
+    return jobs, beats
+
+
+def vector(job, entry, y, last, pad):
+    cfg = job['cfg']
+    z = model.rotate(entry, y, cfg)
+    z_det = [z[cfg['layers'] - 1 - j] if j < cfg['layers'] else (0, 0) for j in range(NUM_LAYERS)]
+    ctx = model.context(entry, cfg, job['job_id'], last, pad)
+    return pack_vec(z_det, ctx)
+
+
+def expect(jobs, beats):
+    vectors = []
+    frame_errors = 0
+    skips = 0
+    next_job = 0
+    job = None
+    for slot, tlast, y in beats:
+        while True:
+            if job is not None:
+                cfg = job['cfg']
+                if slot != job['slot']:
+                    vectors.append(vector(job, model.zero_entry(), [(0, 0)] * NUM_ANT, 1, 1))
+                    frame_errors += 1
+                    job = None
+                    continue
+                group = subcarrier // cfg['group_size']
+                entry = job['entries'][group] if group < job['count'] else model.zero_entry()
+                by_count = subcarrier == cfg['subcarriers'] - 1 and symbol == cfg['symbols'] - 1
+                last = by_count or tlast
+                if tlast != by_count:
+                    frame_errors += 1
+                vectors.append(vector(job, entry, y, int(last), 0))
+                subcarrier += 1
+                if subcarrier == cfg['subcarriers']:
+                    subcarrier = 0
+                    symbol += 1
+                if last:
+                    job = None
+                break
+            candidate = jobs[next_job]
+            if older(slot, candidate['slot']):
+                frame_errors += 1
+                break
+            if newer(slot, candidate['slot']):
+                skips += 1
+                next_job += 1
+                continue
+            job = candidate
+            next_job += 1
+            subcarrier = 0
+            symbol = 0
+    return vectors, frame_errors, skips
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--out', required=True)
+    parser.add_argument('--scenario', default='mixed')
+    parser.add_argument('--jobs', type=int, default=60)
+    parser.add_argument('--seed', type=int, default=1)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    jobs, beats = build(rng, args.scenario, args.jobs)
+    vectors, frame_errors, skips = expect(jobs, beats)
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, 'jobs.txt'), 'w') as f:
+        for job in jobs:
+            f.write('%s %d\n' % (pack_desc(job['cfg'], job['job_id'], job['slot']), job['count']))
+            for entry in job['entries']:
+                f.write('%s\n' % pack_entry(entry))
+    with open(os.path.join(args.out, 'samples.txt'), 'w') as f:
+        for slot, tlast, y in beats:
+            f.write('%x %d %s\n' % (slot, tlast, pack_samples(y)))
+    with open(os.path.join(args.out, 'expected.txt'), 'w') as f:
+        for line in vectors:
+            f.write(line + '\n')
+    with open(os.path.join(args.out, 'counts.txt'), 'w') as f:
+        f.write('%d %d %d %d\n' % (len(jobs), len(beats), len(vectors), frame_errors))
+        f.write('%d\n' % skips)
+
+
+if __name__ == '__main__':
+    main()

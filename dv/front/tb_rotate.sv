@@ -1,0 +1,361 @@
+module tb_rotate;
+
+  import anp_pkg::*;
+
+  localparam int WATCHDOG = 500000;
+
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic tlast;
+    logic [SAMP_DATA_W-1:0] data;
+  } samp_beat_t;
+
+  logic clk;
+  logic rst_n;
+  logic [SAMP_DATA_W-1:0] s_samp_tdata;
+  logic [SAMP_USER_W-1:0] s_samp_tuser;
+  logic s_samp_tlast;
+  logic s_samp_tvalid;
+  logic s_samp_tready;
+  logic regs_rot_enable;
+  logic rot_regs_frame_err;
+  logic rot_regs_job_skip;
+  bank_state_e [NUM_BANKS-1:0] store_bank_state;
+  desc_t [NUM_BANKS-1:0] store_bank_desc;
+  logic [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count;
+  logic rot_store_start;
+  logic rot_store_start_bank;
+  logic rot_store_free;
+  logic rot_store_free_bank;
+  logic rot_store_rd_valid;
+  logic rot_store_rd_bank;
+  logic [GROUP_W-1:0] rot_store_rd_group;
+  grp_entry_t store_rot_rd_entry;
+  logic rot_disp_valid;
+  logic disp_rot_ready;
+  vec_t rot_disp_vec;
+
+  anp_rotate u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_samp_tdata        (s_samp_tdata),
+      .s_samp_tuser        (s_samp_tuser),
+      .s_samp_tlast        (s_samp_tlast),
+      .s_samp_tvalid       (s_samp_tvalid),
+      .s_samp_tready       (s_samp_tready),
+      .regs_rot_enable     (regs_rot_enable),
+      .rot_regs_frame_err  (rot_regs_frame_err),
+      .rot_regs_job_skip   (rot_regs_job_skip),
+      .store_bank_state    (store_bank_state),
+      .store_bank_desc     (store_bank_desc),
+      .store_bank_count    (store_bank_count),
+      .rot_store_start     (rot_store_start),
+      .rot_store_start_bank(rot_store_start_bank),
+      .rot_store_free      (rot_store_free),
+      .rot_store_free_bank (rot_store_free_bank),
+      .rot_store_rd_valid  (rot_store_rd_valid),
+      .rot_store_rd_bank   (rot_store_rd_bank),
+      .rot_store_rd_group  (rot_store_rd_group),
+      .store_rot_rd_entry  (store_rot_rd_entry),
+      .rot_disp_valid      (rot_disp_valid),
+      .disp_rot_ready      (disp_rot_ready),
+      .rot_disp_vec        (rot_disp_vec)
+  );
+
+  // files from the generator
+  desc_t job_desc[$];
+  int job_count[$];
+  int job_first[$];
+  grp_entry_t entries[$];
+  samp_beat_t samples[$];
+  vec_t expected[$];
+  int expected_frame_errors;
+  int expected_skips;
+
+  // store stand-in
+  bank_state_e bank_state[NUM_BANKS];
+  desc_t bank_desc[NUM_BANKS];
+  int bank_count[NUM_BANKS];
+  int bank_first[NUM_BANKS];
+  int next_job;
+
+  int errors;
+  int cycle;
+  int next_sample;
+  int next_vector;
+  int frame_errors;
+  int skips;
+  int valid_pct;
+  int ready_pct;
+  int reset_at;
+  bit reset_done;
+  int first_valid_cycle;
+  int first_accept_cycle;
+  string test_dir;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $fatal(1, "watchdog expired at vector %0d of %0d", next_vector, expected.size());
+      end
+    end
+  end
+
+  task automatic read_files();
+    int file;
+    int jobs;
+    int beats;
+    int vectors;
+    int count;
+    int tlast;
+    logic [SLOT_W-1:0] slot;
+    logic [SAMP_DATA_W-1:0] data;
+    logic [GRP_ENTRY_W-1:0] entry;
+    logic [$bits(desc_t)-1:0] desc;
+    logic [$bits(vec_t)-1:0] vec;
+
+    file = $fopen({test_dir, "/counts.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "no %s/counts.txt", test_dir);
+    end
+    void'($fscanf(
+        file, "%d %d %d %d %d", jobs, beats, vectors, expected_frame_errors, expected_skips
+    ));
+    $fclose(file);
+
+    file = $fopen({test_dir, "/jobs.txt"}, "r");
+    for (int job = 0; job < jobs; job++) begin
+      void'($fscanf(file, "%h %d", desc, count));
+      job_desc.push_back(desc_t'(desc));
+      job_count.push_back(count);
+      job_first.push_back(entries.size());
+      for (int group = 0; group < count; group++) begin
+        void'($fscanf(file, "%h", entry));
+        entries.push_back(grp_entry_t'(entry));
+      end
+    end
+    $fclose(file);
+
+    file = $fopen({test_dir, "/samples.txt"}, "r");
+    for (int beat = 0; beat < beats; beat++) begin
+      void'($fscanf(file, "%h %d %h", slot, tlast, data));
+      samples.push_back('{slot, tlast[0], data});
+    end
+    $fclose(file);
+
+    file = $fopen({test_dir, "/expected.txt"}, "r");
+    for (int index = 0; index < vectors; index++) begin
+      void'($fscanf(file, "%h", vec));
+      expected.push_back(vec_t'(vec));
+    end
+    $fclose(file);
+  endtask
+
+  // bank loading, start and release
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_state[bank] <= BANK_FREE;
+        bank_desc[bank]  <= '0;
+        bank_count[bank] <= 0;
+        bank_first[bank] <= 0;
+      end
+      next_job <= 0;
+    end else begin
+      if (rot_store_start) begin
+        bank_state[rot_store_start_bank] <= BANK_READ;
+      end
+      if (rot_store_free) begin
+        bank_state[rot_store_free_bank] <= BANK_FREE;
+        if (rot_regs_job_skip === 1'bx) begin
+          errors++;
+        end
+      end
+      if (next_job < job_desc.size() && bank_state[next_job%NUM_BANKS] == BANK_FREE &&
+          $urandom_range(
+              0, 3
+          ) == 0) begin
+        bank_state[next_job%NUM_BANKS] <= BANK_READY;
+        bank_desc[next_job%NUM_BANKS] <= job_desc[next_job];
+        bank_count[next_job%NUM_BANKS] <= job_count[next_job];
+        bank_first[next_job%NUM_BANKS] <= job_first[next_job];
+        next_job <= next_job + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      store_bank_state[bank] = bank_state[bank];
+      store_bank_desc[bank]  = bank_desc[bank];
+      store_bank_count[bank] = GCOUNT_W'(bank_count[bank]);
+    end
+  end
+
+  // entry reads, one cycle
+  always @(posedge clk) begin
+    int index;
+    index = bank_first[rot_store_rd_bank] + int'(rot_store_rd_group);
+    if (rot_store_rd_valid) begin
+      if (int'(rot_store_rd_group) >= bank_count[rot_store_rd_bank]) begin
+        $error("cycle %0d read of group %0d beyond the written count", cycle, rot_store_rd_group);
+        errors++;
+        store_rot_rd_entry <= 'x;
+      end else begin
+        store_rot_rd_entry <= entries[index];
+      end
+    end
+  end
+
+  // sample driver
+  initial begin
+    s_samp_tvalid = 1'b0;
+    s_samp_tdata  = '0;
+    s_samp_tuser  = '0;
+    s_samp_tlast  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        s_samp_tvalid <= 1'b0;
+      end else if (s_samp_tvalid && s_samp_tready) begin
+        if (first_accept_cycle < 0) begin
+          first_accept_cycle = cycle;
+        end
+        next_sample++;
+        s_samp_tvalid <= 1'b0;
+      end
+      #1;
+      if (rst_n && next_sample < samples.size() && (s_samp_tvalid || $urandom_range(
+              0, 99
+          ) < valid_pct)) begin
+        s_samp_tvalid <= 1'b1;
+        s_samp_tdata  <= samples[next_sample].data;
+        s_samp_tuser  <= samples[next_sample].slot;
+        s_samp_tlast  <= samples[next_sample].tlast;
+      end
+    end
+  end
+
+  // dispatcher stand-in
+  always @(posedge clk) begin
+    disp_rot_ready <= ($urandom_range(0, 99) < ready_pct);
+    if (rst_n && rot_regs_frame_err) begin
+      frame_errors++;
+    end
+    if (rst_n && rot_regs_job_skip) begin
+      skips++;
+    end
+    if (rst_n && rot_disp_valid && first_valid_cycle < 0) begin
+      first_valid_cycle = cycle;
+    end
+    if (rst_n && rot_disp_valid && disp_rot_ready) begin
+      if (next_vector >= expected.size()) begin
+        $error("cycle %0d unexpected vector", cycle);
+        errors++;
+      end else begin
+        if (rot_disp_vec !== expected[next_vector]) begin
+          $error("cycle %0d vector %0d differs", cycle, next_vector);
+          if (rot_disp_vec.z !== expected[next_vector].z) begin
+            for (int index = 0; index < NUM_LAYERS; index++) begin
+              $display("  z[%0d] %0d %0d, expected %0d %0d", index, rot_disp_vec.z[index].re,
+                       rot_disp_vec.z[index].im, expected[next_vector].z[index].re,
+                       expected[next_vector].z[index].im);
+            end
+          end
+          if (rot_disp_vec.ctx !== expected[next_vector].ctx) begin
+            $display("  ctx %h\n  exp %h", rot_disp_vec.ctx, expected[next_vector].ctx);
+          end
+          errors++;
+        end
+        next_vector++;
+      end
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    regs_rot_enable = 1'b0;
+    errors = 0;
+    frame_errors = 0;
+    skips = 0;
+    next_sample = 0;
+    next_vector = 0;
+    reset_done = 1'b0;
+    first_valid_cycle = -1;
+    first_accept_cycle = -1;
+    if (!$value$plusargs("test_dir=%s", test_dir)) begin
+      test_dir = ".";
+    end
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) begin
+      valid_pct = 100;
+    end
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) begin
+      ready_pct = 100;
+    end
+    if (!$value$plusargs("reset_at=%d", reset_at)) begin
+      reset_at = -1;
+    end
+    read_files();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // ready stays low until enabled
+    repeat (20) @(negedge clk);
+    if (next_sample != 0) begin
+      $error("samples accepted while disabled");
+      errors++;
+    end
+    regs_rot_enable = 1'b1;
+
+    // reset in mid-traffic, then the whole stream again
+    if (reset_at >= 0) begin
+      while (next_vector < reset_at) begin
+        @(negedge clk);
+      end
+      repeat ($urandom_range(0, 7)) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      next_sample = 0;
+      next_vector = 0;
+      frame_errors = 0;
+      skips = 0;
+      rst_n = 1'b1;
+      reset_done = 1'b1;
+    end
+
+    while (next_vector < expected.size() || next_sample < samples.size()) begin
+      @(negedge clk);
+    end
+    repeat (30) @(negedge clk);
+
+    if (frame_errors != expected_frame_errors) begin
+      $error("%0d framing errors, expected %0d", frame_errors, expected_frame_errors);
+      errors++;
+    end
+    if (skips != expected_skips) begin
+      $error("%0d job skips, expected %0d", skips, expected_skips);
+      errors++;
+    end
+    if (rot_disp_valid || bank_state[0] == BANK_READ || bank_state[1] == BANK_READ) begin
+      $error("rotation not idle at the end");
+      errors++;
+    end
+    $display(
+        "rotate: %0d vectors, %0d framing errors, %0d skips, first vector %0d cycles after the first sample",
+        next_vector, frame_errors, skips, first_valid_cycle - first_accept_cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

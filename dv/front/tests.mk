@@ -1,0 +1,31 @@
+TESTS += front_store
+front_store.f        := dv/front/tb_matrix_store.f
+front_store.top      := tb_matrix_store
+front_store.seed     := 1
+
+TESTS += front_ingest
+front_ingest.f       := dv/front/tb_chan_ingest.f
+front_ingest.top     := tb_chan_ingest
+front_ingest.seed    := 1
+
+# generator commands are deferred so that TEST_DIR names the running test
+TESTS += front_rotate
+front_rotate.f        := dv/front/tb_rotate.f
+front_rotate.top      := tb_rotate
+front_rotate.seed     := 1
+front_rotate.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 60 --seed 3
+front_rotate.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_stall
+front_rotate_stall.f        := dv/front/tb_rotate.f
+front_rotate_stall.top      := tb_rotate
+front_rotate_stall.seed     := 2
+front_rotate_stall.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 11
+front_rotate_stall.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
+
+TESTS += front_rotate_short
+front_rotate_short.f        := dv/front/tb_rotate.f
+front_rotate_short.top      := tb_rotate
+front_rotate_short.seed     := 3
+front_rotate_short.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 5
+front_rotate_short.plusargs := +valid_pct=100 +ready_pct=100

@@ -1,0 +1,112 @@
+module anp_chan_ingest_chk
+  import anp_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic        [CHAN_DATA_W-1:0] s_chan_tdata,
+    input logic        [CHAN_USER_W-1:0] s_chan_tuser,
+    input logic                          s_chan_tlast,
+    input logic                          s_chan_tvalid,
+    input logic                          s_chan_tready,
+    input logic                          regs_ingest_enable,
+    input cfg_t                          regs_ingest_cfg,
+    input logic        [   JOB_ID_W-1:0] regs_ingest_job_id,
+    input logic                          ingest_regs_job_start,
+    input logic        [     SLOT_W-1:0] ingest_regs_slot,
+    input logic                          ingest_regs_frame_err,
+    input bank_state_e [  NUM_BANKS-1:0] store_bank_state,
+    input logic                          ingest_store_start,
+    input logic                          ingest_store_start_bank,
+    input desc_t                         ingest_store_desc,
+    input logic                          ingest_store_close,
+    input logic                          ingest_store_close_bank,
+    input logic        [   GCOUNT_W-1:0] ingest_store_groups,
+    input logic                          ingest_qr_valid,
+    input logic                          qr_ingest_ready,
+    input cplx16_t                       ingest_qr_data,
+    input logic        [            4:0] ingest_qr_beat,
+    input logic        [    NOISE_W-1:0] ingest_qr_noise,
+    input mtag_t                         ingest_qr_tag
+);
+
+  logic [4:0] expected_beat_q;
+  mtag_t previous_tag_q;
+  logic qr_fire;
+
+  assign qr_fire = ingest_qr_valid && qr_ingest_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_beat_q <= '0;
+      previous_tag_q  <= '0;
+    end else if (qr_fire) begin
+      expected_beat_q <= ingest_qr_beat + 5'd1;
+      previous_tag_q  <= ingest_qr_tag;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // known outputs
+  a_controls_known :
+  assert property (!$isunknown(
+      {
+        s_chan_tready,
+        ingest_qr_valid,
+        ingest_regs_job_start,
+        ingest_regs_frame_err,
+        ingest_store_start,
+        ingest_store_close
+      }
+  ));
+
+  a_qr_payload_known :
+  assert property (ingest_qr_valid |-> !$isunknown(
+      {ingest_qr_data, ingest_qr_beat, ingest_qr_noise, ingest_qr_tag}
+  ));
+
+  a_messages_known :
+  assert property (ingest_store_start |-> !$isunknown(
+      {ingest_store_start_bank, ingest_store_desc}
+  ));
+
+  a_close_known :
+  assert property (ingest_store_close |-> !$isunknown(
+      {ingest_store_close_bank, ingest_store_groups}
+  ));
+
+  // qr handshake
+  a_qr_hold :
+  assert property (ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid && $stable(
+      {ingest_qr_data, ingest_qr_beat, ingest_qr_noise, ingest_qr_tag}
+  ));
+
+  a_qr_beat_order :
+  assert property (qr_fire |-> ingest_qr_beat == expected_beat_q);
+
+  a_qr_group_steady :
+  assert property (qr_fire && ingest_qr_beat != '0 |-> ingest_qr_tag == previous_tag_q);
+
+  // job start and close
+  a_ready_needs_enable :
+  assert property (!regs_ingest_enable |-> !s_chan_tready);
+
+  a_start_with_beat :
+  assert property (ingest_regs_job_start |-> s_chan_tvalid && s_chan_tready);
+
+  a_start_pairs :
+  assert property (ingest_regs_job_start == ingest_store_start);
+
+  a_start_on_free :
+  assert property (ingest_store_start |-> store_bank_state[ingest_store_start_bank] == BANK_FREE);
+
+  a_start_slot :
+  assert property (ingest_store_start |-> ingest_store_desc.slot == ingest_regs_slot);
+
+  a_close_groups :
+  assert property (ingest_store_close |-> ingest_store_groups != '0);
+
+endmodule

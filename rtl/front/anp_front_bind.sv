@@ -1,0 +1,7 @@
+bind anp_chan_ingest anp_chan_ingest_chk u_chan_ingest_chk (.*);
+
+bind anp_matrix_store anp_matrix_store_chk #(
+    .GROUPS_PER_BANK(GROUPS_PER_BANK)
+) u_matrix_store_chk (.*);
+
+bind anp_rotate anp_rotate_chk u_rotate_chk (.*);

@@ -1,0 +1,161 @@
+module anp_matrix_store
+  import anp_pkg::*;
+#(
+    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      ingest_store_start,
+    input  logic                                      ingest_store_start_bank,
+    input  desc_t                                     ingest_store_desc,
+    input  logic                                      ingest_store_close,
+    input  logic                                      ingest_store_close_bank,
+    input  logic        [ GCOUNT_W-1:0]               ingest_store_groups,
+    input  logic                                      qr_store_valid,
+    input  logic                                      qr_store_bank,
+    input  logic        [  GROUP_W-1:0]               qr_store_group,
+    input  grp_entry_t                                qr_store_entry,
+    input  logic                                      rot_store_start,
+    input  logic                                      rot_store_start_bank,
+    input  logic                                      rot_store_free,
+    input  logic                                      rot_store_free_bank,
+    input  logic                                      rot_store_rd_valid,
+    input  logic                                      rot_store_rd_bank,
+    input  logic        [  GROUP_W-1:0]               rot_store_rd_group,
+    output grp_entry_t                                store_rot_rd_entry,
+    output bank_state_e [NUM_BANKS-1:0]               store_bank_state,
+    output desc_t       [NUM_BANKS-1:0]               store_bank_desc,
+    output logic        [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count
+);
+
+  localparam int ADDR_W = (GROUPS_PER_BANK > 1) ? $clog2(GROUPS_PER_BANK) : 1;
+
+  logic [GRP_ENTRY_W-1:0] bank_rdata[NUM_BANKS];
+  logic read_bank_q;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    bank_state_e state_q;
+    bank_state_e state_d;
+    desc_t desc_q;
+    logic [GCOUNT_W-1:0] count_q;
+    logic [GCOUNT_W-1:0] groups_q;
+    logic closed_q;
+    logic start_hit;
+    logic close_hit;
+    logic write_hit;
+    logic read_hit;
+    logic rot_start_hit;
+    logic free_hit;
+    logic ram_en;
+    logic [ADDR_W-1:0] ram_addr;
+
+    assign start_hit = ingest_store_start && (ingest_store_start_bank == bank[0]);
+    assign close_hit = ingest_store_close && (ingest_store_close_bank == bank[0]);
+    assign write_hit = qr_store_valid && (qr_store_bank == bank[0]);
+    assign read_hit = rot_store_rd_valid && (rot_store_rd_bank == bank[0]);
+    assign rot_start_hit = rot_store_start && (rot_store_start_bank == bank[0]);
+    assign free_hit = rot_store_free && (rot_store_free_bank == bank[0]);
+
+    // ownership states
+    always_comb begin
+      state_d = state_q;
+      case (state_q)
+        BANK_FREE: begin
+          if (start_hit) begin
+            state_d = BANK_FILL;
+          end
+        end
+        BANK_FILL: begin
+          if (closed_q && (count_q == groups_q)) begin
+            state_d = BANK_READY;
+          end
+        end
+        BANK_READY: begin
+          if (free_hit) begin
+            state_d = BANK_FREE;
+          end else if (rot_start_hit) begin
+            state_d = BANK_READ;
+          end
+        end
+        default: begin
+          if (free_hit) begin
+            state_d = BANK_FREE;
+          end
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q <= BANK_FREE;
+      end else begin
+        state_q <= state_d;
+      end
+    end
+
+    // descriptor
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_q <= '0;
+      end else if (start_hit && (state_q == BANK_FREE)) begin
+        desc_q <= ingest_store_desc;
+      end
+    end
+
+    // written groups and close
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else if (start_hit && (state_q == BANK_FREE)) begin
+        count_q <= '0;
+      end else if (write_hit && (state_q == BANK_FILL)) begin
+        count_q <= count_q + GCOUNT_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        closed_q <= 1'b0;
+        groups_q <= '0;
+      end else if (start_hit && (state_q == BANK_FREE)) begin
+        closed_q <= 1'b0;
+        groups_q <= '0;
+      end else if (close_hit && (state_q == BANK_FILL)) begin
+        closed_q <= 1'b1;
+        groups_q <= ingest_store_groups;
+      end
+    end
+
+    // entries
+    assign ram_en   = write_hit || read_hit;
+    assign ram_addr = write_hit ? ADDR_W'(qr_store_group) : ADDR_W'(rot_store_rd_group);
+
+    anp_ram_sp #(
+        .WIDTH(GRP_ENTRY_W),
+        .DEPTH(GROUPS_PER_BANK)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (write_hit),
+        .addr (ram_addr),
+        .wdata(qr_store_entry),
+        .rdata(bank_rdata[bank])
+    );
+
+    assign store_bank_state[bank] = state_q;
+    assign store_bank_desc[bank]  = desc_q;
+    assign store_bank_count[bank] = count_q;
+  end
+
+  // read data follows the bank of the last read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+    end else if (rot_store_rd_valid) begin
+      read_bank_q <= rot_store_rd_bank;
+    end
+  end
+
+  assign store_rot_rd_entry = bank_rdata[read_bank_q];
+
+endmodule

@@ -1,0 +1,105 @@
+module anp_matrix_store_chk
+  import anp_pkg::*;
+#(
+    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      ingest_store_start,
+    input logic                                      ingest_store_start_bank,
+    input desc_t                                     ingest_store_desc,
+    input logic                                      ingest_store_close,
+    input logic                                      ingest_store_close_bank,
+    input logic        [ GCOUNT_W-1:0]               ingest_store_groups,
+    input logic                                      qr_store_valid,
+    input logic                                      qr_store_bank,
+    input logic        [  GROUP_W-1:0]               qr_store_group,
+    input grp_entry_t                                qr_store_entry,
+    input logic                                      rot_store_start,
+    input logic                                      rot_store_start_bank,
+    input logic                                      rot_store_free,
+    input logic                                      rot_store_free_bank,
+    input logic                                      rot_store_rd_valid,
+    input logic                                      rot_store_rd_bank,
+    input logic        [  GROUP_W-1:0]               rot_store_rd_group,
+    input grp_entry_t                                store_rot_rd_entry,
+    input bank_state_e [NUM_BANKS-1:0]               store_bank_state,
+    input desc_t       [NUM_BANKS-1:0]               store_bank_desc,
+    input logic        [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // known controls
+  a_controls_known :
+  assert property (!$isunknown(
+      {
+        ingest_store_start,
+        ingest_store_close,
+        qr_store_valid,
+        rot_store_start,
+        rot_store_free,
+        rot_store_rd_valid
+      }
+  ));
+
+  a_outputs_known :
+  assert property (!$isunknown({store_bank_state, store_bank_desc, store_bank_count}));
+
+  a_write_known :
+  assert property (qr_store_valid |-> !$isunknown({qr_store_bank, qr_store_group, qr_store_entry}));
+
+  // ownership
+  a_start_on_free :
+  assert property (ingest_store_start |-> store_bank_state[ingest_store_start_bank] == BANK_FREE);
+
+  a_close_on_fill :
+  assert property (ingest_store_close |-> store_bank_state[ingest_store_close_bank] == BANK_FILL);
+
+  a_write_on_fill :
+  assert property (qr_store_valid |-> store_bank_state[qr_store_bank] == BANK_FILL);
+
+  a_write_in_range :
+  assert property (qr_store_valid |-> 32'(qr_store_group) < GROUPS_PER_BANK);
+
+  a_read_on_read :
+  assert property (rot_store_rd_valid |-> store_bank_state[rot_store_rd_bank] == BANK_READ);
+
+  a_rot_start_on_ready :
+  assert property (rot_store_start |-> store_bank_state[rot_store_start_bank] == BANK_READY);
+
+  a_free_on_ready_or_read :
+  assert property (rot_store_free |->
+      store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
+
+  a_no_write_and_read :
+  assert property (qr_store_valid && rot_store_rd_valid |-> qr_store_bank != rot_store_rd_bank);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    a_legal_transition :
+    assert property (store_bank_state[bank] != $past(
+        store_bank_state[bank]
+    ) |-> ($past(
+        store_bank_state[bank]
+    ) == BANK_FREE && store_bank_state[bank] == BANK_FILL) || ($past(
+        store_bank_state[bank]
+    ) == BANK_FILL && store_bank_state[bank] == BANK_READY) || ($past(
+        store_bank_state[bank]
+    ) == BANK_READY && store_bank_state[bank] inside {BANK_READ, BANK_FREE}) || ($past(
+        store_bank_state[bank]
+    ) == BANK_READ && store_bank_state[bank] == BANK_FREE));
+
+    a_count_bounded :
+    assert property (32'(store_bank_count[bank]) <= GROUPS_PER_BANK);
+
+    a_count_frozen :
+    assert property (store_bank_state[bank] inside {BANK_READY, BANK_READ} |=>
+        store_bank_state[bank] == BANK_FREE || $stable(
+        store_bank_count[bank]
+    ));
+  end
+
+endmodule

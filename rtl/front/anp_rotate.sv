@@ -1,0 +1,436 @@
+module anp_rotate
+  import anp_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic        [SAMP_DATA_W-1:0]               s_samp_tdata,
+    input  logic        [SAMP_USER_W-1:0]               s_samp_tuser,
+    input  logic                                        s_samp_tlast,
+    input  logic                                        s_samp_tvalid,
+    output logic                                        s_samp_tready,
+    input  logic                                        regs_rot_enable,
+    output logic                                        rot_regs_frame_err,
+    output logic                                        rot_regs_job_skip,
+    input  bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
+    input  desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
+    input  logic        [  NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
+    output logic                                        rot_store_start,
+    output logic                                        rot_store_start_bank,
+    output logic                                        rot_store_free,
+    output logic                                        rot_store_free_bank,
+    output logic                                        rot_store_rd_valid,
+    output logic                                        rot_store_rd_bank,
+    output logic        [    GROUP_W-1:0]               rot_store_rd_group,
+    input  grp_entry_t                                  store_rot_rd_entry,
+    output logic                                        rot_disp_valid,
+    input  logic                                        disp_rot_ready,
+    output vec_t                                        rot_disp_vec
+);
+
+  localparam int FIFO_DEPTH = 6;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic  bank;
+    vctx_t ctx;
+  } ctx_entry_t;
+
+  typedef cplxz_t [NUM_LAYERS-1:0] z_vec_t;
+
+  typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [K_W-1:0] k;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [JOB_ID_W-1:0] job_id;
+  } job_fields_t;
+
+  // slot order against the next bank
+  logic [SLOT_W-1:0] beat_slot;
+  desc_t next_desc;
+  logic next_ready;
+  logic [SLOT_W-1:0] slot_behind;
+  logic [SLOT_W-1:0] slot_ahead;
+  logic slot_older;
+  logic slot_newer;
+  logic slot_equal;
+  logic job_slot_match;
+
+  // job state
+  logic job_open_q;
+  logic job_bank_q;
+  logic next_bank_q;
+  desc_t job_desc_q;
+  logic [GCOUNT_W-1:0] job_count_q;
+  logic [SUBC_W-1:0] last_subcarrier_q;
+  logic [SYMB_W-1:0] last_symbol_q;
+  logic [SUBC_W-1:0] subcarrier_q;
+  logic [GSIZE_W-1:0] group_offset_q;
+  logic [GCOUNT_W-1:0] group_q;
+  logic [SYMB_W-1:0] symbol_q;
+
+  // per-cycle decisions
+  logic active;
+  logic [COUNT_W-1:0] ctx_count;
+  logic issue_ok;
+  logic beat_fire;
+  logic issue_re;
+  logic pad_issue;
+  logic issue;
+  logic drop_beat;
+  logic job_start;
+  logic skip;
+  logic last_by_count;
+  logic re_last;
+  logic job_end;
+  logic zero_group;
+  logic frame_err;
+  logic pop;
+  logic free_last;
+
+  // first pipeline stage
+  logic issued_q;
+  logic second_q;
+  cplx16_t [NUM_ANT-1:0] y_s1;
+  logic zero_s1;
+  logic last_s1;
+  logic pad_s1;
+  logic bank_s1;
+  job_fields_t job_s1;
+  grp_entry_t entry_s1;
+  vctx_t ctx_s1;
+  ctx_entry_t ctx_push;
+
+  // datapath
+  logic mult_valid;
+  cplx16_t [1:0][NUM_ANT-1:0] mult_qh;
+  logic mult_rot_valid;
+  z_vec_t mult_rot_z;
+
+  // output queues
+  logic z_pop_valid;
+  ctx_entry_t ctx_pop;
+  z_vec_t z_pop;
+
+  // the issue credit keeps both queues from filling, and they pop together
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ctx_push_ready;
+  logic z_push_ready;
+  logic ctx_pop_valid;
+  logic [COUNT_W-1:0] z_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic grp_entry_t zero_entry();
+    grp_entry_t entry;
+    entry = '0;
+    for (int step = 0; step < NUM_LAYERS; step++) begin
+      entry.perm[step] = PERM_W'(step);
+    end
+    return entry;
+  endfunction
+
+  // index of R(row, col), row < col, in the step-order list
+  function automatic int offdiag_index(input int row, input int col);
+    if (row == 0) begin
+      return col - 1;
+    end else if (row == 1) begin
+      return col + 1;
+    end
+    return 5;
+  endfunction
+
+  // twice the complex points of a constellation
+  function automatic logic [9:0] narrow_limit(input mod_e modulation);
+    case (modulation)
+      MOD_QPSK:  narrow_limit = 10'd8;
+      MOD_QAM16: narrow_limit = 10'd32;
+      MOD_QAM64: narrow_limit = 10'd128;
+      default:   narrow_limit = 10'd512;
+    endcase
+  endfunction
+
+  assign beat_slot = s_samp_tuser;
+  assign next_desc = store_bank_desc[next_bank_q];
+  assign next_ready = (store_bank_state[next_bank_q] == BANK_READY);
+  assign slot_behind = next_desc.slot - beat_slot;
+  assign slot_ahead = beat_slot - next_desc.slot;
+  assign slot_older = (slot_behind != '0) && !slot_behind[SLOT_W-1];
+  assign slot_newer = (slot_ahead != '0) && (slot_ahead <= SLOT_W'(1 << (SLOT_W - 1)));
+  assign slot_equal = (slot_ahead == '0);
+  assign job_slot_match = (beat_slot == job_desc_q.slot);
+
+  // one issue every two cycles, and only with room for the result
+  assign issue_ok = !issued_q && (ctx_count < COUNT_W'(FIFO_DEPTH));
+  assign active = regs_rot_enable && s_samp_tvalid;
+
+  always_comb begin
+    s_samp_tready = 1'b0;
+    if (regs_rot_enable) begin
+      if (job_open_q) begin
+        s_samp_tready = job_slot_match && issue_ok;
+      end else begin
+        s_samp_tready = next_ready && slot_older;
+      end
+    end
+  end
+
+  assign beat_fire = s_samp_tvalid && s_samp_tready;
+  assign issue_re = beat_fire && job_open_q;
+  assign drop_beat = beat_fire && !job_open_q;
+  assign pad_issue = active && job_open_q && !job_slot_match && issue_ok;
+  assign issue = issue_re || pad_issue;
+  assign job_start = active && !job_open_q && next_ready && slot_equal;
+  assign pop = z_pop_valid && disp_rot_ready;
+  assign free_last = pop && ctx_pop.ctx.last;
+
+  // a skip waits while the free port is taken
+  assign skip = active && !job_open_q && next_ready && slot_newer && !free_last;
+
+  assign last_by_count = (subcarrier_q == last_subcarrier_q) && (symbol_q == last_symbol_q);
+  assign re_last = last_by_count || s_samp_tlast;
+  assign job_end = pad_issue || (issue_re && re_last);
+  assign zero_group = (group_q >= job_count_q);
+  assign frame_err = drop_beat || pad_issue || (issue_re && (s_samp_tlast != last_by_count));
+
+  // job state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open_q <= 1'b0;
+      job_bank_q <= 1'b0;
+      next_bank_q <= 1'b0;
+      job_desc_q <= '0;
+      job_count_q <= '0;
+      last_subcarrier_q <= '0;
+      last_symbol_q <= '0;
+    end else if (job_start) begin
+      job_open_q <= 1'b1;
+      job_bank_q <= next_bank_q;
+      next_bank_q <= !next_bank_q;
+      job_desc_q <= next_desc;
+      job_count_q <= store_bank_count[next_bank_q];
+      last_subcarrier_q <= next_desc.cfg.subcarriers - SUBC_W'(1);
+      last_symbol_q <= next_desc.cfg.symbols - SYMB_W'(1);
+    end else if (skip) begin
+      next_bank_q <= !next_bank_q;
+    end else if (job_end) begin
+      job_open_q <= 1'b0;
+    end
+  end
+
+  // subcarrier, group and symbol counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      subcarrier_q <= '0;
+      group_offset_q <= '0;
+      group_q <= '0;
+      symbol_q <= '0;
+    end else if (job_start) begin
+      subcarrier_q <= '0;
+      group_offset_q <= '0;
+      group_q <= '0;
+      symbol_q <= '0;
+    end else if (issue_re) begin
+      if (subcarrier_q == last_subcarrier_q) begin
+        subcarrier_q <= '0;
+        group_offset_q <= '0;
+        group_q <= '0;
+        symbol_q <= symbol_q + SYMB_W'(1);
+      end else begin
+        subcarrier_q <= subcarrier_q + SUBC_W'(1);
+        if (group_offset_q == job_desc_q.cfg.group_size - GSIZE_W'(1)) begin
+          group_offset_q <= '0;
+          group_q <= group_q + GCOUNT_W'(1);
+        end else begin
+          group_offset_q <= group_offset_q + GSIZE_W'(1);
+        end
+      end
+    end
+  end
+
+  // entry read
+  assign rot_store_rd_valid = issue_re && !zero_group;
+  assign rot_store_rd_bank  = job_bank_q;
+  assign rot_store_rd_group = GROUP_W'(group_q);
+
+  // first stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+      second_q <= 1'b0;
+    end else begin
+      issued_q <= issue;
+      second_q <= issued_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        if (pad_issue || (ANT_W'(ant) >= job_desc_q.cfg.antennas)) begin
+          y_s1[ant] <= '0;
+        end else begin
+          y_s1[ant] <= s_samp_tdata[ant*CPLX_W+:CPLX_W];
+        end
+      end
+      zero_s1 <= pad_issue || zero_group;
+      last_s1 <= pad_issue || re_last;
+      pad_s1 <= pad_issue;
+      bank_s1 <= job_bank_q;
+      job_s1 <= '{
+          layers: job_desc_q.cfg.layers,
+          modulation: job_desc_q.cfg.modulation,
+          k: job_desc_q.cfg.k,
+          llr_scale: job_desc_q.cfg.llr_scale,
+          llr_clip: job_desc_q.cfg.llr_clip,
+          bit_order: job_desc_q.cfg.bit_order,
+          job_id: job_desc_q.job_id
+      };
+    end
+  end
+
+  // entry stays on the read port for both phases
+  assign entry_s1 = zero_s1 ? zero_entry() : store_rot_rd_entry;
+
+  // context in detection order
+  always_comb begin
+    logic [LAYERS_W-1:0] layers;
+    int step;
+    int row;
+    int col;
+    int level[NUM_OFFDIAG];
+    int other[NUM_OFFDIAG];
+
+    step = 0;
+    row = 0;
+    col = 0;
+    level = '{1, 2, 2, 3, 3, 3};
+    other = '{0, 0, 1, 0, 1, 2};
+    layers = job_s1.layers;
+
+    ctx_s1 = '0;
+    ctx_s1.k = job_s1.k;
+    ctx_s1.layers = layers;
+    ctx_s1.llr_scale = job_s1.llr_scale;
+    ctx_s1.llr_clip = job_s1.llr_clip;
+    ctx_s1.bit_order = job_s1.bit_order;
+    ctx_s1.ns_mant = entry_s1.ns_mant;
+    ctx_s1.ns_exp = entry_s1.ns_exp;
+    ctx_s1.job_id = job_s1.job_id;
+    ctx_s1.last = last_s1;
+    ctx_s1.pad = pad_s1;
+
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      if (LAYERS_W'(index) < layers) begin
+        step = int'(layers) - 1 - index;
+        ctx_s1.r_diag[index] = entry_s1.r_diag[step];
+        ctx_s1.beta[index] = entry_s1.beta[step];
+        ctx_s1.rho[index] = entry_s1.rho[step];
+        ctx_s1.perm[index] = entry_s1.perm[step];
+        ctx_s1.modulation[index] = job_s1.modulation[entry_s1.perm[step]];
+      end
+    end
+
+    for (int index = 0; index < NUM_OFFDIAG; index++) begin
+      if (LAYERS_W'(level[index]) < layers) begin
+        row = int'(layers) - 1 - level[index];
+        col = int'(layers) - 1 - other[index];
+        ctx_s1.r_off[index] = entry_s1.r_off[offdiag_index(row, col)];
+      end
+    end
+
+    ctx_s1.narrow = (layers == LAYERS_W'(2)) &&
+        (10'(job_s1.k) >= narrow_limit(ctx_s1.modulation[0]));
+  end
+
+  assign ctx_push   = '{bank: bank_s1, ctx: ctx_s1};
+
+  // rows 0 and 1 in the first phase, 2 and 3 in the second
+  assign mult_valid = issued_q || second_q;
+
+  always_comb begin
+    for (int row = 0; row < 2; row++) begin
+      int step;
+      step = second_q ? row + 2 : row;
+      if (LAYERS_W'(step) < job_s1.layers) begin
+        mult_qh[row] = entry_s1.qh[step];
+      end else begin
+        mult_qh[row] = '0;
+      end
+    end
+  end
+
+  anp_rotate_mult u_mult (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rot_mult_valid   (mult_valid),
+      .rot_mult_phase   (second_q),
+      .rot_mult_qh      (mult_qh),
+      .rot_mult_y       (y_s1),
+      .rot_mult_exponent(entry_s1.exponent),
+      .mult_rot_valid   (mult_rot_valid),
+      .mult_rot_z       (mult_rot_z)
+  );
+
+  // contexts wait beside the results
+  anp_fifo #(
+      .WIDTH($bits(ctx_entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_ctx_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(issued_q),
+      .push_ready(ctx_push_ready),
+      .push_data (ctx_push),
+      .pop_valid (ctx_pop_valid),
+      .pop_ready (pop),
+      .pop_data  (ctx_pop),
+      .count     (ctx_count)
+  );
+
+  anp_fifo #(
+      .WIDTH($bits(z_vec_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_z_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mult_rot_valid),
+      .push_ready(z_push_ready),
+      .push_data (mult_rot_z),
+      .pop_valid (z_pop_valid),
+      .pop_ready (pop),
+      .pop_data  (z_pop),
+      .count     (z_count)
+  );
+
+  assign rot_disp_valid = z_pop_valid;
+
+  // detection order, z[j] is step layers-1-j
+  always_comb begin
+    rot_disp_vec.ctx = ctx_pop.ctx;
+    rot_disp_vec.z   = '0;
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      if (LAYERS_W'(index) < ctx_pop.ctx.layers) begin
+        rot_disp_vec.z[index] = z_pop[int'(ctx_pop.ctx.layers)-1-index];
+      end
+    end
+  end
+
+  // bank release and start
+  assign rot_store_start = job_start;
+  assign rot_store_start_bank = next_bank_q;
+  assign rot_store_free = free_last || skip;
+  assign rot_store_free_bank = free_last ? ctx_pop.bank : next_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_regs_frame_err <= 1'b0;
+      rot_regs_job_skip  <= 1'b0;
+    end else begin
+      rot_regs_frame_err <= frame_err;
+      rot_regs_job_skip  <= skip;
+    end
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+module anp_rotate_chk
+  import anp_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic        [SAMP_DATA_W-1:0]               s_samp_tdata,
+    input logic        [SAMP_USER_W-1:0]               s_samp_tuser,
+    input logic                                        s_samp_tlast,
+    input logic                                        s_samp_tvalid,
+    input logic                                        s_samp_tready,
+    input logic                                        regs_rot_enable,
+    input logic                                        rot_regs_frame_err,
+    input logic                                        rot_regs_job_skip,
+    input bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
+    input desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
+    input logic        [  NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
+    input logic                                        rot_store_start,
+    input logic                                        rot_store_start_bank,
+    input logic                                        rot_store_free,
+    input logic                                        rot_store_free_bank,
+    input logic                                        rot_store_rd_valid,
+    input logic                                        rot_store_rd_bank,
+    input logic        [    GROUP_W-1:0]               rot_store_rd_group,
+    input grp_entry_t                                  store_rot_rd_entry,
+    input logic                                        rot_disp_valid,
+    input logic                                        disp_rot_ready,
+    input vec_t                                        rot_disp_vec
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // known outputs
+  a_controls_known :
+  assert property (!$isunknown(
+      {
+        s_samp_tready,
+        rot_regs_frame_err,
+        rot_regs_job_skip,
+        rot_store_start,
+        rot_store_free,
+        rot_store_rd_valid,
+        rot_disp_valid
+      }
+  ));
+
+  a_vec_known :
+  assert property (rot_disp_valid |-> !$isunknown(rot_disp_vec));
+
+  a_read_known :
+  assert property (rot_store_rd_valid |-> !$isunknown({rot_store_rd_bank, rot_store_rd_group}));
+
+  a_bank_known :
+  assert property (rot_store_start || rot_store_free |-> !$isunknown(
+      {rot_store_start_bank, rot_store_free_bank}
+  ));
+
+  // dispatcher handshake
+  a_disp_hold :
+  assert property (rot_disp_valid && !disp_rot_ready |=> rot_disp_valid && $stable(rot_disp_vec));
+
+  a_pad_is_last :
+  assert property (rot_disp_valid && rot_disp_vec.ctx.pad |-> rot_disp_vec.ctx.last &&
+      rot_disp_vec.z == '0);
+
+  // store use
+  a_ready_needs_enable :
+  assert property (!regs_rot_enable |-> !s_samp_tready);
+
+  a_read_spacing :
+  assert property (rot_store_rd_valid |=> !rot_store_rd_valid);
+
+  a_read_on_read :
+  assert property (rot_store_rd_valid |-> store_bank_state[rot_store_rd_bank] == BANK_READ);
+
+  a_start_on_ready :
+  assert property (rot_store_start |-> store_bank_state[rot_store_start_bank] == BANK_READY);
+
+  a_free_owned :
+  assert property (rot_store_free |->
+      store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
+
+  a_start_other_bank :
+  assert property (rot_store_start && rot_store_free |-> rot_store_start_bank != rot_store_free_bank);
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/front/anp_chan_ingest.sv
+rtl/front/anp_matrix_store.sv
+rtl/front/anp_rotate_mult.sv
+rtl/front/anp_rotate.sv
