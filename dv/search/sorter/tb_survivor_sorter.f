@@ -1,0 +1,7 @@
+rtl/anp_pkg.sv
+rtl/search/anp_batcher_merge.sv
+rtl/search/anp_feedback_merge.sv
+rtl/search/anp_survivor_sorter.sv
+rtl/search/anp_survivor_sorter_chk.sv
+rtl/search/anp_survivor_sorter_bind.sv
+dv/search/sorter/tb_survivor_sorter.sv

@@ -1,0 +1,28 @@
+# survivor sorter
+TESTS += sorter_c4
+sorter_c4.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c4.top      := tb_survivor_sorter
+sorter_c4.seed     := 1
+sorter_c4.params   := CHILDREN=4 KMAX=32
+sorter_c4.plusargs := +seed=1
+
+TESTS += sorter_c8
+sorter_c8.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c8.top      := tb_survivor_sorter
+sorter_c8.seed     := 2
+sorter_c8.params   := CHILDREN=8 KMAX=32
+sorter_c8.plusargs := +seed=2
+
+TESTS += sorter_c2
+sorter_c2.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c2.top      := tb_survivor_sorter
+sorter_c2.seed     := 3
+sorter_c2.params   := CHILDREN=2 KMAX=32
+sorter_c2.plusargs := +seed=3
+
+TESTS += sorter_kmax4
+sorter_kmax4.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_kmax4.top      := tb_survivor_sorter
+sorter_kmax4.seed     := 4
+sorter_kmax4.params   := CHILDREN=4 KMAX=4
+sorter_kmax4.plusargs := +seed=4
