@@ -68,3 +68,16 @@ test: $(addprefix run-,$(TESTS))
 .PHONY: clean
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f
+
+# proofs, outside the per-landing checks until every unit runs at the top level
+FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "formal $$name: passed"; \
+	  else echo "formal $$name: FAILED, see $(BUILD)/formal/$$name.log"; status=1; fi; \
+	done; exit $$status
