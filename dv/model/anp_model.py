@@ -1,0 +1,904 @@
+import math
+
+NUM_ANT = 8
+NUM_LAYERS = 4
+NUM_LEVELS = 8
+PED_MAX = 0xFFFF
+PED_SHIFT = 17
+NULL_NORM = 1 << 10
+
+AXIS_POINTS = (2, 4, 8, 16)
+NORM_CONST = (46341, 20724, 10112, 5026)
+
+isqrt = math.isqrt
+
+
+# fixed-point helpers
+
+def rnd(x, k):
+    return (x + (1 << (k - 1))) >> k
+
+
+def sat(x, n):
+    top = (1 << (n - 1)) - 1
+    return max(-top - 1, min(top, x))
+
+
+def usat(x, n):
+    return max(0, min((1 << n) - 1, x))
+
+
+def bitlen(x):
+    return x.bit_length()
+
+
+def _seed(i):
+    # largest r with (r - 0.5)^2 <= 2^36 / (i + 0.5), found exactly
+    r = isqrt((1 << 39) // (2 * i + 1)) // 2 + 2
+    while (2 * r - 1) ** 2 * (2 * i + 1) > (1 << 39):
+        r -= 1
+    return r
+
+
+SEED = {i: _seed(i) for i in range(16, 64)}
+
+
+def rsqrt(x):
+    assert x >= 1
+    s = (34 - x.bit_length()) // 2
+    m = x << (2 * s) if s >= 0 else x >> (-2 * s)
+    y = SEED[m >> 28]
+    mm = m >> 17
+    for _ in range(2):
+        t = (y * y) >> 16
+        w = (mm * t) >> 15
+        d = max(0, 3 * (1 << 16) - w)
+        y = (y * d) >> 17
+    return y, s
+
+
+# configuration
+
+def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
+             subcarriers=12, symbols=1, llr_scale=16, llr_clip=127, bit_order=0):
+    return dict(layers=layers, antennas=antennas, modulation=list(modulation), k=k,
+                group_size=group_size, subcarriers=subcarriers, symbols=symbols,
+                llr_scale=llr_scale, llr_clip=llr_clip, bit_order=bit_order)
+
+
+# qr unit
+
+def zero_entry():
+    return dict(qh=[[(0, 0)] * NUM_ANT for _ in range(NUM_LAYERS)],
+                r_diag=[0] * 4, r_off=[(0, 0)] * 6, perm=[0, 1, 2, 3],
+                beta=[0] * 4, rho=[0] * 4, ns_mant=0, ns_exp=0, exponent=0)
+
+
+OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+OFF_INDEX = {pair: n for n, pair in enumerate(OFF_PAIRS)}
+
+
+def qr_group(h, noise, cfg):
+    n_lay = cfg['layers']
+    n_ant = cfg['antennas']
+    mods = cfg['modulation']
+
+    # scaling
+    a24 = [[(0, 0)] * NUM_LAYERS for _ in range(12)]
+    sigma = isqrt(noise << 26)
+    for l in range(n_lay):
+        c = NORM_CONST[mods[l]]
+        for a in range(n_ant):
+            re, im = h[a][l]
+            a24[a][l] = (rnd(re * c, 8), rnd(im * c, 8))
+        a24[8 + l][l] = (rnd(sigma * c, 16), 0)
+
+    # exponent
+    power = 0
+    for l in range(n_lay):
+        col = sum((v[0] >> 8) ** 2 + (v[1] >> 8) ** 2 for v in (a24[i][l] for i in range(12)))
+        power = max(power, col)
+    g = 0 if power == 0 else (28 - bitlen(power)) // 2
+
+    # working matrix
+    def norm(v):
+        if g >= 6:
+            return sat(v << (g - 6), 18)
+        return sat(rnd(v, 6 - g), 18)
+
+    a = [[(norm(a24[i][l][0]), norm(a24[i][l][1])) for l in range(NUM_LAYERS)] for i in range(12)]
+    a_norm = [row[:] for row in a]
+    nu = [sum(a[i][l][0] ** 2 + a[i][l][1] ** 2 for i in range(12)) for l in range(NUM_LAYERS)]
+    bias = [(a[8 + l][l][0] ** 2) >> 4 for l in range(NUM_LAYERS)]
+
+    # column steps
+    q_full = [[(0, 0)] * 12 for _ in range(NUM_LAYERS)]
+    r_row = [dict() for _ in range(NUM_LAYERS)]
+    r_diag = [0] * 4
+    perm = [0, 1, 2, 3]
+    beta = [0] * 4
+    rho = [0] * 4
+    remaining = list(range(n_lay))
+    for k in range(n_lay):
+        p = min(remaining, key=lambda l: (nu[l], l))
+        perm[k] = p
+        remaining.remove(p)
+        n = sum(a[i][p][0] ** 2 + a[i][p][1] ** 2 for i in range(12))
+        if n < NULL_NORM:
+            for l in remaining:
+                r_row[k][l] = (0, 0)
+            continue
+        y, s = rsqrt(n)
+        q = [(sat(rnd(a[i][p][0] * y, 18 - s), 16), sat(rnd(a[i][p][1] * y, 18 - s), 16))
+             for i in range(12)]
+        q_full[k] = q
+        diag = sum(q[i][0] * a[i][p][0] + q[i][1] * a[i][p][1] for i in range(12))
+        r_diag[k] = usat(rnd(diag, 16), 15)
+        for l in remaining:
+            re = sum(q[i][0] * a[i][l][0] + q[i][1] * a[i][l][1] for i in range(12))
+            im = sum(q[i][0] * a[i][l][1] - q[i][1] * a[i][l][0] for i in range(12))
+            r = (sat(rnd(re, 16), 16), sat(rnd(im, 16), 16))
+            r_row[k][l] = r
+            for i in range(12):
+                pr = q[i][0] * r[0] - q[i][1] * r[1]
+                pi = q[i][0] * r[1] + q[i][1] * r[0]
+                a[i][l] = (sat(a[i][l][0] - rnd(pr, 12), 18), sat(a[i][l][1] - rnd(pi, 12), 18))
+            nu[l] = max(0, nu[l] - ((r[0] ** 2 + r[1] ** 2) << 4))
+        beta[k] = min(bias[p], r_diag[k] ** 2)
+        rho[k] = r_diag[k] ** 2 - beta[k]
+
+    r_full = [[(0, 0)] * 4 for _ in range(4)]
+    for k in range(n_lay):
+        r_full[k][k] = (r_diag[k], 0)
+        for j in range(k + 1, n_lay):
+            r_full[k][j] = r_row[k][perm[j]]
+    r_off = [r_full[k][j] for k, j in OFF_PAIRS]
+
+    # noise scale
+    if noise == 0:
+        ns_mant, ns_exp = 0xFFFF, 0
+    else:
+        y, s = rsqrt(noise)
+        ns_mant = usat((y * y) >> 16, 16)
+        ns_exp = 41 + 2 * g - 2 * s
+
+    return dict(qh=[q_full[k][:NUM_ANT] for k in range(NUM_LAYERS)], r_diag=r_diag, r_off=r_off,
+                perm=perm, beta=beta, rho=rho, ns_mant=ns_mant, ns_exp=ns_exp, exponent=g,
+                q_full=q_full, r_full=r_full, a24=a24, a_norm=a_norm, a_final=a, bias=bias)
+
+
+# rotation
+
+def rotate(entry, y, cfg):
+    n_lay = cfg['layers']
+    n_ant = cfg['antennas']
+    shift = 14 - entry['exponent']
+    z = [(0, 0)] * NUM_LAYERS
+    for k in range(n_lay):
+        re = im = 0
+        for a in range(n_ant):
+            qr_, qi = entry['qh'][k][a]
+            yr, yi = y[a]
+            re += qr_ * yr + qi * yi
+            im += qr_ * yi - qi * yr
+        z[k] = (sat(rnd(re, shift), 22), sat(rnd(im, shift), 22))
+    return z
+
+
+def narrow_flag(n_lay, k, mod_top):
+    return int(n_lay == 2 and k >= 2 * AXIS_POINTS[mod_top] ** 2)
+
+
+def context(entry, cfg, job_id, last, pad):
+    n_lay = cfg['layers']
+    ctx = dict(k=cfg['k'], layers=n_lay, modulation=[0] * 4, perm=[0] * 4, narrow=0,
+               r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
+               llr_scale=cfg['llr_scale'], llr_clip=cfg['llr_clip'], bit_order=cfg['bit_order'],
+               ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'], job_id=job_id,
+               last=int(last), pad=int(pad))
+    for j in range(n_lay):
+        k = n_lay - 1 - j
+        layer = entry['perm'][k]
+        ctx['perm'][j] = layer
+        ctx['modulation'][j] = cfg['modulation'][layer]
+        ctx['r_diag'][j] = entry['r_diag'][k]
+        ctx['beta'][j] = entry['beta'][k]
+        ctx['rho'][j] = entry['rho'][k]
+        for jj in range(j):
+            ctx['r_off'][det_off(j, jj)] = entry['r_off'][OFF_INDEX[(k, n_lay - 1 - jj)]]
+    if n_lay >= 1:
+        ctx['narrow'] = narrow_flag(n_lay, cfg['k'], ctx['modulation'][0])
+    return ctx
+
+
+def det_off(j, jj):
+    # r_off position of Rd(j, jj) with jj < j
+    return j * (j - 1) // 2 + jj
+
+
+def det_order(z, layers):
+    return [z[layers - 1 - j] if j < layers else (0, 0) for j in range(NUM_LAYERS)]
+
+
+# search
+
+def invalid_entry(slot=0, rank=0):
+    return dict(invalid=1, ped=PED_MAX, parent_slot=slot, child_rank=rank,
+                x=[(0, 0)] * 4, u_im=0)
+
+
+def root_list(k):
+    root = dict(invalid=0, ped=0, parent_slot=0, child_rank=0, x=[(0, 0)] * 4, u_im=0)
+    return [root] + [invalid_entry(i) for i in range(1, k)]
+
+
+def axis_order(w, rho, s_max):
+    count = sum(1 for t in range(-(s_max - 1), s_max, 2) if w > rho * t)
+    s0 = -s_max + 2 * count
+    up = w > rho * s0
+    order = [s0]
+    for d in range(2, 2 * s_max + 1, 2):
+        for s in ((s0 + d, s0 - d) if up else (s0 - d, s0 + d)):
+            if -s_max <= s <= s_max:
+                order.append(s)
+    return order
+
+
+def level_width(level):
+    return 8 if level < 2 else 4
+
+
+def level_cap(ctx, level):
+    if level < 2:
+        return 8
+    if level == 2 and ctx['narrow']:
+        return 2
+    return 4
+
+
+def residual(ctx, z_det, j, x):
+    re, im = z_det[j]
+    for jj in range(j):
+        rr, ri = ctx['r_off'][det_off(j, jj)]
+        xr, xi = x[jj]
+        re -= rr * xr - ri * xi
+        im -= rr * xi + ri * xr
+    return sat(re, 22), sat(im, 22)
+
+
+def children(ctx, z_det, level, parent, slot):
+    width = level_width(level)
+    j = level // 2
+    imag = level % 2
+    if parent['invalid']:
+        return [invalid_entry(slot, rank) for rank in range(width)]
+    if j >= ctx['layers']:
+        child = dict(parent, parent_slot=slot, child_rank=0, x=list(parent['x']))
+        return [child] + [invalid_entry(slot, rank) for rank in range(1, width)]
+
+    if imag:
+        v0 = parent['u_im']
+        u_im = parent['u_im']
+    else:
+        v0, u_im = residual(ctx, z_det, j, parent['x'])
+    r = ctx['r_diag'][j]
+    beta = ctx['beta'][j]
+    rho = ctx['rho'][j]
+    p_axis = AXIS_POINTS[ctx['modulation'][j]]
+    s_max = p_axis - 1
+    order = axis_order(v0 * r, rho, s_max)
+    count = min(level_cap(ctx, level), p_axis)
+
+    out = []
+    for rank in range(width):
+        if rank >= count:
+            out.append(invalid_entry(slot, rank))
+            continue
+        s = order[rank]
+        e = v0 - r * s
+        delta = e * e + beta * (s_max * s_max - s * s)
+        ped = min(PED_MAX, parent['ped'] + min(PED_MAX, delta >> PED_SHIFT))
+        x = list(parent['x'])
+        x[j] = (x[j][0], s) if imag else (s, x[j][1])
+        out.append(dict(invalid=0, ped=ped, parent_slot=slot, child_rank=rank, x=x, u_im=u_im))
+    return out
+
+
+def sort_key(entry):
+    return (entry['invalid'], entry['ped'], entry['parent_slot'], entry['child_rank'])
+
+
+def search_level(ctx, z_det, level, parents):
+    cands = []
+    for slot, parent in enumerate(parents):
+        cands.extend(children(ctx, z_det, level, parent, slot))
+    cands.sort(key=sort_key)
+    return cands[:ctx['k']]
+
+
+def search(ctx, z_det):
+    survivors = root_list(ctx['k'])
+    for level in range(NUM_LEVELS):
+        survivors = search_level(ctx, z_det, level, survivors)
+    return survivors
+
+
+# llr generation
+
+def axis_bits(s, b):
+    bits = [int(s < 0)]
+    m = abs(s)
+    for n in range(1, b):
+        step = 1 << (b - n)
+        bits.append(int(m > step))
+        m = abs(m - step)
+    return bits
+
+
+def layer_bits(sym, modulation, bit_order):
+    b = AXIS_POINTS[modulation].bit_length() - 1
+    bi = axis_bits(sym[0], b)
+    bq = axis_bits(sym[1], b)
+    if bit_order:
+        return bi + bq
+    out = []
+    for n in range(b):
+        out += [bi[n], bq[n]]
+    return out
+
+
+def symbol_bits(ctx, x):
+    # label bits per llr slot, none for unused slots
+    bits = [None] * 32
+    for j in range(ctx['layers']):
+        layer = ctx['perm'][j]
+        for n, bit in enumerate(layer_bits(x[j], ctx['modulation'][j], ctx['bit_order'])):
+            bits[8 * layer + n] = bit
+    return bits
+
+
+def llr(ctx, final, soft=True):
+    valid = [e for e in final if not e['invalid']]
+    ped_sat = int(any(e['ped'] == PED_MAX for e in valid))
+    ml = valid[0]
+    ml_bits = symbol_bits(ctx, ml['x'])
+    hard = [b if b is not None else 0 for b in ml_bits]
+    llrs = [0] * 32
+    clip_count = 0
+    if soft:
+        others = [(e['ped'], symbol_bits(ctx, e['x'])) for e in valid[1:]]
+        clip = ctx['llr_clip']
+        mant, exp, scale = ctx['ns_mant'], ctx['ns_exp'], ctx['llr_scale']
+        for slot, bit in enumerate(ml_bits):
+            if bit is None:
+                continue
+            counter = next((ped for ped, bits in others if bits[slot] != bit), None)
+            if counter is None:
+                mag, clipped = clip, True
+            else:
+                delta = counter - ml['ped']
+                full = (delta * mant * scale + (1 << (exp + 3))) >> (exp + 4)
+                mag, clipped = min(full, clip), full > clip
+            clip_count += clipped
+            llrs[slot] = -mag if bit else mag
+    return dict(llr=llrs, hard=hard, ped_sat=ped_sat, clip_count=clip_count)
+
+
+def detect(entry, y, cfg, job_id=0, last=0, pad=0, soft=True):
+    ctx = context(entry, cfg, job_id, last, pad)
+    z_det = det_order(rotate(entry, y, cfg), cfg['layers'])
+    final = search(ctx, z_det)
+    return llr(ctx, final, soft)
+
+
+# block level
+
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_COMMIT_ERR = 0x018
+REG_JOB_INFO = 0x01C
+REG_CFG0 = 0x020
+REG_CFG1 = 0x024
+REG_CFG2 = 0x028
+REG_STAT_JOB = 0x040
+REG_STAT_CLIP = 0x044
+REG_STAT_SAT = 0x048
+REG_STAT_POP = 0x04C
+
+ID_VALUE = 0x414E5001
+CFG_MASK = {REG_CFG0: 0x1F3FFFF7, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF}
+
+IRQ_CFG_TAKEN = 1 << 0
+IRQ_JOB_DONE = 1 << 1
+IRQ_COMMIT_ERR = 1 << 2
+IRQ_CHAN_FRAME = 1 << 3
+IRQ_SAMP_FRAME = 1 << 4
+IRQ_STATS_OVF = 1 << 5
+IRQ_JOB_SKIPPED = 1 << 6
+IRQ_MASK = 0x7F
+
+BANK_FREE, BANK_FILL, BANK_READY, BANK_READ = range(4)
+STATS_DEPTH = 8
+STAT_MAX = (1 << 24) - 1
+
+DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024)
+
+
+class ScenarioError(Exception):
+    pass
+
+
+def sext(v, n):
+    v &= (1 << n) - 1
+    return v - (1 << n) if v >> (n - 1) else v
+
+
+def unpack_cfg(cfg0, cfg1, cfg2):
+    return dict(layers=cfg0 & 0x7, antennas=(cfg0 >> 4) & 0xF,
+                modulation=[(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)],
+                k=(cfg0 >> 16) & 0x3F, group_size=(cfg0 >> 24) & 0xF, bit_order=(cfg0 >> 28) & 1,
+                subcarriers=cfg1 & 0xFFF, symbols=(cfg1 >> 16) & 0xFF,
+                llr_scale=cfg2 & 0xFF, llr_clip=(cfg2 >> 8) & 0x7F)
+
+
+def pack_cfg(cfg):
+    cfg0 = (cfg['layers'] | cfg['antennas'] << 4 | cfg['k'] << 16 | cfg['group_size'] << 24
+            | cfg['bit_order'] << 28)
+    for n, mod in enumerate(cfg['modulation']):
+        cfg0 |= mod << (8 + 2 * n)
+    cfg1 = cfg['subcarriers'] | cfg['symbols'] << 16
+    cfg2 = cfg['llr_scale'] | cfg['llr_clip'] << 8
+    return cfg0, cfg1, cfg2
+
+
+def commit_errors(cfg, build):
+    reasons = 0
+    n_lay = cfg['layers']
+    if cfg['k'] == 0 or cfg['k'] > build['kmax']:
+        reasons |= 1 << 0
+    if not 1 <= n_lay <= 4 or not 1 <= cfg['antennas'] <= 8:
+        reasons |= 1 << 1
+    if n_lay > cfg['antennas']:
+        reasons |= 1 << 2
+    if not build['qam256'] and any(mod == 3 for mod in cfg['modulation'][:min(n_lay, 4)]):
+        reasons |= 1 << 3
+    if not 1 <= cfg['group_size'] <= 12:
+        reasons |= 1 << 4
+    if cfg['subcarriers'] == 0 or cfg['symbols'] == 0:
+        reasons |= 1 << 5
+    if cfg['subcarriers'] > cfg['group_size'] * build['groups_per_bank']:
+        reasons |= 1 << 6
+    if build['soft'] and not 1 <= cfg['llr_clip'] <= (1 << (build['llr_w'] - 1)) - 1:
+        reasons |= 1 << 7
+    return reasons
+
+
+def slot_older(s, t):
+    return 1 <= (t - s) % 256 <= 127
+
+
+def pack_out(beat, build):
+    width = build['llr_w']
+    data = 0
+    hard_base = 0
+    if build['soft']:
+        for s, v in enumerate(beat['llr']):
+            data |= (v & ((1 << width) - 1)) << (s * width)
+        hard_base = 32 * width
+    for s, b in enumerate(beat['hard']):
+        data |= b << (hard_base + s)
+    user = beat['job_id'] | beat['ped_sat'] << 8 | beat['clipped'] << 9 | beat['pad'] << 10
+    return data, user
+
+
+class Block:
+    def __init__(self, build=None):
+        self.build = dict(DEFAULT_BUILD, **(build or {}))
+        self.out = []
+        self.reset()
+
+    def reset(self):
+        self.enable = 0
+        self.configured = 0
+        self.armed = 0
+        self.shadow = {REG_CFG0: 0, REG_CFG1: 0, REG_CFG2: 0}
+        self.pending = unpack_cfg(0, 0, 0)
+        self.active = unpack_cfg(0, 0, 0)
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.commit_err = 0
+        self.job_info = 0
+        self.next_job_id = 0
+        self.stats = []
+        self.banks = [dict(state=BANK_FREE, desc=None, entries={}, count=0) for _ in range(2)]
+        self.ingest_bank = 0
+        self.ingest_job = None
+        self.closed_slot = None
+        self.dropping = False
+        self.rotate_bank = 0
+        self.samp_job = None
+        self.groups_since_drain = 0
+
+    # registers
+
+    def build_word(self):
+        b = self.build
+        gpb = b['groups_per_bank'] & 0xFFFF
+        return (b['num_lanes'] | b['soft'] << 2 | b['qam256'] << 3 | b['llr_w'] << 4
+                | b['kmax'] << 8 | gpb << 16)
+
+    def status_word(self):
+        return (self.armed | self.configured << 1 | self.banks[0]['state'] << 2
+                | self.banks[1]['state'] << 4 | int(bool(self.stats)) << 6)
+
+    def read(self, addr):
+        head = self.stats[0] if self.stats else None
+        values = {
+            REG_ID: ID_VALUE,
+            REG_BUILD: self.build_word(),
+            REG_CTRL: self.enable,
+            REG_STATUS: self.status_word(),
+            REG_IRQ_STATUS: self.irq_status,
+            REG_IRQ_ENABLE: self.irq_enable,
+            REG_COMMIT_ERR: self.commit_err,
+            REG_JOB_INFO: self.job_info,
+            REG_CFG0: self.shadow[REG_CFG0],
+            REG_CFG1: self.shadow[REG_CFG1],
+            REG_CFG2: self.shadow[REG_CFG2],
+            REG_STAT_JOB: (head[0] | 1 << 8) if head else 0,
+            REG_STAT_CLIP: head[1] if head else 0,
+            REG_STAT_SAT: head[2] if head else 0,
+            REG_STAT_POP: 0,
+        }
+        if addr not in values:
+            return 0, 1
+        return values[addr], 0
+
+    def write(self, addr, data, strb=0xF):
+        mask = sum(0xFF << (8 * n) for n in range(4) if strb >> n & 1)
+        if addr in CFG_MASK:
+            old = self.shadow[addr]
+            self.shadow[addr] = ((old & ~mask) | (data & mask)) & CFG_MASK[addr]
+        elif addr == REG_CTRL:
+            if strb & 1:
+                self.enable = data & 1
+                if data & 2:
+                    self.commit()
+        elif addr == REG_IRQ_STATUS:
+            self.irq_status &= ~(data & mask & IRQ_MASK)
+        elif addr == REG_IRQ_ENABLE:
+            self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & IRQ_MASK
+        elif addr == REG_STAT_POP:
+            if self.stats:
+                self.stats.pop(0)
+        elif addr in (REG_ID, REG_BUILD, REG_STATUS, REG_COMMIT_ERR, REG_JOB_INFO,
+                      REG_STAT_JOB, REG_STAT_CLIP, REG_STAT_SAT):
+            pass
+        else:
+            return 1
+        return 0
+
+    def irq(self):
+        return int(bool(self.irq_status & self.irq_enable))
+
+    def commit(self):
+        cfg = unpack_cfg(self.shadow[REG_CFG0], self.shadow[REG_CFG1], self.shadow[REG_CFG2])
+        reasons = commit_errors(cfg, self.build)
+        if reasons:
+            self.irq_status |= IRQ_COMMIT_ERR
+            self.commit_err = reasons
+            return
+        self.pending = cfg
+        self.armed = 1
+        self.configured = 1
+
+    # channel ingest
+
+    def chan_beat(self, data, user, last):
+        if not (self.enable and self.configured):
+            return False
+        noise = user & 0xFFFF
+        last_group = (user >> 16) & 1
+        slot = (user >> 17) & 0xFF
+        job = self.ingest_job
+
+        if job is not None and slot != job['slot']:
+            if self.banks[self.ingest_bank]['state'] != BANK_FREE:
+                return False
+            self.irq_status |= IRQ_CHAN_FRAME
+            if job['beat'] > 0:
+                self.end_group()
+            if self.ingest_job is not None:
+                self.close_job()
+            self.dropping = False
+            job = None
+        elif job is not None:
+            if self.dropping:
+                self.dropping = not last
+                return True
+            self.add_beat(data, noise, last_group, last)
+            return True
+        elif self.closed_slot is not None and slot == self.closed_slot:
+            self.irq_status |= IRQ_CHAN_FRAME
+            if self.dropping and last:
+                self.dropping = False
+            return True
+
+        if self.banks[self.ingest_bank]['state'] != BANK_FREE:
+            return False
+        self.dropping = False
+        self.start_job(slot)
+        self.add_beat(data, noise, last_group, last)
+        return True
+
+    def start_job(self, slot):
+        if self.armed:
+            self.active = dict(self.pending, modulation=list(self.pending['modulation']))
+            self.armed = 0
+            self.irq_status |= IRQ_CFG_TAKEN
+        job_id = self.next_job_id
+        self.next_job_id = (job_id + 1) % 256
+        self.job_info = job_id | 1 << 8 | slot << 16
+        cfg = dict(self.active, modulation=list(self.active['modulation']))
+        bank = self.banks[self.ingest_bank]
+        bank.update(state=BANK_FILL, desc=dict(cfg=cfg, job_id=job_id, slot=slot), entries={}, count=0)
+        groups = -(-cfg['subcarriers'] // cfg['group_size'])
+        self.ingest_job = dict(bank=self.ingest_bank, slot=slot, groups=groups, group=0, beat=0,
+                               h=self.empty_group(), noise=0, last_group=0)
+        self.ingest_bank ^= 1
+
+    @staticmethod
+    def empty_group():
+        return [[(0, 0)] * NUM_LAYERS for _ in range(NUM_ANT)]
+
+    def add_beat(self, data, noise, last_group, last):
+        job = self.ingest_job
+        b = job['beat']
+        if b == 0:
+            job['noise'] = noise
+            job['last_group'] = last_group
+        job['h'][b % 8][b // 8] = (sext(data, 16), sext(data >> 16, 16))
+        job['beat'] = b + 1
+        if b < 31 and last:
+            self.irq_status |= IRQ_CHAN_FRAME
+            self.end_group()
+        elif b == 31:
+            if not last:
+                self.irq_status |= IRQ_CHAN_FRAME
+                self.dropping = True
+            self.end_group()
+
+    def end_group(self):
+        job = self.ingest_job
+        bank = self.banks[job['bank']]
+        index = job['group']
+        bank['entries'][index] = qr_group(job['h'], job['noise'], bank['desc']['cfg'])
+        bank['count'] = index + 1
+        self.groups_since_drain += 1
+        job.update(group=index + 1, beat=0, h=self.empty_group())
+        final = index == job['groups'] - 1
+        if job['last_group'] != final:
+            self.irq_status |= IRQ_CHAN_FRAME
+        if job['last_group'] or final:
+            self.close_job()
+
+    def close_job(self):
+        job = self.ingest_job
+        self.banks[job['bank']]['state'] = BANK_READY
+        self.closed_slot = job['slot']
+        self.ingest_job = None
+
+    # rotation, search and output
+
+    def samp_beat(self, y, slot, last):
+        if not self.enable:
+            return False
+        while True:
+            job = self.samp_job
+            if job is not None:
+                if slot != job['slot']:
+                    self.irq_status |= IRQ_SAMP_FRAME
+                    self.emit_pad()
+                    continue
+                self.process_re(y, last)
+                return True
+            bank = self.banks[self.rotate_bank]
+            if bank['state'] != BANK_READY:
+                return False
+            bank_slot = bank['desc']['slot']
+            if slot == bank_slot:
+                self.start_samp_job()
+            elif slot_older(slot, bank_slot):
+                self.irq_status |= IRQ_SAMP_FRAME
+                return True
+            else:
+                self.irq_status |= IRQ_JOB_SKIPPED
+                bank['state'] = BANK_FREE
+                self.rotate_bank ^= 1
+
+    def start_samp_job(self):
+        bank = self.banks[self.rotate_bank]
+        bank['state'] = BANK_READ
+        desc = bank['desc']
+        cfg = desc['cfg']
+        self.samp_job = dict(bank=self.rotate_bank, slot=desc['slot'], job_id=desc['job_id'], cfg=cfg,
+                             total=cfg['subcarriers'] * cfg['symbols'], count=0, clip=0, sat=0)
+
+    def process_re(self, y, last):
+        job = self.samp_job
+        cfg = job['cfg']
+        bank = self.banks[job['bank']]
+        index = job['count']
+        job['count'] = index + 1
+        group = (index % cfg['subcarriers']) // cfg['group_size']
+        entry = bank['entries'][group] if group < bank['count'] else zero_entry()
+        by_count = job['count'] == job['total']
+        end = last or by_count
+        if last != by_count:
+            self.irq_status |= IRQ_SAMP_FRAME
+
+        ctx = context(entry, cfg, job['job_id'], end, 0)
+        z_det = det_order(rotate(entry, y, cfg), cfg['layers'])
+        final = search(ctx, z_det)
+        res = llr(ctx, final, bool(self.build['soft']))
+        beat = dict(llr=res['llr'], hard=res['hard'], job_id=job['job_id'], ped_sat=res['ped_sat'],
+                    clipped=int(res['clip_count'] > 0), pad=0, last=int(end),
+                    clip_count=res['clip_count'])
+        self.out.append(beat)
+        job['clip'] = min(STAT_MAX, job['clip'] + res['clip_count'])
+        job['sat'] = min(STAT_MAX, job['sat'] + res['ped_sat'])
+        if end:
+            self.finish_samp_job()
+
+    def emit_pad(self):
+        job = self.samp_job
+        self.out.append(dict(llr=[0] * 32, hard=[0] * 32, job_id=job['job_id'], ped_sat=0, clipped=0,
+                             pad=1, last=1, clip_count=0))
+        self.finish_samp_job()
+
+    def finish_samp_job(self):
+        job = self.samp_job
+        if len(self.stats) < STATS_DEPTH:
+            self.stats.append((job['job_id'], job['clip'], job['sat']))
+        else:
+            self.irq_status |= IRQ_STATS_OVF
+        self.irq_status |= IRQ_JOB_DONE
+        self.banks[job['bank']]['state'] = BANK_FREE
+        self.rotate_bank ^= 1
+        self.samp_job = None
+
+
+class Runner:
+    """Feeds a scenario to the block model in order.
+
+    Stream beats are queued per stream and accepted as soon as the block
+    can take them, so the two inputs run concurrently as in the RTL. Every
+    other event (APB access, drain, reset) is a barrier: it takes effect
+    after every earlier beat of both streams has been accepted and before
+    any later beat is presented. The testbench must keep the same ordering,
+    which fixes every outcome that would otherwise depend on timing:
+
+    * a commit listed before a job's first s_chan beat arms that job, and a
+      commit listed after it arms a later job,
+    * statistics entries are popped only by STAT_POP writes in the list, so
+      an overflow happens exactly when more than 8 jobs end between pops,
+    * a drain waits until every m_out beat expected so far has arrived and
+      the block is idle, so register reads after it see the final state,
+    * a reset follows a drain, so no accepted RE is lost.
+
+    Beats that can never be accepted before the next barrier (for example
+    samples of a job whose channel comes later in the list) raise
+    ScenarioError, because the testbench would hang there.
+    """
+
+    def __init__(self, build=None):
+        self.block = Block(build)
+        self.chan = []
+        self.samp = []
+        self.log = []
+
+    def advance(self):
+        moved = True
+        while moved:
+            moved = False
+            while self.chan and self.block.chan_beat(*self.chan[0]):
+                self.chan.pop(0)
+                moved = True
+            while self.samp and self.block.samp_beat(*self.samp[0]):
+                self.samp.pop(0)
+                moved = True
+
+    def barrier(self, what):
+        self.advance()
+        if self.chan or self.samp:
+            raise ScenarioError('%d s_chan and %d s_samp beats stuck before %s'
+                                % (len(self.chan), len(self.samp), what))
+
+    def do(self, event):
+        kind = event[0]
+        result = None
+        if kind == 'chan':
+            self.chan.append(event[1:4])
+            self.advance()
+        elif kind == 'samp':
+            self.samp.append(event[1:4])
+            self.advance()
+        elif kind == 'write':
+            self.barrier(kind)
+            strb = event[3] if len(event) > 3 else 0xF
+            result = self.block.write(event[1], event[2], strb)
+        elif kind == 'read':
+            self.barrier(kind)
+            result = self.block.read(event[1])
+        elif kind == 'irq':
+            self.barrier(kind)
+            result = self.block.irq()
+        elif kind == 'drain':
+            self.barrier(kind)
+            result = (len(self.block.out), self.block.groups_since_drain)
+            self.block.groups_since_drain = 0
+        elif kind == 'reset':
+            self.barrier(kind)
+            out = self.block.out
+            self.block.reset()
+            self.block.out = out
+        else:
+            raise ValueError(kind)
+        self.log.append((event, result))
+        return result
+
+    def snapshot(self):
+        b = self.block
+        return dict(irq_status=b.irq_status, commit_err=b.commit_err, job_info=b.job_info,
+                    status=b.status_word(), stats=list(b.stats), irq=b.irq())
+
+
+def run_block(scenario, build=None):
+    """Expected m_out beats and APB results of a scenario.
+
+    A scenario is a list of events:
+
+    ('chan', tdata, tuser, tlast)      one s_chan beat
+    ('samp', y, slot, tlast)           one s_samp beat, y = 8 of (re, im)
+    ('write', addr, data[, strb])      APB write
+    ('read', addr)                     APB read, result (prdata, pslverr)
+    ('irq',)                           sample the irq output, result 0 or 1
+    ('drain',)                         wait for every output, result (beats so far, groups)
+    ('reset',)                         rst_n pulse after a drain
+
+    Returns the output beats (dicts with the m_out fields, plus tdata and
+    tuser packed for the build), the per-event results and the final
+    register state. The ordering rules are those of Runner.
+    """
+    run = Runner(build)
+    for event in scenario:
+        run.do(event)
+    run.barrier('end')
+    beats = []
+    for beat in run.block.out:
+        data, user = pack_out(beat, run.block.build)
+        beats.append(dict(beat, tdata=data, tuser=user))
+    return dict(out=beats, log=run.log, final=run.snapshot())
+
+
+# stimulus helpers
+
+def chan_beats(h, noise, slot, last_group):
+    beats = []
+    for b in range(32):
+        re, im = h[b % 8][b // 8]
+        data = (re & 0xFFFF) | (im & 0xFFFF) << 16
+        user = noise | (last_group << 16) | (slot << 17)
+        beats.append(('chan', data, user, int(b == 31)))
+    return beats
+
+
+def samp_data(y):
+    data = 0
+    for a, (re, im) in enumerate(y):
+        data |= ((re & 0xFFFF) | (im & 0xFFFF) << 16) << (32 * a)
+    return data

@@ -1,0 +1,343 @@
+import numpy as np
+
+import anp_model as m
+
+I64 = np.int64
+NORM = np.array(m.NORM_CONST, I64)
+SEED = np.array([m.SEED.get(i, 0) for i in range(64)], I64)
+ENERGY = (2, 10, 42, 170)
+
+
+# fixed-point helpers on int64 arrays
+
+def rnd(x, k):
+    return (x + np.left_shift(I64(1), k - 1)) >> k
+
+
+def sat(x, n):
+    return np.clip(x, -(1 << (n - 1)), (1 << (n - 1)) - 1)
+
+
+def bitlen(x):
+    # exact for x below 2^53
+    return np.where(x > 0, np.frexp(x.astype(np.float64))[1], 0).astype(I64)
+
+
+def isqrt(x):
+    r = np.floor(np.sqrt(x.astype(np.float64))).astype(I64)
+    r = np.where(r * r > x, r - 1, r)
+    r = np.where((r + 1) * (r + 1) <= x, r + 1, r)
+    return r
+
+
+def rsqrt(x):
+    s = (34 - bitlen(x)) // 2
+    m_ = np.where(s >= 0, np.left_shift(x, np.maximum(s, 0) * 2), x >> np.maximum(-s, 0) * 2)
+    y = SEED[m_ >> 28]
+    mm = m_ >> 17
+    for _ in range(2):
+        t = (y * y) >> 16
+        w = (mm * t) >> 15
+        d = np.maximum(0, 3 * (1 << 16) - w)
+        y = (y * d) >> 17
+    return y, s
+
+
+# qr unit, one configuration for the whole batch
+
+def qr(h, noise, layers, antennas, mods):
+    """h is (B, 8, 4, 2) int64, noise (B,) int64."""
+    batch = h.shape[0]
+    rows = np.arange(batch)
+    a24 = np.zeros((batch, 12, 4, 2), I64)
+    sigma = isqrt(noise << 26)
+    for l in range(layers):
+        c = NORM[mods[l]]
+        a24[:, :antennas, l, :] = rnd(h[:, :antennas, l, :] * c, 8)
+        a24[:, 8 + l, l, 0] = rnd(sigma * c, 16)
+
+    t = a24 >> 8
+    power = (t * t).sum(axis=(1, 3))[:, :layers].max(axis=1)
+    g = np.where(power == 0, 0, (28 - bitlen(power)) // 2)
+    gg = g[:, None, None, None]
+    up = np.left_shift(a24, np.maximum(gg - 6, 0))
+    down = rnd(a24, np.maximum(6 - gg, 1))
+    a = sat(np.where(gg >= 6, up, down), 18)
+    a_norm = a.copy()
+    nu = (a * a).sum(axis=(1, 3))
+    bias = np.stack([a[:, 8 + l, l, 0] ** 2 >> 4 for l in range(4)], axis=1)
+
+    remaining = np.zeros((batch, 4), bool)
+    remaining[:, :layers] = True
+    perm = np.tile(np.arange(4, dtype=I64), (batch, 1))
+    q_all = np.zeros((batch, 4, 12, 2), I64)
+    r_row = np.zeros((batch, 4, 4, 2), I64)
+    r_diag = np.zeros((batch, 4), I64)
+    beta = np.zeros((batch, 4), I64)
+    rho = np.zeros((batch, 4), I64)
+    big = np.iinfo(I64).max
+    for k in range(layers):
+        p = np.argmin(np.where(remaining, nu, big), axis=1)
+        perm[:, k] = p
+        remaining[rows, p] = False
+        col = a[rows, :, p, :]
+        n = (col * col).sum(axis=(1, 2))
+        live = n >= m.NULL_NORM
+        y, s = rsqrt(np.maximum(n, 1))
+        q = sat(rnd(col * y[:, None, None], (18 - s)[:, None, None]), 16)
+        q = np.where(live[:, None, None], q, 0)
+        q_all[:, k] = q
+        diag = np.clip(rnd((q * col).sum(axis=(1, 2)), 16), 0, (1 << 15) - 1)
+        r_diag[:, k] = diag
+        qr_, qi = q[:, :, 0, None], q[:, :, 1, None]
+        ar, ai = a[..., 0], a[..., 1]
+        re = sat(rnd((qr_ * ar + qi * ai).sum(axis=1), 16), 16)
+        im = sat(rnd((qr_ * ai - qi * ar).sum(axis=1), 16), 16)
+        keep = remaining & live[:, None]
+        re = np.where(keep, re, 0)
+        im = np.where(keep, im, 0)
+        r_row[:, k, :, 0] = re
+        r_row[:, k, :, 1] = im
+        pr = qr_ * re[:, None, :] - qi * im[:, None, :]
+        pi = qr_ * im[:, None, :] + qi * re[:, None, :]
+        a[..., 0] = sat(ar - rnd(pr, 12), 18)
+        a[..., 1] = sat(ai - rnd(pi, 12), 18)
+        nu = np.maximum(0, nu - ((re * re + im * im) << 4))
+        beta[:, k] = np.minimum(bias[rows, p], diag * diag)
+        rho[:, k] = diag * diag - beta[:, k]
+
+    r_full = np.zeros((batch, 4, 4, 2), I64)
+    for k in range(layers):
+        for j in range(k + 1, layers):
+            r_full[:, k, j] = r_row[rows, k, perm[:, j]]
+
+    ns_mant = np.full(batch, 0xFFFF, I64)
+    ns_exp = np.zeros(batch, I64)
+    y, s = rsqrt(np.maximum(noise, 1))
+    ns_mant = np.where(noise == 0, ns_mant, np.minimum((y * y) >> 16, 0xFFFF))
+    ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s)
+    return dict(q=q_all, r_diag=r_diag, r_full=r_full, perm=perm, beta=beta, rho=rho,
+                ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, a_norm=a_norm)
+
+
+def rotate(entry, y, layers, antennas):
+    """y is (B, 8, 2); returns z (B, 4, 2) in step order."""
+    q = entry['q'][:, :, :antennas, :]
+    yr = y[:, None, :antennas, 0]
+    yi = y[:, None, :antennas, 1]
+    re = (q[..., 0] * yr + q[..., 1] * yi).sum(axis=2)
+    im = (q[..., 0] * yi - q[..., 1] * yr).sum(axis=2)
+    shift = (14 - entry['exponent'])[:, None]
+    z = np.zeros((y.shape[0], 4, 2), I64)
+    z[:, :layers, 0] = sat(rnd(re, shift), 22)[:, :layers]
+    z[:, :layers, 1] = sat(rnd(im, shift), 22)[:, :layers]
+    return z
+
+
+def detection_view(entry, z, layers):
+    """Context fields in detection order as arrays."""
+    steps = [layers - 1 - j for j in range(layers)]
+    view = dict(r_diag=entry['r_diag'][:, steps], beta=entry['beta'][:, steps],
+                rho=entry['rho'][:, steps], perm=entry['perm'][:, steps], z=z[:, steps])
+    r_off = {}
+    for j in range(layers):
+        for jj in range(j):
+            r_off[(j, jj)] = entry['r_full'][:, layers - 1 - j, layers - 1 - jj]
+    view['r_off'] = r_off
+    return view
+
+
+# search, fixed point or floating point with the same tree
+
+def axis_orders(points, count):
+    s_max = points - 1
+    table = np.zeros((points, 2, count), I64)
+    for index in range(points):
+        s0 = -s_max + 2 * index
+        for up in (0, 1):
+            table[index, up] = _order(s0, up, s_max)[:count]
+    return table
+
+
+def _order(s0, up, s_max):
+    order = [s0]
+    for d in range(2, 2 * s_max + 1, 2):
+        for s in ((s0 + d, s0 - d) if up else (s0 - d, s0 + d)):
+            if -s_max <= s <= s_max:
+                order.append(s)
+    return order
+
+
+def level_caps(layers, k, mod_top, narrow_rule=True, caps=(8, 4)):
+    out = []
+    narrow = narrow_rule and m.narrow_flag(layers, k, mod_top)
+    for level in range(2 * layers):
+        if level < 2:
+            out.append(caps[0])
+        elif level == 2 and narrow:
+            out.append(2)
+        else:
+            out.append(caps[1])
+    return out
+
+
+def search(view, layers, k, mod, exact=True, caps=None):
+    """K-best over the detection-order view. mod is one modulation for all layers.
+
+    Returns ped (B, K), invalid (B, K) and x (B, K, 4, 2) of the final list.
+    """
+    batch = view['z'].shape[0]
+    points = m.AXIS_POINTS[mod]
+    s_max = points - 1
+    caps = level_caps(layers, k, mod) if caps is None else caps
+    dtype = I64 if exact else np.float64
+    ped = np.zeros((batch, k), dtype)
+    invalid = np.ones((batch, k), bool)
+    invalid[:, 0] = False
+    x = np.zeros((batch, k, 4, 2), I64)
+    u_im = np.zeros((batch, k), dtype)
+    t_values = np.arange(-(s_max - 1), s_max, 2)
+
+    for level in range(2 * layers):
+        j, imag = divmod(level, 2)
+        if imag:
+            v0 = u_im
+            carry = u_im
+        else:
+            ur = np.broadcast_to(view['z'][:, None, j, 0], (batch, k)).astype(dtype)
+            ui = np.broadcast_to(view['z'][:, None, j, 1], (batch, k)).astype(dtype)
+            for jj in range(j):
+                rr = view['r_off'][(j, jj)][:, None, 0]
+                ri = view['r_off'][(j, jj)][:, None, 1]
+                xr = x[:, :, jj, 0]
+                xi = x[:, :, jj, 1]
+                ur = ur - (rr * xr - ri * xi)
+                ui = ui - (rr * xi + ri * xr)
+            if exact:
+                ur, ui = sat(ur, 22), sat(ui, 22)
+            v0, carry = ur, ui
+        r = view['r_diag'][:, j, None]
+        beta = view['beta'][:, j, None]
+        rho = view['rho'][:, j, None]
+        w = v0 * r
+        count = (w[..., None] > rho[..., None] * t_values).sum(axis=-1)
+        s0 = -s_max + 2 * count
+        up = (w > rho * s0).astype(I64)
+        width = min(caps[level], points)
+        table = axis_orders(points, width)
+        s = table[count, up]
+        e = v0[..., None] - r[..., None] * s
+        delta = e * e + beta[..., None] * (s_max * s_max - s * s)
+        if exact:
+            child_ped = np.minimum(0xFFFF, ped[..., None] + np.minimum(0xFFFF, delta >> m.PED_SHIFT))
+        else:
+            child_ped = ped[..., None] + delta
+        child_invalid = np.broadcast_to(invalid[..., None], child_ped.shape)
+
+        flat_ped = child_ped.reshape(batch, -1)
+        flat_invalid = child_invalid.reshape(batch, -1)
+        key = np.where(flat_invalid, np.inf if not exact else 0x10000, flat_ped)
+        pick = np.argsort(key, axis=1, kind='stable')[:, :k]
+        keep = pick.shape[1]
+        parent = pick // width
+        rank = pick % width
+        rows = np.arange(batch)[:, None]
+        new_ped = np.full((batch, k), 0xFFFF if exact else np.inf, dtype)
+        new_invalid = np.ones((batch, k), bool)
+        new_ped[:, :keep] = flat_ped[rows, pick]
+        new_invalid[:, :keep] = flat_invalid[rows, pick]
+        new_x = np.zeros_like(x)
+        new_x[:, :keep] = x[rows, parent]
+        new_x[:, :keep, j, imag] = s[rows, parent, rank]
+        new_u = np.zeros_like(u_im)
+        new_u[:, :keep] = carry[rows, parent]
+        ped, invalid, x, u_im = new_ped, new_invalid, new_x, new_u
+    return ped, invalid, x
+
+
+# floating-point reference QR with the same pivot rule
+
+def float_qr(h, sigma2, mods):
+    """h (B, M, N) complex in unit-energy symbol scale, sigma2 (B,).
+
+    Returns the detection view in grid units plus q (B, M+N, N) for rotation.
+    """
+    batch, antennas, layers = h.shape
+    c = np.array([1 / np.sqrt(ENERGY[mods[l]]) for l in range(layers)])
+    a = np.zeros((batch, antennas + layers, layers), complex)
+    a[:, :antennas] = h * c
+    for l in range(layers):
+        a[:, antennas + l, l] = np.sqrt(sigma2) * c[l]
+    bias = (np.sqrt(sigma2)[:, None] * c[None, :]) ** 2
+    rows = np.arange(batch)
+    nu = (np.abs(a) ** 2).sum(axis=1)
+    remaining = np.ones((batch, layers), bool)
+    perm = np.zeros((batch, layers), I64)
+    q = np.zeros((batch, antennas + layers, layers), complex)
+    r = np.zeros((batch, layers, layers), complex)
+    r_cols = np.zeros((batch, layers, layers), complex)
+    beta = np.zeros((batch, layers))
+    rho = np.zeros((batch, layers))
+    for k in range(layers):
+        p = np.argmin(np.where(remaining, nu, np.inf), axis=1)
+        perm[:, k] = p
+        remaining[rows, p] = False
+        col = a[rows, :, p]
+        norm = np.sqrt((np.abs(col) ** 2).sum(axis=1))
+        qk = col / np.where(norm > 0, norm, 1)[:, None]
+        q[:, :, k] = qk
+        r[:, k, k] = norm
+        proj = np.einsum('bi,bil->bl', qk.conj(), a)
+        proj = np.where(remaining, proj, 0)
+        r_cols[:, k] = proj
+        a = a - qk[:, :, None] * proj[:, None, :]
+        nu = (np.abs(a) ** 2).sum(axis=1)
+        beta[:, k] = np.minimum(bias[rows, p], norm ** 2)
+        rho[:, k] = norm ** 2 - beta[:, k]
+    for k in range(layers):
+        for j in range(k + 1, layers):
+            r[:, k, j] = r_cols[rows, k, perm[:, j]]
+    return dict(q=q, r=r, perm=perm, beta=beta, rho=rho, antennas=antennas)
+
+
+def float_view(fq, y):
+    layers = fq['r'].shape[1]
+    z = np.einsum('bik,bi->bk', fq['q'][:, :fq['antennas']].conj(), y)
+    steps = [layers - 1 - j for j in range(layers)]
+    zz = z[:, steps]
+    view = dict(r_diag=fq['r'][:, steps, steps].real, beta=fq['beta'][:, steps], rho=fq['rho'][:, steps],
+                perm=fq['perm'][:, steps], z=np.stack([zz.real, zz.imag], axis=-1))
+    r_off = {}
+    for j in range(layers):
+        for jj in range(j):
+            v = fq['r'][:, layers - 1 - j, layers - 1 - jj]
+            r_off[(j, jj)] = np.stack([v.real, v.imag], axis=-1)
+    view['r_off'] = r_off
+    return view
+
+
+def layer_symbols(view, x, layers):
+    """ML symbols (B, layers, 2) in layer order from slot 0 of the final list."""
+    out = np.zeros((x.shape[0], layers, 2), I64)
+    rows = np.arange(x.shape[0])
+    for j in range(layers):
+        out[rows, view['perm'][:, j]] = x[:, 0, j]
+    return out
+
+
+def axis_label_table(points):
+    b = points.bit_length() - 1
+    table = np.zeros(2 * points, I64)
+    for s in range(-(points - 1), points, 2):
+        bits = m.axis_bits(s, b)
+        table[s + points] = sum(bit << n for n, bit in enumerate(bits))
+    return table
+
+
+def bit_errors(sym_a, sym_b, points):
+    table = axis_label_table(points)
+    diff = table[sym_a + points] ^ table[sym_b + points]
+    total = np.zeros(diff.shape, I64)
+    for n in range(points.bit_length() - 1):
+        total += (diff >> n) & 1
+    return total.sum(axis=(-1, -2))

@@ -1,0 +1,615 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import anp_model as m  # noqa: E402
+
+ENERGY = (2, 10, 42, 170)
+RX_POWER = 0.0625
+FULL_SCALE = 32768
+
+
+def q16(v):
+    return int(np.clip(np.round(v * FULL_SCALE), -FULL_SCALE, FULL_SCALE - 1))
+
+
+def noise_field(snr_db):
+    return int(min(0xFFFF, round(RX_POWER / 10 ** (snr_db / 10) * (1 << 20))))
+
+
+class Scenario:
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.run = m.Runner()
+
+    # registers
+
+    def write(self, addr, data, strb=0xF):
+        self.run.do(('write', addr, data, strb))
+
+    def read(self, addr):
+        return self.run.do(('read', addr))
+
+    def set_cfg(self, cfg):
+        for addr, word in zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)):
+            self.write(addr, word)
+
+    def commit(self, cfg=None):
+        if cfg is not None:
+            self.set_cfg(cfg)
+        self.write(m.REG_CTRL, 3)
+
+    def check(self, irq_enable=None):
+        self.run.do(('drain',))
+        if irq_enable is not None:
+            self.write(m.REG_IRQ_ENABLE, irq_enable)
+            self.run.do(('irq',))
+        for addr in (m.REG_IRQ_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO, m.REG_STATUS):
+            self.read(addr)
+        while self.run.block.stats:
+            for addr in (m.REG_STAT_JOB, m.REG_STAT_CLIP, m.REG_STAT_SAT):
+                self.read(addr)
+            self.write(m.REG_STAT_POP, 0)
+        self.read(m.REG_STAT_JOB)
+        self.write(m.REG_IRQ_STATUS, m.IRQ_MASK)
+
+    def reset(self):
+        self.run.do(('drain',))
+        self.run.do(('reset',))
+
+    # channel and samples
+
+    def channel(self, n_lay, n_ant, kind='rayleigh'):
+        h = np.zeros((8, 4), complex)
+        if kind == 'rayleigh':
+            std = np.sqrt(RX_POWER / n_lay / 2)
+            h[:n_ant, :n_lay] = std * (self.rng.standard_normal((n_ant, n_lay))
+                                       + 1j * self.rng.standard_normal((n_ant, n_lay)))
+        elif kind == 'diagonal':
+            for l in range(n_lay):
+                h[l, l] = np.sqrt(RX_POWER)
+        elif kind == 'zero':
+            pass
+        elif kind == 'rank1':
+            col = np.sqrt(RX_POWER / n_lay / 2) * (self.rng.standard_normal(n_ant)
+                                                   + 1j * self.rng.standard_normal(n_ant))
+            for l in range(n_lay):
+                h[:n_ant, l] = col * (1 if l % 2 == 0 else 1j)
+        return h
+
+    @staticmethod
+    def h_ints(h):
+        return [[(q16(h[a, l].real), q16(h[a, l].imag)) for l in range(4)] for a in range(8)]
+
+    def symbols(self, cfg):
+        x = np.zeros(4, complex)
+        for l in range(cfg['layers']):
+            points = m.AXIS_POINTS[cfg['modulation'][l]]
+            re, im = self.rng.integers(0, points, 2) * 2 - (points - 1)
+            x[l] = (re + 1j * im) / np.sqrt(ENERGY[cfg['modulation'][l]])
+        return x
+
+    def sample(self, h, cfg, snr_db, scale=1.0):
+        y = h @ self.symbols(cfg) * scale
+        if snr_db is not None:
+            std = np.sqrt(RX_POWER / 10 ** (snr_db / 10) / 2)
+            y = y + std * (self.rng.standard_normal(8) + 1j * self.rng.standard_normal(8))
+        y[cfg['antennas']:] = 0
+        return [(q16(v.real), q16(v.imag)) for v in y]
+
+    def chan_group(self, h, noise, slot, last_group, beats=32, tlast_at=31):
+        for b in range(beats):
+            re, im = h[b % 8][b // 8] if b < 32 else (b, -b)
+            data = (re & 0xFFFF) | (im & 0xFFFF) << 16
+            user = noise | last_group << 16 | slot << 17
+            self.run.do(('chan', data, user, int(b == tlast_at)))
+
+    def job_channels(self, cfg, kind='rayleigh'):
+        groups = -(-cfg['subcarriers'] // cfg['group_size'])
+        return [self.channel(cfg['layers'], cfg['antennas'], kind) for _ in range(groups)]
+
+    def send_chan(self, cfg, slot, channels, noise, groups=None, last_flag_at=None):
+        count = len(channels) if groups is None else groups
+        flag_at = count - 1 if last_flag_at is None else last_flag_at
+        for g in range(count):
+            self.chan_group(self.h_ints(channels[g]), noise, slot, int(g == flag_at))
+
+    def send_samp(self, cfg, slot, channels, snr_db, count=None, tlast_at=None, scale=1.0, start=0):
+        total = cfg['subcarriers'] * cfg['symbols']
+        count = total if count is None else count
+        tlast_at = total - 1 if tlast_at is None else tlast_at
+        for r in range(start, count):
+            group = (r % cfg['subcarriers']) // cfg['group_size']
+            h = channels[group] if group < len(channels) else self.channel(cfg['layers'], cfg['antennas'])
+            self.run.do(('samp', self.sample(h, cfg, snr_db, scale), slot, int(r == tlast_at)))
+
+    def job(self, cfg, slot, snr_db=20, kind='rayleigh', noise=None, commit=True, scale=1.0):
+        if commit:
+            self.commit(cfg)
+        channels = self.job_channels(cfg, kind)
+        noise = noise_field(snr_db) if noise is None else noise
+        self.send_chan(cfg, slot, channels, noise)
+        self.send_samp(cfg, slot, channels, snr_db, scale=scale)
+        return channels
+
+    def start(self):
+        self.read(m.REG_ID)
+        self.read(m.REG_BUILD)
+        self.write(m.REG_CTRL, 1)
+
+
+def cfg_of(**fields):
+    base = dict(layers=4, antennas=8, modulation=[1, 1, 1, 1], k=8, group_size=4, subcarriers=8,
+                symbols=2, llr_scale=3, llr_clip=100, bit_order=0)
+    base.update(fields)
+    return m.make_cfg(**base)
+
+
+# cases
+
+def case_basic(sc):
+    sc.start()
+    sc.job(cfg_of(subcarriers=12), slot=1, snr_db=20)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_modulation(sc):
+    sc.start()
+    for n, mod in enumerate(range(4)):
+        sc.job(cfg_of(modulation=[mod] * 4, subcarriers=4, symbols=2, llr_scale=1 + 2 * n),
+               slot=10 + n, snr_db=14 + 6 * mod)
+    sc.check()
+
+
+def case_mixed_modulation(sc):
+    sc.start()
+    sc.job(cfg_of(modulation=[0, 1, 2, 3], k=16, subcarriers=6, group_size=3), slot=3, snr_db=30)
+    sc.job(cfg_of(modulation=[3, 2, 1, 0], k=16, subcarriers=6, group_size=3, bit_order=1), slot=4,
+           snr_db=30)
+    sc.check()
+
+
+def case_layers(sc):
+    sc.start()
+    for n, (layers, antennas) in enumerate(((1, 1), (1, 4), (2, 2), (2, 8), (3, 3), (3, 6))):
+        sc.job(cfg_of(layers=layers, antennas=antennas, modulation=[n % 4, 1, 2, 0], subcarriers=4),
+               slot=20 + n, snr_db=18)
+    sc.check()
+
+
+def case_k1(sc):
+    sc.start()
+    sc.job(cfg_of(k=1, subcarriers=8), slot=7, snr_db=22)
+    sc.job(cfg_of(k=1, layers=2, antennas=4, modulation=[2, 2, 0, 0]), slot=8, snr_db=26)
+    sc.check()
+
+
+def case_kmax(sc):
+    sc.start()
+    sc.job(cfg_of(k=32, modulation=[2] * 4, subcarriers=8), slot=30, snr_db=20)
+    sc.check()
+
+
+def case_k_large(sc):
+    sc.start()
+    sc.job(cfg_of(k=32, modulation=[0] * 4), slot=40, snr_db=8)
+    sc.job(cfg_of(k=16, layers=1, antennas=2, modulation=[0] * 4), slot=41, snr_db=6)
+    sc.job(cfg_of(k=24, layers=2, antennas=2, modulation=[1, 0, 0, 0]), slot=42, snr_db=10)
+    sc.check()
+
+
+def case_zero_channel(sc):
+    sc.start()
+    sc.job(cfg_of(k=8, subcarriers=4), slot=50, kind='zero', noise=0, snr_db=None)
+    sc.job(cfg_of(k=4, layers=2, antennas=2, modulation=[0, 1, 0, 0], subcarriers=4), slot=51,
+           kind='zero', noise=0, snr_db=None)
+    sc.check()
+
+
+def case_rank_deficient(sc):
+    sc.start()
+    sc.job(cfg_of(k=8, subcarriers=4), slot=60, kind='rank1', noise=0, snr_db=None)
+    sc.job(cfg_of(k=16, layers=2, antennas=4, modulation=[0, 0, 0, 0], subcarriers=4), slot=61,
+           kind='rank1', noise=0, snr_db=None)
+    sc.check()
+
+
+def case_saturated_ped(sc):
+    sc.start()
+    # strong samples far outside the grid drive every ped to 0xffff
+    sc.job(cfg_of(k=8, modulation=[0] * 4, subcarriers=4), slot=70, kind='diagonal', snr_db=40, scale=4.0)
+    sc.job(cfg_of(k=4, layers=2, antennas=2, modulation=[1, 1, 0, 0], subcarriers=4), slot=71,
+           kind='diagonal', snr_db=None, noise=1, scale=3.8)
+    sc.check()
+
+
+def case_random_4layer(sc):
+    sc.start()
+    sc.job(cfg_of(k=16, modulation=[2] * 4, subcarriers=12, group_size=3), slot=80, snr_db=24)
+    sc.job(cfg_of(k=8, modulation=[3] * 4, subcarriers=6, group_size=2), slot=81, snr_db=32)
+    sc.check()
+
+
+def case_back_to_back(sc):
+    sc.start()
+    plans = (dict(k=4, layers=4, modulation=[1, 1, 1, 1]),
+             dict(k=16, layers=2, antennas=4, modulation=[2, 0, 0, 0]),
+             dict(k=2, layers=3, modulation=[0, 3, 1, 0]),
+             dict(k=32, layers=1, antennas=2, modulation=[3, 0, 0, 0]),
+             dict(k=8, layers=4, modulation=[2, 2, 2, 2]),
+             dict(k=1, layers=2, antennas=2, modulation=[1, 0, 0, 0]))
+    cfgs = [cfg_of(subcarriers=2, symbols=1, group_size=1, **plan) for plan in plans]
+    held = None
+    sc.commit(cfgs[0])
+    for n, cfg in enumerate(cfgs):
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, 90 + n, channels, noise_field(20))
+        # commit the next job before these samples so the jobs overlap
+        if n + 1 < len(cfgs):
+            sc.commit(cfgs[n + 1])
+        if held:
+            sc.send_samp(*held)
+        held = (cfg, 90 + n, channels, 20)
+    sc.send_samp(*held)
+    sc.check()
+
+
+def clean_job(sc, slot, cfg=None):
+    sc.job(cfg or cfg_of(subcarriers=4, symbols=1), slot=slot, snr_db=20, commit=cfg is None)
+
+
+def case_frame_chan_tlast_early(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=8, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    noise = noise_field(20)
+    sc.chan_group(sc.h_ints(channels[0]), noise, 1, 0, beats=20, tlast_at=19)
+    sc.chan_group(sc.h_ints(channels[1]), noise, 1, 1)
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.check()
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_chan_no_tlast(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=8, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    noise = noise_field(20)
+    sc.chan_group(sc.h_ints(channels[0]), noise, 1, 0, beats=36, tlast_at=35)
+    sc.chan_group(sc.h_ints(channels[1]), noise, 1, 1, beats=34, tlast_at=33)
+    sc.send_samp(cfg, 1, channels, 20)
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_last_group_early(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=12, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20), groups=2, last_flag_at=1)
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.check()
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_last_group_missing(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=8, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20), last_flag_at=5)
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.check()
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_chan_old_slot(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    channels = sc.job(cfg, slot=1)
+    sc.send_chan(cfg, 1, channels, noise_field(20))
+    sc.check()
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_chan_slot_change(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=12, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    noise = noise_field(20)
+    sc.chan_group(sc.h_ints(channels[0]), noise, 1, 0)
+    sc.chan_group(sc.h_ints(channels[1]), noise, 1, 0, beats=10, tlast_at=40)
+    sc.send_chan(cfg, 2, channels, noise)
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.send_samp(cfg, 2, channels, 20)
+    sc.check()
+    clean_job(sc, 3)
+    sc.check()
+
+
+def case_frame_samp_old_slot(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 9, channels, noise_field(20))
+    sc.send_samp(cfg, 8, channels, 20, count=2, tlast_at=1)
+    sc.send_samp(cfg, 200, channels, 20, count=1)
+    sc.send_samp(cfg, 9, channels, 20)
+    sc.check()
+    clean_job(sc, 10)
+    sc.check()
+
+
+def case_frame_samp_skip(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_samp(cfg, 2, second, 20)
+    sc.check()
+    clean_job(sc, 3)
+    sc.check()
+
+
+def case_frame_samp_tlast_early(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20))
+    clean = sc.job_channels(cfg)
+    sc.send_chan(cfg, 2, clean, noise_field(20))
+    sc.send_samp(cfg, 1, channels, 20, count=8, tlast_at=4)
+    sc.send_samp(cfg, 2, clean, 20)
+    sc.check()
+
+
+def case_frame_samp_no_tlast(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20))
+    clean = sc.job_channels(cfg)
+    sc.send_chan(cfg, 2, clean, noise_field(20))
+    sc.send_samp(cfg, 1, channels, 20, count=10, tlast_at=9)
+    sc.send_samp(cfg, 2, clean, 20)
+    sc.check()
+
+
+def case_frame_samp_slot_change(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_samp(cfg, 1, first, 20, count=5)
+    sc.send_samp(cfg, 2, second, 20)
+    sc.check()
+    clean_job(sc, 3)
+    sc.check()
+
+
+def case_frame_commit(sc):
+    sc.start()
+    good = cfg_of(subcarriers=4, symbols=1)
+    bad = (dict(k=0), dict(k=33), dict(layers=0), dict(layers=5, antennas=8), dict(antennas=0),
+           dict(antennas=9), dict(layers=4, antennas=3), dict(group_size=0), dict(group_size=13),
+           dict(subcarriers=0), dict(symbols=0), dict(group_size=1, subcarriers=1025),
+           dict(llr_clip=0),
+           dict(k=0, layers=5, antennas=4, group_size=0, subcarriers=0, llr_clip=0))
+    sc.commit(good)
+    for fields in bad:
+        sc.commit(cfg_of(**dict(dict(subcarriers=4, symbols=1), **fields)))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+    sc.write(m.REG_CFG0, 0xFFFFFFFF, 0x3)
+    sc.read(m.REG_CFG0)
+    channels = sc.job_channels(good)
+    sc.send_chan(good, 1, channels, noise_field(20))
+    sc.send_samp(good, 1, channels, 20)
+    sc.check()
+    clean_job(sc, 2)
+    sc.check()
+
+
+def case_frame_apb(sc):
+    sc.start()
+    for addr in (0x02C, 0x030, 0x050, 0x100, 0xFFC):
+        sc.read(addr)
+        sc.write(addr, 0x12345678)
+    for addr in (m.REG_ID, m.REG_BUILD, m.REG_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO):
+        sc.write(addr, 0xFFFFFFFF)
+        sc.read(addr)
+    sc.write(m.REG_CFG1, 0xFFFFFFFF, 0x4)
+    sc.read(m.REG_CFG1)
+    sc.write(m.REG_CFG2, 0xFFFFFFFF)
+    sc.read(m.REG_CFG2)
+    sc.write(m.REG_IRQ_ENABLE, 0xFFFFFFFF)
+    sc.read(m.REG_IRQ_ENABLE)
+    sc.write(m.REG_STAT_POP, 0)
+    sc.read(m.REG_STAT_POP)
+    clean_job(sc, 1)
+    sc.check()
+
+
+def case_slot_missing_tlast(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    third = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_samp(cfg, 1, first, 20, tlast_at=-1)
+    sc.send_samp(cfg, 2, second, 20, count=6, tlast_at=-1)
+    sc.send_chan(cfg, 3, third, noise_field(20))
+    sc.send_samp(cfg, 3, third, 20)
+    sc.check()
+
+
+def case_slot_missing_last_group(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=12, symbols=1)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20), groups=2, last_flag_at=-1)
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_samp(cfg, 1, first, 20)
+    sc.send_samp(cfg, 2, second, 20)
+    sc.check()
+
+
+def case_slot_reset_leftover(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 5, channels, noise_field(20))
+    sc.send_samp(cfg, 5, channels, 20, count=3)
+    sc.check()
+    sc.reset()
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_JOB_INFO)
+    sc.write(m.REG_CTRL, 1)
+    sc.commit(cfg)
+    fresh = sc.job_channels(cfg)
+    sc.send_chan(cfg, 6, fresh, noise_field(20))
+    sc.send_samp(cfg, 5, channels, 20, start=3)
+    sc.send_samp(cfg, 6, fresh, 20)
+    sc.check()
+
+
+def case_cfg_in_flight(sc):
+    sc.start()
+    first = cfg_of(k=16, modulation=[2] * 4, subcarriers=8, symbols=2)
+    second = cfg_of(k=4, layers=2, antennas=4, modulation=[0, 1, 0, 0], subcarriers=4, symbols=3,
+                    llr_scale=40, llr_clip=50, bit_order=1)
+    sc.commit(first)
+    channels = sc.job_channels(first)
+    sc.send_chan(first, 1, channels, noise_field(24))
+    sc.send_samp(first, 1, channels, 24, count=8)
+    sc.commit(second)
+    sc.set_cfg(cfg_of(k=2))
+    sc.send_samp(first, 1, channels, 24, start=8)
+    later = sc.job_channels(second)
+    sc.send_chan(second, 2, later, noise_field(16))
+    sc.send_samp(second, 2, later, 16)
+    clean_job(sc, 3)
+    sc.check()
+
+
+def case_ml_k32(sc):
+    sc.start()
+    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[0, 0, 0, 0], subcarriers=8, symbols=2), slot=1,
+           snr_db=6)
+    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[1, 1, 0, 0], subcarriers=8, symbols=2), slot=2,
+           snr_db=12)
+    sc.check()
+
+
+def case_throughput(sc):
+    sc.start()
+    sc.job(cfg_of(k=16, modulation=[3] * 4, group_size=12, subcarriers=96, symbols=8), slot=1,
+           snr_db=30)
+    sc.check()
+
+
+def case_stats_overflow(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=1, symbols=1, group_size=1, modulation=[0] * 4, llr_scale=255)
+    sc.commit(cfg)
+    for n in range(10):
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, n + 1, channels, noise_field(10))
+        sc.send_samp(cfg, n + 1, channels, 10)
+    sc.check()
+
+
+CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
+
+
+# files
+
+def write_case(name, folder, seed):
+    sc = Scenario(name, seed)
+    CASES[name](sc)
+    sc.run.barrier('end')
+    build = sc.run.block.build
+    digits = ((32 * build['llr_w'] + 32) if build['soft'] else 32 + 3) // 4
+    stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in build.items()))]
+    for event, result in sc.run.log:
+        kind = event[0]
+        if kind == 'chan':
+            stim.append('C %08x %07x %d' % event[1:4])
+        elif kind == 'samp':
+            stim.append('S %064x %02x %d' % (m.samp_data(event[1]), event[2], event[3]))
+        elif kind == 'write':
+            stim.append('W %03x %08x %x %d' % (event[1], event[2], event[3], result))
+        elif kind == 'read':
+            stim.append('R %03x %08x %d' % (event[1], result[0], result[1]))
+        elif kind == 'irq':
+            stim.append('Q %d' % result)
+        elif kind == 'drain':
+            stim.append('D %d %d' % (result[0], 500 + 40 * result[1]))
+        elif kind == 'reset':
+            stim.append('X')
+    exp = []
+    for beat in sc.run.block.out:
+        data, user = m.pack_out(beat, build)
+        exp.append('O %0*x %04x %d' % (digits, data, user, beat['last']))
+    (folder / (name + '.stim')).write_text('\n'.join(stim) + '\n')
+    (folder / (name + '.exp')).write_text('\n'.join(exp) + '\n')
+    return len(exp)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('folder')
+    parser.add_argument('--case', action='append', help='case name, all cases when absent')
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--list', action='store_true')
+    args = parser.parse_args()
+    if args.list:
+        print('\n'.join(CASES))
+        return 0
+    folder = Path(args.folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    names = args.case or list(CASES)
+    for name in names:
+        if name not in CASES:
+            print('unknown case %s' % name, file=sys.stderr)
+            return 1
+    index = []
+    for name in names:
+        count = write_case(name, folder, args.seed * 1000003 + zlib.crc32(name.encode()))
+        index.append('%s %d' % (name, count))
+        print('%-28s %5d beats' % (name, count))
+    (folder / 'cases.txt').write_text('\n'.join(index) + '\n')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

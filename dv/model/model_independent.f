@@ -1,0 +1,1 @@
+dv/model/tb_pass_file.sv
