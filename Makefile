@@ -81,3 +81,9 @@ formal:
 	    echo "formal $$name: passed"; \
 	  else echo "formal $$name: FAILED, see $(BUILD)/formal/$$name.log"; status=1; fi; \
 	done; exit $$status
+
+# model accuracy against a floating-point K-best, outside the per-landing checks
+.PHONY: accuracy
+accuracy:
+	@mkdir -p $(BUILD)/model
+	python3 dv/model/accuracy.py
