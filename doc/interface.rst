@@ -182,7 +182,9 @@ and slot numbers.
 
 ``tlast`` marks each job's last RE. Layers are in their input order (the
 layer index of the channel stream). Slots of unused layers and of bits beyond a
-layer's modulation are zero. A pad RE carries zero in every LLR and hard bit.
+layer's modulation are zero. A pad RE carries zero in every LLR and hard bit
+and in its saturated-PED and clipped flags. In the hard-only build the clipped
+flag and STAT_CLIP are always zero.
 
 Registers
 ---------
@@ -263,7 +265,9 @@ then.
      - WO
      - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
 
-Shadow fields reset to zero. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
+Shadow fields reset to zero. Bits not named in the table are not stored and
+read zero. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
+FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
 and 3 for 256-QAM, for layer n. LLR_SCALE is unsigned with 4 fractional bits.
 BIT_ORDER selects the bit order within a layer (see LLR generation).
 
@@ -433,7 +437,8 @@ Slot numbers compare modulo 256. A slot number ``s`` is older than ``t`` when
 ``(t - s) mod 256`` is 1 to 127 and newer when ``(s - t) mod 256`` is 1 to
 128. After a job has closed on the sample side, its later beats are therefore
 older than the next bank and are dropped. A job with no group received has no
-bank and takes no job id.
+bank and takes no job id. A job whose bank is discarded leaves no output beat,
+no statistics entry and no ``JOB_DONE``.
 
 A job that the ingest closes early still occupies its bank with the groups
 received. The sample side still expects ``SUBCARRIERS x SYMBOLS`` REs for it.
