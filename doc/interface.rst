@@ -515,7 +515,7 @@ one (0 for x = 0). A complex conjugate is ``conj()``.
      - 2^-17
      - After normalization, 12 rows
    * - Column norm
-     - unsigned 36
+     - unsigned 39
      - 2^-34
      -
    * - Q^H entry
@@ -631,10 +631,11 @@ Noise scale. For noise 0 the mantissa is 0xFFFF and the exponent 0. Otherwise
 ``(y, s) = RSQRT(noise)``, mantissa ``usat_16((y*y) >> 16)`` and exponent
 ``E = 41 + 2g - 2s``, which is in 1 to 49.
 
-Accuracy bound. For channels without saturation the independent floating-point
-check requires, per group, ``max|A_n - Q R|`` below 2^-9 of the largest column
-norm and every diagonal entry of R real and non-negative, where ``A_n`` is the
-normalized augmented matrix in the layer order of perm.
+Accuracy bound. The independent floating-point check requires, per group,
+``max|A_n - Q R|`` below 2^-9 of the largest Euclidean column norm of ``A_n``
+and every diagonal entry of R real and non-negative. ``A_n`` is ``A24 * 2^g``
+(the scaled and rounded input with its noise rows, normalized) in the layer
+order of perm, and Q holds all 12 rows of q.
 
 Group entry
 ~~~~~~~~~~~

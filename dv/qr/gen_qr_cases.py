@@ -1,0 +1,406 @@
+#!/usr/bin/env python3
+"""Stimulus and expected entries for the QR unit testbench.
+
+Writes into the test folder:
+  qr_stim.hex    per group a header line (bank group noise layers antennas
+                 mod0 mod1 mod2 mod3) and 32 beat lines (Q << 16 | I)
+  qr_expect.hex  per group one line: bank group entry, the entry packed as
+                 grp_entry_t
+  qr_cases.txt   the name of every group, in order
+Expected values come from the reference model. A NumPy check then rebuilds the
+normalized augmented matrix from the model's Q and R.
+"""
+
+import argparse
+import math
+import pathlib
+import random
+import re
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import anp_model as model  # noqa: E402
+
+NUM_ANT = 8
+NUM_LAYERS = 4
+GROUP_W = 10
+BOUND = 2.0 ** -9
+
+
+# entry packing, most significant field first as in grp_entry_t
+ENTRY_FIELDS = []
+
+
+def pack_entry(entry):
+    value = 0
+    width = 0
+
+    def put(field, bits):
+        nonlocal value, width
+        value = (value << bits) | (field & ((1 << bits) - 1))
+        width += bits
+
+    for k in reversed(range(NUM_LAYERS)):
+        for a in reversed(range(NUM_ANT)):
+            re, im = entry["qh"][k][a]
+            put(im, 16)
+            put(re, 16)
+    for k in reversed(range(NUM_LAYERS)):
+        put(entry["r_diag"][k], 16)
+    for n in reversed(range(6)):
+        re, im = entry["r_off"][n]
+        put(im, 16)
+        put(re, 16)
+    for k in reversed(range(NUM_LAYERS)):
+        put(entry["perm"][k], 2)
+    for k in reversed(range(NUM_LAYERS)):
+        put(entry["beta"][k], 30)
+    for k in reversed(range(NUM_LAYERS)):
+        put(entry["rho"][k], 30)
+    put(entry["ns_mant"], 16)
+    put(entry["ns_exp"], 6)
+    put(entry["exponent"], 5)
+    return value, width
+
+
+# channel makers, h[a][l] = (re, im)
+
+def clip16(x):
+    return max(-32768, min(32767, int(x)))
+
+
+def random_channel(rng, amplitude):
+    return [[(rng.randint(-amplitude, amplitude), rng.randint(-amplitude, amplitude))
+             for _ in range(NUM_LAYERS)] for _ in range(NUM_ANT)]
+
+
+def gauss_channel(rng, sigma, column_scale=(1, 1, 1, 1)):
+    return [[(clip16(rng.gauss(0, sigma) * column_scale[l]),
+              clip16(rng.gauss(0, sigma) * column_scale[l]))
+             for l in range(NUM_LAYERS)] for _ in range(NUM_ANT)]
+
+
+def zero_channel():
+    return [[(0, 0)] * NUM_LAYERS for _ in range(NUM_ANT)]
+
+
+def random_noise(rng):
+    pick = rng.random()
+    if pick < 0.1:
+        return 0
+    if pick < 0.2:
+        return 0xFFFF
+    if pick < 0.4:
+        return rng.randint(1, 16)
+    return rng.randint(1, 0xFFFF)
+
+
+def random_mods(rng):
+    return [rng.randint(0, 3) for _ in range(NUM_LAYERS)]
+
+
+class Case:
+    def __init__(self, name, h, noise, layers, antennas, mods, bank):
+        self.name = name
+        self.h = h
+        self.noise = noise
+        self.cfg = model.make_cfg(layers=layers, antennas=antennas, modulation=mods)
+        self.bank = bank
+        self.group = 0
+        self.entry = model.qr_group(h, noise, self.cfg)
+
+
+def saturated(entry):
+    lim18 = (1 << 17) - 1
+    for rows in (entry["a_norm"], entry["a_final"]):
+        for row in rows:
+            for re, im in row:
+                if max(abs(re), abs(im)) >= lim18:
+                    return True
+    for q in entry["q_full"]:
+        for re, im in q:
+            if re in (32767, -32768) or im in (32767, -32768):
+                return True
+    for re, im in entry["r_off"]:
+        if re in (32767, -32768) or im in (32767, -32768):
+            return True
+    return any(d >= 32767 for d in entry["r_diag"])
+
+
+# case sets
+
+def set_random(rng):
+    cases = []
+    for layers in range(1, NUM_LAYERS + 1):
+        for antennas in range(layers, NUM_ANT + 1):
+            for rep in range(2):
+                amp = rng.choice((32767, 16384, 3000, 300, 40))
+                cases.append((f"random n{layers} m{antennas} amp{amp}",
+                              random_channel(rng, amp), random_noise(rng), layers, antennas,
+                              random_mods(rng)))
+    for layers in range(1, NUM_LAYERS + 1):
+        for code in range(4 ** layers):
+            mods = [(code >> (2 * l)) & 3 for l in range(layers)]
+            mods += [rng.randint(0, 3) for _ in range(NUM_LAYERS - layers)]
+            antennas = rng.randint(layers, NUM_ANT)
+            sigma = rng.choice((8000, 2000, 200))
+            cases.append((f"mix n{layers} m{antennas} mods{mods[:layers]}",
+                          gauss_channel(rng, sigma), random_noise(rng), layers, antennas, mods))
+    return cases
+
+
+def set_corner(rng):
+    cases = []
+
+    # sorted columns
+    for order in range(4):
+        scale = [1.0, 0.25, 1 / 16, 1 / 64]
+        rng.shuffle(scale)
+        for noise in (0, 40, 0xFFFF):
+            cases.append((f"sorted {scale} noise {noise}", gauss_channel(rng, 6000, scale), noise,
+                          4, 8, random_mods(rng)))
+    for layers in (2, 3):
+        scale = [1.0, 1 / 256, 1 / 16, 1 / 4]
+        cases.append((f"sorted n{layers}", gauss_channel(rng, 9000, scale), 3, layers, 6,
+                      random_mods(rng)))
+
+    # rank deficient
+    for noise in (0, 2, 500):
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][2] = h[a][0]
+        cases.append((f"equal columns 0 2 noise {noise}", h, noise, 4, 8, [1, 2, 1, 0]))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][1] = (0, 0)
+        cases.append((f"zero column 1 noise {noise}", h, noise, 4, 8, random_mods(rng)))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            re, im = h[a][3]
+            h[a][1] = (clip16(-im), clip16(re))
+        cases.append((f"column 1 = j column 3 noise {noise}", h, noise, 4, 7, [2, 2, 2, 2]))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][0] = h[a][1] = h[a][2]
+        cases.append((f"three equal columns noise {noise}", h, noise, 3, 5, [0, 0, 0, 3]))
+    h = gauss_channel(rng, 5000)
+    for a in range(NUM_ANT):
+        h[a][0] = (0, 0)
+        h[a][3] = (0, 0)
+    cases.append(("two zero columns", h, 0, 4, 8, [3, 3, 3, 3]))
+
+    # zero channel and noise extremes
+    for noise in (0, 1, 1000, 0xFFFF):
+        cases.append((f"zero channel noise {noise}", zero_channel(), noise, 4, 8, random_mods(rng)))
+        cases.append((f"zero channel n1 noise {noise}", zero_channel(), noise, 1, 1, [3, 0, 0, 0]))
+    for noise in (0, 1, 2, 0xFFFE, 0xFFFF):
+        for layers in (1, 4):
+            cases.append((f"noise {noise} n{layers}", gauss_channel(rng, 4000), noise, layers, 8,
+                          random_mods(rng)))
+
+    # full scale and tiny channels, the saturation and rounding ends of g
+    patterns = (
+        lambda a, l: (32767, -32768),
+        lambda a, l: (-32768, -32768),
+        lambda a, l: (32767 if (a + l) % 2 else -32768, 32767),
+        lambda a, l: (-32768 if a == l else 0, 0),
+    )
+    for index, pattern in enumerate(patterns):
+        h = [[pattern(a, l) for l in range(NUM_LAYERS)] for a in range(NUM_ANT)]
+        for mods in ([0, 0, 0, 0], [3, 2, 1, 0]):
+            cases.append((f"full scale {index} mods {mods}", h, 0xFFFF, 4, 8, mods))
+            cases.append((f"full scale {index} n2 mods {mods}", h, 0, 2, 8, mods))
+    # A24 = 510 has T = 1, so P underestimates the norm by almost 4 and R(0,0) nears 2^15
+    for count in (16, 15, 12):
+        h = zero_channel()
+        for index in range(count):
+            a = index % 8
+            re, im = h[a][0]
+            h[a][0] = (26, im) if index < 8 else (re, 26)
+        for layers, noise in ((1, 0), (3, 1), (4, 0)):
+            cases.append((f"largest norm {count} n{layers}", h, noise, layers, 8, [3, 0, 1, 2]))
+    for amp in (0, 1, 2, 5, 40, 200):
+        cases.append((f"tiny amp {amp}", random_channel(rng, amp), rng.choice((0, 1, 7)), 4, 8,
+                      random_mods(rng)))
+    return cases
+
+
+def set_banks(rng):
+    cases = []
+    for index in range(40):
+        layers = rng.randint(1, 4)
+        antennas = rng.randint(layers, 8)
+        cases.append((f"banks {index}", gauss_channel(rng, rng.choice((9000, 1500))),
+                      random_noise(rng), layers, antennas, random_mods(rng)))
+    return cases
+
+
+SETS = {
+    "random": set_random,
+    "corner": set_corner,
+    "banks": set_banks,
+    "gaps": set_banks,
+}
+
+
+def build(set_name, seed):
+    rng = random.Random(seed)
+    raw = SETS[set_name](rng)
+    cases = []
+    group = [rng.randint(0, 900), rng.randint(0, 900)]
+    for index, (name, h, noise, layers, antennas, mods) in enumerate(raw):
+        # alternate banks in runs so that both descriptors are live at once
+        bank = (index // rng.choice((1, 1, 2, 3))) % 2 if set_name != "random" else index % 2
+        case = Case(name, h, noise, layers, antennas, mods, bank)
+        case.group = group[bank] % (1 << GROUP_W)
+        group[bank] += 1
+        cases.append(case)
+    return cases
+
+
+# independent check: Q R against the normalized augmented matrix
+
+def rnd(x, k):
+    return (x + (1 << (k - 1))) >> k
+
+
+def augmented(case, exact_scaling):
+    """Normalized augmented matrix in real units, rows 0 to 11.
+
+    With exact_scaling the channel is scaled in floating point. Otherwise A24 is
+    rounded to integers as the unit does, which is what the bound refers to, since
+    for channels of a few LSB that rounding alone is near 2^-9.
+    """
+    cfg = case.cfg
+    g = case.entry["exponent"]
+    a_n = np.zeros((12, NUM_LAYERS), dtype=complex)
+    sigma = math.isqrt(case.noise << 26)
+    for l in range(cfg["layers"]):
+        c = model.NORM_CONST[cfg["modulation"][l]]
+        for a in range(cfg["antennas"]):
+            re, im = case.h[a][l]
+            if exact_scaling:
+                value = complex(re, im) * c / 256
+            else:
+                value = complex(rnd(re * c, 8), rnd(im * c, 8))
+            a_n[a, l] = value * 2.0 ** (g - 6 - 17)
+        noise_row = (math.sqrt(case.noise * 2.0 ** 26) * c / 65536 if exact_scaling
+                     else rnd(sigma * c, 16))
+        a_n[8 + l, l] = noise_row * 2.0 ** (g - 6 - 17)
+    return a_n
+
+
+def accuracy(case, exact_scaling=False):
+    entry = case.entry
+    layers = case.cfg["layers"]
+    a_n = augmented(case, exact_scaling)
+    perm = entry["perm"][:layers]
+    a_perm = a_n[:, perm]
+    q = np.zeros((12, layers), dtype=complex)
+    for k in range(layers):
+        for i in range(12):
+            re, im = entry["q_full"][k][i]
+            q[i, k] = complex(re, im) * 2.0 ** -14
+        for a in range(NUM_ANT):
+            if tuple(entry["qh"][k][a]) != tuple(entry["q_full"][k][a]):
+                raise AssertionError(f"{case.name}: qh differs from q rows")
+    r = np.zeros((layers, layers), dtype=complex)
+    pairs = {pair: n for n, pair in enumerate(((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)))}
+    for k in range(layers):
+        if entry["r_diag"][k] < 0:
+            raise AssertionError(f"{case.name}: negative diagonal")
+        r[k, k] = entry["r_diag"][k] * 2.0 ** -15
+        for j in range(k + 1, layers):
+            re, im = entry["r_off"][pairs[(k, j)]]
+            r[k, j] = complex(re, im) * 2.0 ** -15
+    largest = max(np.linalg.norm(a_n[:, l]) for l in range(layers))
+    if largest == 0:
+        return 0.0
+    error = np.max(np.abs(a_perm - q @ r))
+    return error / largest
+
+
+def check_tables():
+    """The RTL seed table equals the model's, and y stays below 2^17 (Y_W).
+
+    y depends on m >> 17 alone, so every value of it is tried.
+    """
+    text = (ROOT / "rtl" / "qr" / "anp_qr_seed.sv").read_text()
+    table = {int(index): int(value)
+             for index, value in re.findall(r"6'd(\d+):\s*seed = 16'd(\d+);", text)}
+    if table != model.SEED:
+        raise AssertionError("rtl/qr/anp_qr_seed.sv differs from the model's SEED")
+    largest = 0
+    for mm in range(1 << 15, 1 << 17):
+        y = model.SEED[mm >> 11]
+        for _ in range(2):
+            t = (y * y) >> 16
+            w = (mm * t) >> 15
+            d = max(0, 3 * (1 << 16) - w)
+            y = (y * d) >> 17
+        largest = max(largest, y)
+    if largest >= 1 << 17:
+        raise AssertionError(f"rsqrt result {largest} needs more than 17 bits")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--set", choices=sorted(SETS), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    check_tables()
+    cases = build(args.set, args.seed)
+
+    worst = 0.0
+    worst_name = ""
+    worst_exact = 0.0
+    worst_exact_name = ""
+    checked = 0
+    failed = []
+    for case in cases:
+        if saturated(case.entry):
+            continue
+        ratio = accuracy(case)
+        exact = accuracy(case, exact_scaling=True)
+        checked += 1
+        if ratio > worst:
+            worst, worst_name = ratio, case.name
+        if exact > worst_exact:
+            worst_exact, worst_exact_name = exact, case.name
+        if ratio >= BOUND:
+            failed.append((case.name, ratio))
+
+    with open(out / "qr_stim.hex", "w") as stim, open(out / "qr_expect.hex", "w") as expect, \
+            open(out / "qr_cases.txt", "w") as names:
+        for case in cases:
+            cfg = case.cfg
+            mods = cfg["modulation"]
+            stim.write(f"{case.bank:x} {case.group:x} {case.noise:x} {cfg['layers']:x} "
+                       f"{cfg['antennas']:x} {mods[0]:x} {mods[1]:x} {mods[2]:x} {mods[3]:x}\n")
+            for beat in range(32):
+                re, im = case.h[beat % 8][beat // 8]
+                stim.write(f"{((im & 0xFFFF) << 16) | (re & 0xFFFF):08x}\n")
+            value, width = pack_entry(case.entry)
+            expect.write(f"{case.bank:x} {case.group:x} {value:0{(width + 3) // 4}x}\n")
+            names.write(case.name + "\n")
+
+    summary = (f"{args.set}: {len(cases)} groups, {checked} checked against QR, worst "
+               f"max|A_n - QR| = {worst * 512:.4f} x 2^-9 of the largest column norm "
+               f"({worst_name}); against the unrounded channel "
+               f"{worst_exact * 512:.4f} x 2^-9 ({worst_exact_name})")
+    (out / "qr_accuracy.txt").write_text(summary + "\n")
+    print(summary)
+    for name, ratio in failed:
+        print(f"accuracy bound missed: {name}: {ratio * 512:.4f} x 2^-9")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,174 @@
+module anp_qr_chk
+  import anp_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ingest_qr_valid,
+    input logic                       qr_ingest_ready,
+    input cplx16_t                    ingest_qr_data,
+    input logic       [          4:0] ingest_qr_beat,
+    input logic       [  NOISE_W-1:0] ingest_qr_noise,
+    input mtag_t                      ingest_qr_tag,
+    input desc_t      [NUM_BANKS-1:0] store_qr_desc,
+    input logic                       qr_store_valid,
+    input logic                       qr_store_bank,
+    input logic       [  GROUP_W-1:0] qr_store_group,
+    input grp_entry_t                 qr_store_entry
+);
+
+  localparam int unsigned GROUP_BEATS = NUM_ANT * NUM_LAYERS;
+  localparam int unsigned MAX_LATENCY = 300;
+  localparam int unsigned MAX_PENDING = 16;
+
+  localparam int unsigned PTR_W = $clog2(MAX_PENDING);
+
+  // group tracking, a ring of outstanding tags with their start cycle
+  logic beat_accept;
+  logic group_done;
+  logic [4:0] beat_expected_q;
+  logic [NOISE_W-1:0] group_noise_q;
+  mtag_t group_tag_q;
+  logic [31:0] cycle_q;
+  mtag_t pending_tag_q[MAX_PENDING];
+  logic [31:0] pending_start_q[MAX_PENDING];
+  logic [PTR_W-1:0] head_q;
+  logic [PTR_W-1:0] tail_q;
+  logic [PTR_W:0] count_q;
+  logic tag_match;
+  logic perm_unique;
+  logic [31:0] oldest_age;
+
+  assign beat_accept = ingest_qr_valid && qr_ingest_ready;
+  assign group_done  = beat_accept && (ingest_qr_beat == 5'(GROUP_BEATS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_expected_q <= '0;
+    end else if (beat_accept) begin
+      beat_expected_q <= (ingest_qr_beat == 5'(GROUP_BEATS - 1)) ? '0 : ingest_qr_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_accept && (ingest_qr_beat == '0)) begin
+      group_noise_q <= ingest_qr_noise;
+      group_tag_q   <= ingest_qr_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (group_done) begin
+        pending_tag_q[tail_q] <= group_tag_q;
+        pending_start_q[tail_q] <= cycle_q;
+        tail_q <= (tail_q == PTR_W'(MAX_PENDING - 1)) ? '0 : tail_q + 1'b1;
+      end
+      if (qr_store_valid && (count_q != '0)) begin
+        head_q <= (head_q == PTR_W'(MAX_PENDING - 1)) ? '0 : head_q + 1'b1;
+      end
+      count_q <= count_q + (PTR_W + 1)'(group_done)
+          - (PTR_W + 1)'(qr_store_valid && (count_q != '0));
+    end
+  end
+
+  assign tag_match  = (count_q != '0) && (pending_tag_q[head_q] == {qr_store_bank, qr_store_group});
+  assign oldest_age = (count_q != '0) ? cycle_q - pending_start_q[head_q] : '0;
+
+  always_comb begin
+    perm_unique = 1'b1;
+    for (int first = 0; first < NUM_LAYERS; first++) begin
+      for (int second = first + 1; second < NUM_LAYERS; second++) begin
+        if (qr_store_entry.perm[first] == qr_store_entry.perm[second]) begin
+          perm_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // disable iff samples the reset as a plain condition, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // upstream handshake
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid
+      && $stable(
+      ingest_qr_data
+  ) && $stable(
+      ingest_qr_beat
+  ) && $stable(
+      ingest_qr_tag
+  ));
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_accept |-> ingest_qr_beat == beat_expected_q);
+
+  a_group_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_accept && (ingest_qr_beat != '0) |->
+      ingest_qr_noise == group_noise_q && ingest_qr_tag == group_tag_q);
+
+  // layers and antennas of the tag's bank, as the commit checks them
+  a_desc_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_accept && (ingest_qr_beat == '0) |->
+      store_qr_desc[ingest_qr_tag.bank].cfg.layers inside {[1 : NUM_LAYERS]}
+      && store_qr_desc[ingest_qr_tag.bank].cfg.antennas inside {[1 : NUM_ANT]});
+
+  // the unit never stalls the ingest, so a group can follow every 32 cycles
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> qr_ingest_ready);
+
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !qr_ingest_ready && !qr_store_valid);
+
+  // entries
+  a_entry_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_store_valid |=> !qr_store_valid [* GROUP_BEATS - 1]);
+
+  a_entry_once :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_store_valid |-> tag_match);
+
+  a_entry_timely :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < MAX_LATENCY);
+
+  a_pending_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q < (PTR_W + 1)'(MAX_PENDING));
+
+  a_diag_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_store_valid |-> qr_store_entry.r_diag[0][R_W-1] == 1'b0
+      && qr_store_entry.r_diag[1][R_W-1] == 1'b0 && qr_store_entry.r_diag[2][R_W-1] == 1'b0
+      && qr_store_entry.r_diag[3][R_W-1] == 1'b0);
+
+  a_perm_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_store_valid |-> perm_unique);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      qr_ingest_ready
+  ) && !$isunknown(
+      qr_store_valid
+  ) && !$isunknown(
+      qr_store_bank
+  ) && !$isunknown(
+      qr_store_group
+  ) && !$isunknown(
+      qr_store_entry
+  ));
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      qr_store_valid ##(GROUP_BEATS) qr_store_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,618 @@
+module anp_qr_step
+  import anp_pkg::*;
+  import anp_qr_pkg::*;
+#(
+    parameter int unsigned STEP = 0
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    prev_step_valid,
+    input  logic        [ROW_W-1:0] prev_step_row,
+    input  row_t                    prev_step_data,
+    input  qr_ctx_t                 prev_step_ctx,
+    // results of this and later steps arrive as zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qr_res_all_t             prev_step_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    step_next_valid,
+    output logic        [ROW_W-1:0] step_next_row,
+    output row_t                    step_next_data,
+    output qr_ctx_t                 step_next_ctx,
+    output qr_res_all_t             step_next_res
+);
+
+  localparam int unsigned LAST_ROW = NUM_ROWS - 1;
+  localparam int unsigned SQUARE_W = 2 * A_W - 1;
+  localparam int unsigned RAM_W = $bits(row_t);
+  localparam int unsigned RAM_DEPTH = 2 * NUM_ROWS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned QPROD_W = A_W + Y_W + 1;
+  localparam int unsigned PROD_W = QH_W + A_W;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned R_SQUARE_W = 2 * R_W;
+  localparam int unsigned DIAG_SQUARE_W = 2 * (R_W - 1);
+  localparam logic signed [ACC_W-1:0] R_HALF = ACC_W'(1 << 15);
+  localparam logic signed [ACC_W-1:0] PROJ_HALF = ACC_W'(1 << 11);
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  function automatic logic signed [QH_W-1:0] sat_q(input acc_t value);
+    if (value > acc_t'((1 <<< (QH_W - 1)) - 1)) begin
+      return {1'b0, {(QH_W - 1) {1'b1}}};
+    end else if (value < -acc_t'(1 <<< (QH_W - 1))) begin
+      return {1'b1, {(QH_W - 1) {1'b0}}};
+    end
+    return value[QH_W-1:0];
+  endfunction
+
+  function automatic logic signed [A_W-1:0] sat_a(input acc_t value);
+    if (value > acc_t'((1 <<< (A_W - 1)) - 1)) begin
+      return {1'b0, {(A_W - 1) {1'b1}}};
+    end else if (value < -acc_t'(1 <<< (A_W - 1))) begin
+      return {1'b1, {(A_W - 1) {1'b0}}};
+    end
+    return value[A_W-1:0];
+  endfunction
+
+  // rows in, two banks by group parity
+  logic wr_bank_q;
+  logic [RAM_ADDR_W-1:0] ram_write_addr;
+  logic ram_read_en;
+  logic [RAM_ADDR_W-1:0] ram_read_addr;
+  row_t ram_read_data;
+  logic rd_bank_q;
+  logic [ROW_W-1:0] rd_row;
+
+  assign ram_write_addr = wr_bank_q ? RAM_ADDR_W'(prev_step_row) + RAM_ADDR_W'(NUM_ROWS)
+                                    : RAM_ADDR_W'(prev_step_row);
+  assign ram_read_addr = rd_bank_q ? RAM_ADDR_W'(rd_row) + RAM_ADDR_W'(NUM_ROWS)
+                                   : RAM_ADDR_W'(rd_row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_bank_q <= 1'b0;
+    end else if (prev_step_valid && (prev_step_row == ROW_W'(LAST_ROW))) begin
+      wr_bank_q <= !wr_bank_q;
+    end
+  end
+
+  anp_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk       (clk),
+      .write_en  (prev_step_valid),
+      .write_addr(ram_write_addr),
+      .write_data(prev_step_data),
+      .read_en   (ram_read_en),
+      .read_addr (ram_read_addr),
+      .read_data (ram_read_data)
+  );
+
+  // group state in
+  logic group_first;
+  // the first step takes nu and the bias from its own rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  qr_ctx_t ctx_in_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign group_first = prev_step_valid && (prev_step_row == '0);
+
+  always_ff @(posedge clk) begin
+    if (group_first) begin
+      ctx_in_q <= prev_step_ctx;
+    end
+  end
+
+  // exact column norms of the rows in
+  logic square_valid_q;
+  logic [ROW_W-1:0] square_row_q;
+  logic [NUM_LAYERS-1:0][SQUARE_W-1:0] square_re_q;
+  logic [NUM_LAYERS-1:0][SQUARE_W-1:0] square_im_q;
+  logic [NUM_LAYERS-1:0][NORM_W-1:0] norm_q;
+  logic norm_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_valid_q <= 1'b0;
+      norm_done_q    <= 1'b0;
+    end else begin
+      square_valid_q <= prev_step_valid;
+      norm_done_q    <= square_valid_q && (square_row_q == ROW_W'(LAST_ROW));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prev_step_valid) begin
+      square_row_q <= prev_step_row;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        square_re_q[layer] <= SQUARE_W'(prev_step_data[layer].re * prev_step_data[layer].re);
+        square_im_q[layer] <= SQUARE_W'(prev_step_data[layer].im * prev_step_data[layer].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (square_valid_q) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        norm_q[layer] <= ((square_row_q == '0) ? '0 : norm_q[layer])
+            + NORM_W'(square_re_q[layer]) + NORM_W'(square_im_q[layer]);
+      end
+    end
+  end
+
+  // norms and bias terms of the first step come from the rows in
+  logic [NUM_LAYERS-1:0][NORM_W-1:0] nu_in;
+  logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias_in;
+
+  if (STEP == 0) begin : g_first
+    logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias_q;
+
+    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_bias
+      always_ff @(posedge clk) begin
+        if (square_valid_q && (square_row_q == ROW_W'(NUM_ANT + layer))) begin
+          bias_q[layer] <= BIAS_W'(square_re_q[layer] >> 4);
+        end
+      end
+    end
+
+    assign nu_in   = norm_q;
+    assign bias_in = bias_q;
+  end else begin : g_later
+    assign nu_in   = ctx_in_q.nu;
+    assign bias_in = ctx_in_q.bias;
+  end
+
+  // pivot, least nu among the remaining layers, lower layer on a tie
+  logic pair_valid_q;
+  logic [1:0] pair_any_q;
+  logic [1:0] pair_pick_q;
+  logic [1:0][NORM_W-1:0] pair_nu_q;
+  logic pivot_valid_q;
+  logic pivot_active_q;
+  logic [PERM_W-1:0] pivot_q;
+  logic pivot_upper;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q  <= 1'b0;
+      pivot_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q  <= norm_done_q;
+      pivot_valid_q <= pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_done_q) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        logic take_upper;
+        take_upper = ctx_in_q.remaining[2*pair+1]
+            && (!ctx_in_q.remaining[2*pair] || (nu_in[2*pair+1] < nu_in[2*pair]));
+        pair_any_q[pair]  <= ctx_in_q.remaining[2*pair] || ctx_in_q.remaining[2*pair+1];
+        pair_pick_q[pair] <= take_upper;
+        pair_nu_q[pair]   <= take_upper ? nu_in[2*pair+1] : nu_in[2*pair];
+      end
+    end
+  end
+
+  assign pivot_upper = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
+
+  always_ff @(posedge clk) begin
+    if (pair_valid_q) begin
+      pivot_active_q <= |pair_any_q;
+      if (!(|pair_any_q)) begin
+        pivot_q <= PERM_W'(STEP);
+      end else if (pivot_upper) begin
+        pivot_q <= {1'b1, pair_pick_q[1]};
+      end else begin
+        pivot_q <= {1'b0, pair_pick_q[0]};
+      end
+    end
+  end
+
+  // reciprocal square root of the pivot norm, zero for a null column
+  logic [NORM_W-1:0] pivot_norm;
+  logic null_q;
+  logic y_valid;
+  logic [Y_W-1:0] y_raw;
+  logic [Y_W-1:0] y_used;
+  logic signed [S_W-1:0] y_shift;
+
+  assign pivot_norm = norm_q[pivot_q];
+
+  anp_qr_rsqrt #(
+      .X_W(NORM_W)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pivot_valid_q),
+      .in_x     (pivot_norm),
+      .out_valid(y_valid),
+      .out_y    (y_raw),
+      .out_s    (y_shift)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pivot_valid_q) begin
+      null_q <= !pivot_active_q || (pivot_norm < NORM_W'(NULL_NORM));
+    end
+  end
+
+  assign y_used = null_q ? '0 : y_raw;
+
+  // group state out, passed on at the pivot and completed at the end of pass 1
+  qr_ctx_t ctx_out_q;
+  qr_res_t own_q;
+  logic [NUM_LAYERS-1:0] remaining_out;
+
+  always_comb begin
+    remaining_out = ctx_in_q.remaining;
+    if (pivot_active_q) begin
+      remaining_out[pivot_q] = 1'b0;
+    end
+  end
+
+  for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_res
+    if (step < STEP) begin : g_pass
+      qr_res_t in_q;
+      qr_res_t out_q;
+
+      always_ff @(posedge clk) begin
+        if (group_first) begin
+          in_q <= prev_step_res[step];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (pivot_valid_q) begin
+          out_q <= in_q;
+        end
+      end
+
+      assign step_next_res[step] = out_q;
+    end else if (step == STEP) begin : g_own
+      assign step_next_res[step] = own_q;
+    end else begin : g_none
+      assign step_next_res[step] = '0;
+    end
+  end
+
+  // pass 1 reads the rows for q and r, pass 2 for the projection. Both share one
+  // read port and one multiplier set, so pass 2 must end before the next group's
+  // pass 1 starts, 32 cycles after this one.
+  logic p1_active_q;
+  logic [ROW_W-1:0] p1_row_q;
+  logic p2_mul_active_q;
+  logic [ROW_W-1:0] p2_mul_row_q;
+  logic p2_read_active_q;
+  logic [ROW_W-1:0] p2_read_row_q;
+  logic r_done_q;
+
+  assign ram_read_en = p1_active_q || p2_read_active_q;
+  assign rd_row = p1_active_q ? p1_row_q : p2_read_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_active_q      <= 1'b0;
+      p1_row_q         <= '0;
+      p2_mul_active_q  <= 1'b0;
+      p2_mul_row_q     <= '0;
+      p2_read_active_q <= 1'b0;
+      p2_read_row_q    <= '0;
+    end else begin
+      if (y_valid) begin
+        p1_active_q <= 1'b1;
+        p1_row_q    <= '0;
+      end else if (p1_active_q) begin
+        p1_active_q <= (p1_row_q != ROW_W'(LAST_ROW));
+        p1_row_q    <= p1_row_q + 1'b1;
+      end
+      if (r_done_q) begin
+        p2_mul_active_q <= 1'b1;
+        p2_mul_row_q    <= '0;
+      end else if (p2_mul_active_q) begin
+        p2_mul_active_q <= (p2_mul_row_q != ROW_W'(LAST_ROW));
+        p2_mul_row_q    <= p2_mul_row_q + 1'b1;
+      end
+      p2_read_active_q <= p2_mul_active_q;
+      p2_read_row_q    <= p2_mul_row_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (y_valid) begin
+      rd_bank_q <= !wr_bank_q;
+    end
+  end
+
+  // q = sat_16(rnd(a * y, 18 - s)) on the pivot column
+  logic fetch_valid_q;
+  logic [ROW_W-1:0] fetch_row_q;
+  logic qprod_valid_q;
+  logic [ROW_W-1:0] qprod_row_q;
+  logic signed [QPROD_W-1:0] qprod_re_q;
+  logic signed [QPROD_W-1:0] qprod_im_q;
+  row_t row_delay_q[2];
+  logic q_valid_q;
+  logic [ROW_W-1:0] q_row_q;
+  cplx16_t q_q;
+  logic [4:0] q_shift;
+  acc_t q_half;
+  cplxa_t pivot_value;
+  logic signed [Y_W:0] y_signed;
+
+  assign pivot_value = ram_read_data[pivot_q];
+  assign y_signed = $signed({1'b0, y_used});
+  assign q_shift = 5'(6'sd18 - y_shift);
+  assign q_half = acc_t'(1) <<< (q_shift - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      qprod_valid_q <= 1'b0;
+      q_valid_q     <= 1'b0;
+    end else begin
+      fetch_valid_q <= p1_active_q;
+      qprod_valid_q <= fetch_valid_q;
+      q_valid_q     <= qprod_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_active_q) begin
+      fetch_row_q <= p1_row_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid_q) begin
+      qprod_row_q    <= fetch_row_q;
+      qprod_re_q     <= pivot_value.re * y_signed;
+      qprod_im_q     <= pivot_value.im * y_signed;
+      row_delay_q[0] <= ram_read_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qprod_valid_q) begin
+      q_row_q        <= qprod_row_q;
+      q_q.re         <= sat_q((acc_t'(qprod_re_q) + q_half) >>> q_shift);
+      q_q.im         <= sat_q((acc_t'(qprod_im_q) + q_half) >>> q_shift);
+      row_delay_q[1] <= row_delay_q[0];
+    end
+  end
+
+  // q of this group, read back in order by pass 2
+  cplx16_t q_list_q[NUM_ROWS];
+  logic q_list_shift;
+
+  assign q_list_shift = q_valid_q || p2_mul_active_q;
+
+  always_ff @(posedge clk) begin
+    if (q_list_shift) begin
+      for (int row = 0; row < NUM_ROWS - 1; row++) begin
+        q_list_q[row] <= q_list_q[row+1];
+      end
+      q_list_q[NUM_ROWS-1] <= q_q;
+    end
+  end
+
+  // shared products: conj(q) * a in pass 1, q * r in pass 2
+  cplx16_t mul_q;
+  cplxa_t mul_operand[NUM_LAYERS];
+  logic prod_valid_q;
+  logic prod_pass2_q;
+  logic prod_first_q;
+  logic prod_last_q;
+  logic [ROW_W-1:0] prod_row_q;
+  logic signed [PROD_W-1:0] prod_rr_q[NUM_LAYERS];
+  logic signed [PROD_W-1:0] prod_ii_q[NUM_LAYERS];
+  logic signed [PROD_W-1:0] prod_ri_q[NUM_LAYERS];
+  logic signed [PROD_W-1:0] prod_ir_q[NUM_LAYERS];
+  logic [NUM_LAYERS-1:0][R_W-1:0] r_re;
+  logic [NUM_LAYERS-1:0][R_W-1:0] r_im;
+
+  assign mul_q = p2_mul_active_q ? q_list_q[0] : q_q;
+
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_operand
+    assign r_re[layer] = own_q.r_layer[layer].re;
+    assign r_im[layer] = own_q.r_layer[layer].im;
+    assign mul_operand[layer].re = p2_mul_active_q ? A_W'($signed(
+        r_re[layer]
+    )) : row_delay_q[1][layer].re;
+    assign mul_operand[layer].im = p2_mul_active_q ? A_W'($signed(
+        r_im[layer]
+    )) : row_delay_q[1][layer].im;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= q_valid_q || p2_mul_active_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (q_valid_q || p2_mul_active_q) begin
+      prod_pass2_q <= p2_mul_active_q;
+      prod_row_q   <= p2_mul_active_q ? p2_mul_row_q : q_row_q;
+      prod_first_q <= !p2_mul_active_q && (q_row_q == '0);
+      prod_last_q  <= !p2_mul_active_q && (q_row_q == ROW_W'(LAST_ROW));
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        prod_rr_q[layer] <= mul_q.re * mul_operand[layer].re;
+        prod_ii_q[layer] <= mul_q.im * mul_operand[layer].im;
+        prod_ri_q[layer] <= mul_q.re * mul_operand[layer].im;
+        prod_ir_q[layer] <= mul_q.im * mul_operand[layer].re;
+      end
+    end
+  end
+
+  // sums: accumulate r over the rows in pass 1, round q * r in pass 2
+  logic sum_valid_q;
+  logic [ROW_W-1:0] sum_row_q;
+  acc_t sum_re_q[NUM_LAYERS];
+  acc_t sum_im_q[NUM_LAYERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_q <= 1'b0;
+      r_done_q    <= 1'b0;
+    end else begin
+      sum_valid_q <= prod_valid_q && prod_pass2_q;
+      r_done_q    <= prod_valid_q && prod_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_valid_q) begin
+      sum_row_q <= prod_row_q;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        if (prod_pass2_q) begin
+          sum_re_q[layer] <= PROJ_HALF + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
+          sum_im_q[layer] <= PROJ_HALF + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
+        end else begin
+          sum_re_q[layer] <= (prod_first_q ? R_HALF : sum_re_q[layer])
+              + acc_t'(prod_rr_q[layer]) + acc_t'(prod_ii_q[layer]);
+          sum_im_q[layer] <= (prod_first_q ? R_HALF : sum_im_q[layer])
+              + acc_t'(prod_ri_q[layer]) - acc_t'(prod_ir_q[layer]);
+        end
+      end
+    end
+  end
+
+  // r of the remaining layers, R diagonal from the pivot column, q of the antennas
+  logic diag_valid_q;
+  logic [DIAG_SQUARE_W-1:0] diag_square_q;
+  logic [NUM_LAYERS-1:0][R_SQUARE_W-1:0] r_square_q;
+  logic signed [ACC_W-17:0] diag_round;
+
+  assign diag_round = sum_re_q[pivot_q][ACC_W-1:16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_valid_q <= 1'b0;
+    end else begin
+      diag_valid_q <= r_done_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pivot_valid_q) begin
+      own_q.perm <= pivot_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_done_q) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        if (ctx_out_q.remaining[layer]) begin
+          own_q.r_layer[layer].re <= sat_q(sum_re_q[layer] >>> 16);
+          own_q.r_layer[layer].im <= sat_q(sum_im_q[layer] >>> 16);
+        end else begin
+          own_q.r_layer[layer] <= '0;
+        end
+      end
+      if (diag_round < 0) begin
+        own_q.r_diag <= '0;
+      end else if (diag_round > (ACC_W - 16)'((1 << (R_W - 1)) - 1)) begin
+        own_q.r_diag <= R_W'((1 << (R_W - 1)) - 1);
+      end else begin
+        own_q.r_diag <= R_W'(diag_round);
+      end
+      for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+        own_q.q[antenna] <= q_list_q[antenna];
+      end
+    end
+  end
+
+  // squares for the norm downdate and the bias split
+  always_ff @(posedge clk) begin
+    if (diag_valid_q) begin
+      diag_square_q <= own_q.r_diag[R_W-2:0] * own_q.r_diag[R_W-2:0];
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        r_square_q[layer] <= R_SQUARE_W'(($signed(r_re[layer]) * $signed(r_re[layer])) +
+                                         ($signed(r_im[layer]) * $signed(r_im[layer])));
+      end
+    end
+  end
+
+  logic update_valid_q;
+  logic [BIAS_W:0] diag_minus_bias;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= diag_valid_q;
+    end
+  end
+
+  assign diag_minus_bias = (BIAS_W + 1)'(diag_square_q) - (BIAS_W + 1)'(ctx_out_q.bias[pivot_q]);
+
+  always_ff @(posedge clk) begin
+    if (update_valid_q) begin
+      if (diag_minus_bias[BIAS_W]) begin
+        own_q.beta <= BETA_W'(diag_square_q);
+        own_q.rho  <= '0;
+      end else begin
+        own_q.beta <= BETA_W'(ctx_out_q.bias[pivot_q]);
+        own_q.rho  <= RHO_W'(diag_minus_bias);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pivot_valid_q) begin
+      ctx_out_q.tag       <= ctx_in_q.tag;
+      ctx_out_q.layers    <= ctx_in_q.layers;
+      ctx_out_q.exponent  <= ctx_in_q.exponent;
+      ctx_out_q.ns_mant   <= ctx_in_q.ns_mant;
+      ctx_out_q.ns_exp    <= ctx_in_q.ns_exp;
+      ctx_out_q.remaining <= remaining_out;
+      ctx_out_q.bias      <= bias_in;
+    end
+  end
+
+  // nu = max(0, nu - (|r|^2 << 4))
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_downdate
+    logic [NORM_W:0] nu_next;
+
+    assign nu_next = (NORM_W + 1)'(ctx_out_q.nu[layer]) - ((NORM_W + 1)'(r_square_q[layer]) << 4);
+
+    always_ff @(posedge clk) begin
+      if (pivot_valid_q) begin
+        ctx_out_q.nu[layer] <= nu_in[layer];
+      end else if (update_valid_q) begin
+        ctx_out_q.nu[layer] <= nu_next[NORM_W] ? '0 : nu_next[NORM_W-1:0];
+      end
+    end
+  end
+
+  assign step_next_ctx = ctx_out_q;
+
+  // projected rows out: a - rnd(q * r, 12)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_next_valid <= 1'b0;
+    end else begin
+      step_next_valid <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid_q) begin
+      step_next_row <= sum_row_q;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        step_next_data[layer].re <= sat_a(
+            acc_t'(ram_read_data[layer].re) - (sum_re_q[layer] >>> 12)
+        );
+        step_next_data[layer].im <= sat_a(
+            acc_t'(ram_read_data[layer].im) - (sum_im_q[layer] >>> 12)
+        );
+      end
+    end
+  end
+
+endmodule
