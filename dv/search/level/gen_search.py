@@ -1,0 +1,314 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the level element and search lane testbenches."""
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import anp_model as model  # noqa: E402
+
+KMAX = 32
+PED_MAX = 0xFFFF
+U_MAX = (1 << 21) - 1
+
+
+# packing, most significant field first
+
+def pack(fields):
+    value = 0
+    for field, width in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def hex_word(value, width):
+    return format(value, '0{}x'.format((width + 3) // 4))
+
+
+SURV_W = 87
+LVL_CTX_W = 226
+LCTX_W = 67
+VEC_W = 4 * 44 + 6 + 3 + 8 + 8 + 1 + 64 + 192 + 120 + 120 + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
+
+
+def pack_entry(entry):
+    key = [(entry['invalid'], 1), (entry['ped'], 16), (entry['parent_slot'], 5),
+           (entry['child_rank'], 3)]
+    x = []
+    for j in reversed(range(4)):
+        x += [(entry['x'][j][1], 5), (entry['x'][j][0], 5)]
+    return pack(key + x + [(entry['u_im'], 22)])
+
+
+def level_slice(ctx, z_det, j):
+    base = j * (j - 1) // 2
+    r_off = [ctx['r_off'][base + jj] if jj < j else (0, 0) for jj in range(3)]
+    fields = [(int(j < ctx['layers']), 1), (ctx['k'], 6), (ctx['modulation'][j], 2),
+              (ctx['narrow'], 1), (ctx['r_diag'][j], 16)]
+    for c in reversed(r_off):
+        fields += [(c[1], 16), (c[0], 16)]
+    fields += [(ctx['beta'][j], 30), (ctx['rho'][j], 30), (z_det[j][1], 22), (z_det[j][0], 22)]
+    return pack(fields)
+
+
+def llr_fields(ctx):
+    return ([(m, 2) for m in reversed(ctx['modulation'])]
+            + [(p, 2) for p in reversed(ctx['perm'])])
+
+
+def tail_fields(ctx):
+    return [(ctx['llr_scale'], 8), (ctx['llr_clip'], 7), (ctx['bit_order'], 1),
+            (ctx['ns_mant'], 16), (ctx['ns_exp'], 6), (ctx['job_id'], 8), (ctx['last'], 1),
+            (ctx['pad'], 1)]
+
+
+def pack_lctx(ctx):
+    return pack([(ctx['layers'], 3)] + llr_fields(ctx) + tail_fields(ctx))
+
+
+def pack_vec(ctx, z_det):
+    fields = []
+    for j in reversed(range(4)):
+        fields += [(z_det[j][1], 22), (z_det[j][0], 22)]
+    fields += [(ctx['k'], 6), (ctx['layers'], 3)] + llr_fields(ctx) + [(ctx['narrow'], 1)]
+    fields += [(r, 16) for r in reversed(ctx['r_diag'])]
+    for c in reversed(ctx['r_off']):
+        fields += [(c[1], 16), (c[0], 16)]
+    fields += [(b, 30) for b in reversed(ctx['beta'])]
+    fields += [(r, 30) for r in reversed(ctx['rho'])]
+    return pack(fields + tail_fields(ctx))
+
+
+# random contexts
+
+def odd(rng, modulation):
+    s_max = model.AXIS_POINTS[modulation] - 1
+    return rng.randrange(-s_max, s_max + 1, 2)
+
+
+def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
+    ctx = dict(k=k, layers=layers, modulation=list(modulation), perm=[0] * 4, narrow=0,
+               r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
+               llr_scale=rng.randrange(256), llr_clip=rng.randrange(128),
+               bit_order=rng.randrange(2), ns_mant=rng.randrange(1 << 16),
+               ns_exp=rng.randrange(64), job_id=rng.randrange(256), last=rng.randrange(2),
+               pad=rng.randrange(2))
+    ctx['perm'] = rng.sample(range(4), 4)
+    for j in range(4):
+        r = rng.choice([rng.randrange(1, 1 << 15), rng.randrange(1, 1 << 10), (1 << 15) - 1,
+                        rng.randrange(1 << 12, 1 << 14)])
+        if style == 'grid':
+            beta = 0
+        elif style == 'flat':
+            beta = r * r
+        elif style == 'divisible':
+            beta = r * r - r * rng.randrange(0, r + 1)
+        else:
+            beta = rng.choice([0, r * r, rng.randrange(r * r + 1), rng.randrange(r * r // 8 + 1)])
+        ctx['r_diag'][j] = r
+        ctx['beta'][j] = beta
+        ctx['rho'][j] = r * r - beta
+    for index in range(6):
+        scale = rng.choice([0, 1 << 6, 1 << 12, 1 << 15])
+        ctx['r_off'][index] = (rng.randrange(-scale, scale) if scale else 0,
+                               rng.randrange(-scale, scale) if scale else 0)
+    if narrow is None:
+        narrow = model.narrow_flag(layers, k, modulation[0])
+    ctx['narrow'] = narrow
+    return ctx
+
+
+def centre(rng, ctx, j):
+    """An axis value placed on, between or beyond the grid points of layer j."""
+    r = ctx['r_diag'][j]
+    rho = ctx['rho'][j]
+    s_max = model.AXIS_POINTS[ctx['modulation'][j]] - 1
+    kind = rng.randrange(8)
+    if kind == 0:
+        return rng.randrange(-U_MAX - 1, U_MAX + 1)
+    if kind == 1:
+        return rng.choice([U_MAX, -U_MAX - 1])
+    if kind == 2:
+        return 0
+    if rho and r and rho % r == 0:
+        t = rng.randrange(-s_max - 4, s_max + 5)
+        v0 = rho // r * t
+        return max(-U_MAX - 1, min(U_MAX, v0 + rng.choice([0, 0, 0, -1, 1])))
+    s = rng.randrange(-s_max - 4, s_max + 5)
+    return max(-U_MAX - 1, min(U_MAX, r * s + rng.randrange(-r, r + 1)))
+
+
+def random_parent(rng, ctx, level, slot, saturated=False):
+    j = level // 2
+    x = [(0, 0)] * 4
+    for jj in range(min(j, 4)):
+        x[jj] = (odd(rng, ctx['modulation'][jj]), odd(rng, ctx['modulation'][jj]))
+    if level % 2:
+        x[j] = (odd(rng, ctx['modulation'][j]), 0)
+    if saturated:
+        ped = rng.choice([PED_MAX, PED_MAX, PED_MAX - rng.randrange(16)])
+    else:
+        ped = rng.choice([0, rng.randrange(1 << 16), rng.randrange(256), PED_MAX])
+    u_im = rng.randrange(-U_MAX - 1, U_MAX + 1)
+    if level % 2 and j < ctx['layers']:
+        u_im = centre(rng, ctx, j)
+    return dict(invalid=0, ped=ped, parent_slot=slot, child_rank=rng.randrange(8), x=x,
+                u_im=u_im)
+
+
+def invalid_parent():
+    return dict(invalid=1, ped=PED_MAX, parent_slot=31, child_rank=7, x=[(-1, -1)] * 4, u_im=-1)
+
+
+# element test
+
+def pe_vectors(rng, level, count):
+    j = level // 2
+    vectors = []
+    for index in range(count):
+        kind = index % 8
+        k = rng.choice([1, 2, 3, 4, 7, 8, 16, 31, 32, rng.randrange(1, KMAX + 1)])
+        if kind == 0:
+            modulation = [0, 0, 0, 0]
+        else:
+            modulation = [rng.randrange(4) for _ in range(4)]
+        if level >= 2 and kind == 7:
+            layers = rng.randrange(1, j + 1)
+        else:
+            layers = rng.randrange(j + 1, 5)
+        style = rng.choice(['random', 'grid', 'flat', 'divisible', 'divisible'])
+        narrow = rng.randrange(2) if level == 2 else None
+        ctx = make_ctx(rng, layers, k, modulation, narrow, style)
+        if rng.randrange(3) == 0:
+            ctx['r_off'] = [(0, 0)] * 6
+        z_det = [(rng.randrange(-U_MAX - 1, U_MAX + 1), rng.randrange(-U_MAX - 1, U_MAX + 1))
+                 for _ in range(4)]
+        if j < layers and level % 2 == 0:
+            z_det[j] = (centre(rng, ctx, j), z_det[j][1])
+        saturated = kind == 5
+        parents = []
+        for slot in range(2 * ((k + 1) // 2)):
+            if slot >= k or rng.randrange(5) == 0:
+                parents.append(invalid_parent())
+            else:
+                parents.append(random_parent(rng, ctx, level, slot, saturated))
+        gap = rng.choice([0, 0, 0, 1, 3])
+        vectors.append((ctx, z_det, parents, gap))
+    return vectors
+
+
+def write_lines(path, words, width):
+    with open(path, 'w') as handle:
+        for word in words:
+            handle.write(hex_word(word, width) + '\n')
+
+
+def generate_pe(args):
+    rng = random.Random(args.seed * 1000 + args.level)
+    width = model.level_width(args.level)
+    vectors = pe_vectors(rng, args.level, args.vectors)
+    info, ctx_words, parent_words, expect_words = [], [], [], []
+    for ctx, z_det, parents, gap in vectors:
+        info.append(pack([(ctx['k'], 8), (gap, 8)]))
+        ctx_words.append(level_slice(ctx, z_det, args.level // 2))
+        for slot, parent in enumerate(parents):
+            parent_words.append(pack_entry(parent))
+            for child in model.children(ctx, z_det, args.level, parent, slot):
+                expect_words.append(pack_entry(child))
+        assert len(expect_words) == len(parent_words) * width
+    os.makedirs(args.out, exist_ok=True)
+    write_lines(os.path.join(args.out, 'count.hex'), [len(vectors)], 32)
+    write_lines(os.path.join(args.out, 'info.hex'), info, 16)
+    write_lines(os.path.join(args.out, 'ctx.hex'), ctx_words, LVL_CTX_W)
+    write_lines(os.path.join(args.out, 'parent.hex'), parent_words, SURV_W)
+    write_lines(os.path.join(args.out, 'expect.hex'), expect_words, SURV_W)
+
+
+# lane test
+
+def realistic_z(rng, ctx):
+    x = [(odd(rng, ctx['modulation'][j]), odd(rng, ctx['modulation'][j])) for j in range(4)]
+    z_det = []
+    for j in range(4):
+        if j >= ctx['layers']:
+            z_det.append((0, 0))
+            continue
+        re = ctx['r_diag'][j] * x[j][0]
+        im = ctx['r_diag'][j] * x[j][1]
+        for jj in range(j):
+            rr, ri = ctx['r_off'][model.det_off(j, jj)]
+            re += rr * x[jj][0] - ri * x[jj][1]
+            im += rr * x[jj][1] + ri * x[jj][0]
+        noise = ctx['r_diag'][j] // rng.choice([1, 2, 4, 16])
+        re += rng.randrange(-noise, noise + 1)
+        im += rng.randrange(-noise, noise + 1)
+        z_det.append((model.sat(re, 22), model.sat(im, 22)))
+    return z_det
+
+
+def lane_plan(rng, count):
+    """K per vector: runs that rise directly and fall after the lane is empty."""
+    plan = [16, 16, 1, 1, 2, 3, 4, 8, 16, 32, 32, 5, 9, 12, 31, 2, 2, 2, 6, 6, 16]
+    while len(plan) < count:
+        if rng.randrange(3) == 0:
+            run = sorted(rng.randrange(1, KMAX + 1) for _ in range(rng.randrange(2, 6)))
+        else:
+            run = [rng.randrange(1, KMAX + 1)] * rng.randrange(1, 5)
+        plan.extend(run)
+    return plan[:count]
+
+
+def generate_lane(args):
+    rng = random.Random(args.seed)
+    vec_words, info, expect_words, lctx_words = [], [], [], []
+    for index, k in enumerate(lane_plan(rng, args.vectors)):
+        if index < 4:
+            layers, modulation = 4, [0, 0, 0, 0]
+        else:
+            layers = rng.choice([1, 2, 3, 4, 4])
+            modulation = [rng.randrange(4) for _ in range(4)]
+            if index % 5 == 0:
+                modulation = [modulation[0]] * 4
+        ctx = make_ctx(rng, layers, k, modulation,
+                       style=rng.choice(['random', 'random', 'grid', 'divisible']))
+        for j in range(layers, 4):
+            ctx['modulation'][j] = rng.randrange(4)
+        if index % 3 == 0:
+            z_det = [(rng.randrange(-U_MAX - 1, U_MAX + 1), rng.randrange(-U_MAX - 1, U_MAX + 1))
+                     if j < layers else (0, 0) for j in range(4)]
+        else:
+            z_det = realistic_z(rng, ctx)
+        final = model.search(ctx, z_det)
+        gap = rng.choice([0, 0, 0, 0, 1, 2, 7])
+        info.append(pack([(k, 8), (gap, 8)]))
+        vec_words.append(pack_vec(ctx, z_det))
+        lctx_words.append(pack_lctx(ctx))
+        for position in range(2 * ((k + 1) // 2)):
+            entry = final[position] if position < k else model.invalid_entry(position)
+            expect_words.append(pack_entry(entry))
+    os.makedirs(args.out, exist_ok=True)
+    write_lines(os.path.join(args.out, 'count.hex'), [len(info)], 32)
+    write_lines(os.path.join(args.out, 'info.hex'), info, 16)
+    write_lines(os.path.join(args.out, 'vec.hex'), vec_words, VEC_W)
+    write_lines(os.path.join(args.out, 'lctx.hex'), lctx_words, LCTX_W)
+    write_lines(os.path.join(args.out, 'expect.hex'), expect_words, SURV_W)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('unit', choices=['pe', 'lane'])
+    parser.add_argument('--level', type=int, default=0)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--vectors', type=int, default=200)
+    parser.add_argument('--out', required=True)
+    args = parser.parse_args()
+    if args.unit == 'pe':
+        generate_pe(args)
+    else:
+        generate_lane(args)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,6 @@
+rtl/anp_pkg.sv
+rtl/search/anp_level_cancel.sv
+rtl/search/anp_level_pe.sv
+rtl/search/anp_level_pe_chk.sv
+rtl/search/anp_level_pe_bind.sv
+dv/search/level/tb_level_pe.sv

@@ -1,0 +1,73 @@
+# level element, one test per level
+
+TESTS += search_pe_l0
+search_pe_l0.f        := dv/search/level/tb_level_pe.f
+search_pe_l0.top      := tb_level_pe
+search_pe_l0.seed     := 11
+search_pe_l0.params   := LEVEL=0
+search_pe_l0.gen      := python3 dv/search/level/gen_search.py pe --level 0 --seed 11 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l1
+search_pe_l1.f        := dv/search/level/tb_level_pe.f
+search_pe_l1.top      := tb_level_pe
+search_pe_l1.seed     := 12
+search_pe_l1.params   := LEVEL=1
+search_pe_l1.gen      := python3 dv/search/level/gen_search.py pe --level 1 --seed 12 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l2
+search_pe_l2.f        := dv/search/level/tb_level_pe.f
+search_pe_l2.top      := tb_level_pe
+search_pe_l2.seed     := 13
+search_pe_l2.params   := LEVEL=2
+search_pe_l2.gen      := python3 dv/search/level/gen_search.py pe --level 2 --seed 13 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l3
+search_pe_l3.f        := dv/search/level/tb_level_pe.f
+search_pe_l3.top      := tb_level_pe
+search_pe_l3.seed     := 14
+search_pe_l3.params   := LEVEL=3
+search_pe_l3.gen      := python3 dv/search/level/gen_search.py pe --level 3 --seed 14 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l4
+search_pe_l4.f        := dv/search/level/tb_level_pe.f
+search_pe_l4.top      := tb_level_pe
+search_pe_l4.seed     := 15
+search_pe_l4.params   := LEVEL=4
+search_pe_l4.gen      := python3 dv/search/level/gen_search.py pe --level 4 --seed 15 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l5
+search_pe_l5.f        := dv/search/level/tb_level_pe.f
+search_pe_l5.top      := tb_level_pe
+search_pe_l5.seed     := 16
+search_pe_l5.params   := LEVEL=5
+search_pe_l5.gen      := python3 dv/search/level/gen_search.py pe --level 5 --seed 16 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l6
+search_pe_l6.f        := dv/search/level/tb_level_pe.f
+search_pe_l6.top      := tb_level_pe
+search_pe_l6.seed     := 17
+search_pe_l6.params   := LEVEL=6
+search_pe_l6.gen      := python3 dv/search/level/gen_search.py pe --level 6 --seed 17 --vectors 300 --out $(TEST_DIR)
+
+TESTS += search_pe_l7
+search_pe_l7.f        := dv/search/level/tb_level_pe.f
+search_pe_l7.top      := tb_level_pe
+search_pe_l7.seed     := 18
+search_pe_l7.params   := LEVEL=7
+search_pe_l7.gen      := python3 dv/search/level/gen_search.py pe --level 7 --seed 18 --vectors 300 --out $(TEST_DIR)
+
+# search lane against the model's final list, with the latency at K=16
+
+TESTS += search_lane_s21
+search_lane_s21.f        := dv/search/level/tb_search_lane.f
+search_lane_s21.top      := tb_search_lane
+search_lane_s21.seed     := 21
+search_lane_s21.params   := KMAX=32
+search_lane_s21.gen      := python3 dv/search/level/gen_search.py lane --seed 21 --vectors 400 --out $(TEST_DIR)
+
+TESTS += search_lane_s22
+search_lane_s22.f        := dv/search/level/tb_search_lane.f
+search_lane_s22.top      := tb_search_lane
+search_lane_s22.seed     := 22
+search_lane_s22.params   := KMAX=32
+search_lane_s22.gen      := python3 dv/search/level/gen_search.py lane --seed 22 --vectors 400 --out $(TEST_DIR)

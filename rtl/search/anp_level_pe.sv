@@ -1,0 +1,502 @@
+module anp_level_pe
+  import anp_pkg::*;
+#(
+    parameter int LEVEL = 0,
+    parameter int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW,
+    localparam int LAYER = LEVEL / 2,
+    localparam bit REAL_AXIS = (LEVEL % 2) == 0,
+    localparam bit CANCEL = REAL_AXIS && (LEVEL > 1),
+    localparam int AXIS_STAGE = CANCEL ? 3 : 0,
+    localparam int LATENCY = AXIS_STAGE + 6
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      lane_pe_valid,
+    input  logic                      lane_pe_first,
+    input  logic                      lane_pe_last,
+    input  logic     [       K_W-1:0] lane_pe_k,
+    // k comes with every beat, and an imaginary level has no use for z or r_off
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lvl_ctx_t                  lane_pe_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  surv_t    [           1:0] lane_pe_parent,
+    output logic                      pe_sort_valid,
+    output logic                      pe_sort_first,
+    output logic                      pe_sort_last,
+    output logic     [       K_W-1:0] pe_sort_k,
+    output surv_t    [2*CHILDREN-1:0] pe_sort_block
+);
+
+  // stage numbers
+  localparam int MUL_STAGE = AXIS_STAGE + 1;
+  localparam int GRID_STAGE = AXIS_STAGE + 2;
+  localparam int SELECT_STAGE = AXIS_STAGE + 3;
+  localparam int SQUARE_STAGE = AXIS_STAGE + 4;
+  localparam int OUT_STAGE = AXIS_STAGE + 5;
+
+  // widths
+  localparam int PAIR_W = SLOT_IDX_W - 1;
+  localparam int W_W = U_W + R_W + 1;
+  localparam int THRESHOLD_W = RHO_W + 4;
+  localparam int STEP_W = R_W + 4;
+  localparam int E_W = U_W + 1;
+  localparam int SQUARE_W = 2 * E_W;
+  localparam int BIAS_W = BETA_W + 8;
+  localparam int DELTA_W = SQUARE_W + 1;
+  localparam int POINTS = 16;
+  localparam int MAGNITUDES = POINTS / 2;
+  localparam int GRID = 2 * POINTS - 1;
+  localparam int CAP = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
+
+  typedef struct packed {
+    logic invalid;
+    logic [PED_W-1:0] ped;
+    sym_t [NUM_LAYERS-1:0] x;
+    logic signed [U_W-1:0] u_im;
+  } parent_t;
+
+  typedef struct packed {
+    logic used;
+    logic narrow;
+    mod_e modulation;
+    logic [R_W-1:0] r_diag;
+    logic [BETA_W-1:0] beta;
+    logic [RHO_W-1:0] rho;
+  } params_t;
+
+  // point index of a child rank in the zigzag order, local to the constellation
+  function automatic logic [3:0] rank_point(input logic [3:0] nearest, input logic up,
+                                            input logic [3:0] top, input int rank);
+    logic [4:0] above_count;
+    logic [4:0] below_count;
+    logic [4:0] first_side;
+    logic [4:0] second_side;
+    logic [4:0] shortest;
+    logic [3:0] magnitude;
+    logic [4:0] rank_value;
+    logic       toward_up;
+    rank_value  = 5'(rank);
+    above_count = {1'b0, top} - {1'b0, nearest};
+    below_count = {1'b0, nearest};
+    first_side  = up ? above_count : below_count;
+    second_side = up ? below_count : above_count;
+    shortest    = (first_side < second_side) ? first_side : second_side;
+    if (rank == 0) begin
+      magnitude = '0;
+      toward_up = up;
+    end else if ({1'b0, rank_value} <= {shortest, 1'b0}) begin
+      magnitude = 4'((rank + 1) / 2);
+      toward_up = (rank % 2 == 1) ? up : !up;
+    end else if (first_side < second_side) begin
+      magnitude = 4'(rank_value - first_side);
+      toward_up = !up;
+    end else begin
+      magnitude = 4'(rank_value - second_side);
+      toward_up = up;
+    end
+    rank_point = toward_up ? nearest + magnitude : nearest - magnitude;
+  endfunction
+
+  // last point index of the axis, P - 1
+  function automatic logic [3:0] axis_top(input mod_e modulation);
+    axis_top = 4'(axis_points(modulation) - 5'd1);
+  endfunction
+
+  // grid index of local point 0, (15 - S) / 2
+  function automatic logic [3:0] axis_offset(input mod_e modulation);
+    axis_offset = 4'((5'd16 - axis_points(modulation)) >> 1);
+  endfunction
+
+  // valid ranks, min(cap, P)
+  function automatic logic [3:0] rank_count(input mod_e modulation, input logic narrow);
+    logic [4:0] points;
+    logic [4:0] cap;
+    points = axis_points(modulation);
+    cap = (LEVEL == 2 && narrow) ? 5'(CAP_NARROW) : 5'(CAP);
+    rank_count = 4'((points < cap) ? points : cap);
+  endfunction
+
+  // control pipeline
+  logic                 stage_valid [     LATENCY];
+  logic                 stage_first [     LATENCY];
+  logic                 stage_last  [     LATENCY];
+  logic    [   K_W-1:0] stage_k     [     LATENCY];
+  logic    [PAIR_W-1:0] stage_pair  [     LATENCY];
+  parent_t [       1:0] stage_parent[     LATENCY];
+  params_t              stage_params[AXIS_STAGE+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid[0] <= 1'b0;
+    end else begin
+      stage_valid[0] <= lane_pe_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_pe_valid) begin
+      stage_first[0] <= lane_pe_first;
+      stage_last[0]  <= lane_pe_last;
+      stage_k[0]     <= lane_pe_k;
+      stage_pair[0]  <= lane_pe_first ? '0 : stage_pair[0] + PAIR_W'(1);
+      for (int side = 0; side < 2; side++) begin
+        stage_parent[0][side] <= '{
+            invalid: lane_pe_parent[side].key.invalid,
+            ped: lane_pe_parent[side].key.ped,
+            x: lane_pe_parent[side].pay.x,
+            u_im: lane_pe_parent[side].pay.u_im
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_pe_valid && lane_pe_first) begin
+      stage_params[0] <= '{
+          used: lane_pe_ctx.used,
+          narrow: lane_pe_ctx.narrow,
+          modulation: lane_pe_ctx.modulation,
+          r_diag: lane_pe_ctx.r_diag,
+          beta: lane_pe_ctx.beta,
+          rho: lane_pe_ctx.rho
+      };
+    end
+  end
+
+  for (genvar stage = 1; stage < LATENCY; stage++) begin : g_control
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid[stage] <= 1'b0;
+      end else begin
+        stage_valid[stage] <= stage_valid[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[stage-1]) begin
+        stage_first[stage]  <= stage_first[stage-1];
+        stage_last[stage]   <= stage_last[stage-1];
+        stage_k[stage]      <= stage_k[stage-1];
+        stage_pair[stage]   <= stage_pair[stage-1];
+        stage_parent[stage] <= stage_parent[stage-1];
+      end
+    end
+  end
+
+  for (genvar stage = 1; stage <= AXIS_STAGE; stage++) begin : g_params
+    always_ff @(posedge clk) begin
+      if (stage_valid[stage-1] && stage_first[stage-1]) begin
+        stage_params[stage] <= stage_params[stage-1];
+      end
+    end
+  end
+
+  // axis value and carried imaginary residual
+  logic signed [U_W-1:0] axis_v0  [2];
+  logic signed [U_W-1:0] axis_u_im[2];
+
+  if (CANCEL) begin : g_cancel
+    sym_t [1:0][NUM_LAYERS-1:0] parent_x;
+
+    assign parent_x[0] = stage_parent[0][0].x;
+    assign parent_x[1] = stage_parent[0][1].x;
+
+    anp_level_cancel #(
+        .LAYER(LAYER)
+    ) u_cancel (
+        .clk              (clk),
+        .lane_cancel_valid(lane_pe_valid),
+        .lane_cancel_first(lane_pe_first),
+        .lane_cancel_r_off(lane_pe_ctx.r_off[LAYER-1:0]),
+        .lane_cancel_z    (lane_pe_ctx.z),
+        .stage_valid_in   (stage_valid[0]),
+        .stage_first_in   (stage_first[0]),
+        .stage_x_in       (parent_x),
+        .stage_valid_prod (stage_valid[1]),
+        .stage_first_prod (stage_first[1]),
+        .stage_valid_sum  (stage_valid[2]),
+        .cancel_pe_v0     (axis_v0),
+        .cancel_pe_u_im   (axis_u_im)
+    );
+  end else if (REAL_AXIS) begin : g_top
+    cplxz_t z_in;
+
+    always_ff @(posedge clk) begin
+      if (lane_pe_valid && lane_pe_first) begin
+        z_in <= lane_pe_ctx.z;
+      end
+    end
+
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign axis_v0[side]   = z_in.re;
+      assign axis_u_im[side] = z_in.im;
+    end
+  end else begin : g_imaginary
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign axis_v0[side]   = stage_parent[0][side].u_im;
+      assign axis_u_im[side] = stage_parent[0][side].u_im;
+    end
+  end
+
+  // w = v0 * r, grid constants beside
+  logic signed [        W_W-1:0] mul_w          [         2];
+  logic signed [        U_W-1:0] mul_v0         [         2];
+  logic signed [        U_W-1:0] mul_u_im       [         2];
+  logic        [THRESHOLD_W-1:0] mul_rho_odd    [MAGNITUDES];
+  logic        [     STEP_W-1:0] mul_step_odd   [MAGNITUDES];
+  logic                          mul_used;
+  logic                          mul_narrow;
+  mod_e                          mul_modulation;
+  logic        [     BETA_W-1:0] mul_beta;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[AXIS_STAGE]) begin
+      for (int side = 0; side < 2; side++) begin
+        mul_w[side]    <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
+        mul_v0[side]   <= axis_v0[side];
+        mul_u_im[side] <= axis_u_im[side];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[AXIS_STAGE] && stage_first[AXIS_STAGE]) begin
+      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+        mul_rho_odd[magnitude]  <= stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
+        mul_step_odd[magnitude] <= stage_params[AXIS_STAGE].r_diag * STEP_W'(2 * magnitude + 1);
+      end
+      mul_used       <= stage_params[AXIS_STAGE].used;
+      mul_narrow     <= stage_params[AXIS_STAGE].narrow;
+      mul_modulation <= stage_params[AXIS_STAGE].modulation;
+      mul_beta       <= stage_params[AXIS_STAGE].beta;
+    end
+  end
+
+  // threshold compares and errors of every grid point
+  logic        [       GRID-1:0] grid_above      [         2];
+  logic signed [        E_W-1:0] grid_error      [         2] [POINTS];
+  logic signed [        U_W-1:0] grid_u_im       [         2];
+  logic        [     BIAS_W-1:0] grid_beta_square[MAGNITUDES];
+  logic                          grid_used;
+  logic                          grid_narrow;
+  mod_e                          grid_modulation;
+  logic        [THRESHOLD_W-1:0] grid_threshold  [    POINTS];
+
+  // rho * t for t = 0..15, even t from a shifted odd multiple
+  assign grid_threshold[0] = '0;
+  for (genvar t = 1; t < POINTS; t++) begin : g_threshold
+    localparam int SHIFT = (t % 8 == 0) ? 3 : (t % 4 == 0) ? 2 : (t % 2 == 0) ? 1 : 0;
+    localparam int ODD_PART = t >> SHIFT;
+    assign grid_threshold[t] = mul_rho_odd[(ODD_PART-1)/2] << SHIFT;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[MUL_STAGE]) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int t = -(POINTS - 1); t < POINTS; t++) begin
+          if (t < 0) begin
+            grid_above[side][t+POINTS-1] <= mul_w[side] >
+                -$signed({{(W_W - THRESHOLD_W) {1'b0}}, grid_threshold[-t]});
+          end else begin
+            grid_above[side][t+POINTS-1] <= mul_w[side] >
+                $signed({{(W_W - THRESHOLD_W) {1'b0}}, grid_threshold[t]});
+          end
+        end
+        for (int point = 0; point < POINTS; point++) begin
+          if (point < MAGNITUDES) begin
+            grid_error[side][point] <= E_W'(mul_v0[side]) +
+                E_W'($signed({1'b0, mul_step_odd[MAGNITUDES-1-point]}));
+          end else begin
+            grid_error[side][point] <= E_W'(mul_v0[side]) -
+                E_W'($signed({1'b0, mul_step_odd[point-MAGNITUDES]}));
+          end
+        end
+        grid_u_im[side] <= mul_u_im[side];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+        grid_beta_square[magnitude] <= mul_beta
+            * BIAS_W'((2 * magnitude + 1) * (2 * magnitude + 1));
+      end
+      grid_used       <= mul_used;
+      grid_narrow     <= mul_narrow;
+      grid_modulation <= mul_modulation;
+    end
+  end
+
+  // nearest point, side and child order
+  logic                     select_valid       [         2] [CHILDREN];
+  logic        [       3:0] select_point       [         2] [CHILDREN];
+  logic signed [   E_W-1:0] select_error       [         2] [CHILDREN];
+  logic signed [   U_W-1:0] select_u_im        [         2];
+  logic        [BIAS_W-1:0] select_bias        [MAGNITUDES];
+  logic                     select_used;
+  logic        [POINTS-1:0] grid_boundary_mask;
+  logic        [       3:0] grid_top;
+  logic        [       3:0] grid_offset;
+  logic        [       3:0] grid_ranks;
+
+  assign grid_top = axis_top(grid_modulation);
+  assign grid_offset = axis_offset(grid_modulation);
+  assign grid_ranks = rank_count(grid_modulation, grid_narrow);
+
+  // boundary b lies between grid points b-1 and b, threshold t = 2b - 16
+  always_comb begin
+    grid_boundary_mask = '0;
+    for (int boundary = 1; boundary < POINTS; boundary++) begin
+      grid_boundary_mask[boundary] = (4'(boundary) > grid_offset)
+          && (5'(boundary) <= {1'b0, grid_offset} + {1'b0, grid_top});
+    end
+  end
+
+  for (genvar side = 0; side < 2; side++) begin : g_select
+    logic [3:0] nearest;
+    logic [3:0] nearest_point;
+    logic       up;
+
+    always_comb begin
+      nearest = '0;
+      for (int boundary = 1; boundary < POINTS; boundary++) begin
+        nearest += 4'(grid_boundary_mask[boundary] && grid_above[side][2*boundary-1]);
+      end
+    end
+
+    assign nearest_point = grid_offset + nearest;
+    assign up = grid_above[side][{nearest_point, 1'b0}];
+
+    for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+      logic [3:0] point;
+
+      assign point = grid_offset + rank_point(nearest, up, grid_top, rank);
+
+      always_ff @(posedge clk) begin
+        if (stage_valid[GRID_STAGE]) begin
+          select_valid[side][rank] <= !stage_parent[GRID_STAGE][side].invalid
+              && (4'(rank) < grid_ranks);
+          select_point[side][rank] <= point;
+          select_error[side][rank] <= grid_error[side][point];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[GRID_STAGE]) begin
+        select_u_im[side] <= grid_u_im[side];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+        select_bias[magnitude] <= grid_beta_square[grid_top[3:1]] - grid_beta_square[magnitude];
+      end
+      select_used <= grid_used;
+    end
+  end
+
+  // squared error and bias of each child
+  logic                       square_valid[2] [CHILDREN];
+  logic        [         3:0] square_point[2] [CHILDREN];
+  logic        [SQUARE_W-1:0] square_error[2] [CHILDREN];
+  logic        [  BIAS_W-1:0] square_bias [2] [CHILDREN];
+  logic signed [     U_W-1:0] square_u_im [2];
+  logic                       square_used;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[SELECT_STAGE]) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int rank = 0; rank < CHILDREN; rank++) begin
+          logic [3:0] point;
+          point = select_point[side][rank];
+          square_valid[side][rank] <= select_valid[side][rank];
+          square_point[side][rank] <= point;
+          square_error[side][rank] <= select_error[side][rank] * select_error[side][rank];
+          square_bias[side][rank]  <= select_bias[point[3]?point[2:0] : ~point[2:0]];
+        end
+        square_u_im[side] <= select_u_im[side];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[SELECT_STAGE] && stage_first[SELECT_STAGE]) begin
+      square_used <= select_used;
+    end
+  end
+
+  // path metric and child entries
+  surv_t [2*CHILDREN-1:0] out_block;
+
+  for (genvar side = 0; side < 2; side++) begin : g_out
+    parent_t                  parent;
+    logic    [SLOT_IDX_W-1:0] slot;
+
+    assign parent = stage_parent[SQUARE_STAGE][side];
+    assign slot   = {stage_pair[SQUARE_STAGE], 1'(side)};
+
+    for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+      // the low PED_SHIFT bits of delta fall below the PED unit
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic  [   DELTA_W-1:0] delta;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic  [     PED_W-1:0] increment;
+      logic  [       PED_W:0] sum;
+      logic  [     PED_W-1:0] ped;
+      logic  [     SYM_W-1:0] symbol;
+      sym_t  [NUM_LAYERS-1:0] x;
+      surv_t                  child;
+
+      assign delta = DELTA_W'(square_error[side][rank]) + DELTA_W'(square_bias[side][rank]);
+      assign increment = (|delta[DELTA_W-1:PED_SHIFT+PED_W]) ? PED_MAX
+          : delta[PED_SHIFT+PED_W-1:PED_SHIFT];
+      assign sum = {1'b0, parent.ped} + {1'b0, increment};
+      assign ped = sum[PED_W] ? PED_MAX : sum[PED_W-1:0];
+      assign symbol = {~square_point[side][rank][3], square_point[side][rank][2:0], 1'b1};
+
+      always_comb begin
+        x = parent.x;
+        if (REAL_AXIS) begin
+          x[LAYER].re = symbol;
+        end else begin
+          x[LAYER].im = symbol;
+        end
+      end
+
+      // an unused layer passes each parent on as its own rank-0 child
+      always_comb begin
+        child.key.parent_slot = slot;
+        child.key.child_rank  = RANK_W'(rank);
+        if (!square_used) begin
+          child.key.invalid = parent.invalid || (rank != 0);
+          child.key.ped     = child.key.invalid ? PED_MAX : parent.ped;
+          child.pay.x       = parent.x;
+          child.pay.u_im    = parent.u_im;
+        end else begin
+          child.key.invalid = !square_valid[side][rank];
+          child.key.ped     = square_valid[side][rank] ? ped : PED_MAX;
+          child.pay.x       = x;
+          child.pay.u_im    = square_u_im[side];
+        end
+      end
+
+      assign out_block[side*CHILDREN+rank] = child;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[SQUARE_STAGE]) begin
+      pe_sort_block <= out_block;
+    end
+  end
+
+  assign pe_sort_valid = stage_valid[OUT_STAGE];
+  assign pe_sort_first = stage_first[OUT_STAGE];
+  assign pe_sort_last  = stage_last[OUT_STAGE];
+  assign pe_sort_k     = stage_k[OUT_STAGE];
+
+endmodule

@@ -1,0 +1,14 @@
+bind anp_level_pe anp_level_pe_chk #(
+    .CHILDREN(CHILDREN),
+    .LATENCY (LATENCY)
+) u_level_pe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lane_pe_valid (lane_pe_valid),
+    .lane_pe_parent(lane_pe_parent),
+    .pe_sort_valid (pe_sort_valid),
+    .pe_sort_first (pe_sort_first),
+    .pe_sort_last  (pe_sort_last),
+    .pe_sort_k     (pe_sort_k),
+    .pe_sort_block (pe_sort_block)
+);

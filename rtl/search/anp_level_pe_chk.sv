@@ -1,0 +1,86 @@
+module anp_level_pe_chk
+  import anp_pkg::*;
+#(
+    parameter int CHILDREN = CAP_LOW,
+    parameter int LATENCY  = 6
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   lane_pe_valid,
+    input surv_t [           1:0] lane_pe_parent,
+    input logic                   pe_sort_valid,
+    input logic                   pe_sort_first,
+    input logic                   pe_sort_last,
+    input logic  [       K_W-1:0] pe_sort_k,
+    input surv_t [2*CHILDREN-1:0] pe_sort_block
+);
+
+  // parents delayed to line up with their children
+  logic             beat_valid    [LATENCY+1];
+  logic             parent_invalid[LATENCY+1] [2];
+  logic [PED_W-1:0] parent_ped    [LATENCY+1] [2];
+
+  assign beat_valid[0] = lane_pe_valid;
+
+  for (genvar side = 0; side < 2; side++) begin : g_input
+    assign parent_invalid[0][side] = lane_pe_parent[side].key.invalid;
+    assign parent_ped[0][side]     = lane_pe_parent[side].key.ped;
+  end
+
+  for (genvar stage = 1; stage <= LATENCY; stage++) begin : g_delay
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_valid[stage] <= 1'b0;
+      end else begin
+        beat_valid[stage] <= beat_valid[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int side = 0; side < 2; side++) begin
+        parent_invalid[stage][side] <= parent_invalid[stage-1][side];
+        parent_ped[stage][side]     <= parent_ped[stage-1][side];
+      end
+    end
+  end
+
+  // disable iff samples the reset as a plain condition, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid));
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid == beat_valid[LATENCY]);
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
+      {pe_sort_first, pe_sort_last, pe_sort_k}
+  ));
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+      localparam int COLUMN = side * CHILDREN + rank;
+
+      a_child_known :
+      assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
+          pe_sort_block[COLUMN]
+      ));
+
+      a_child_ped_grows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pe_sort_valid && !pe_sort_block[COLUMN].key.invalid |->
+          !parent_invalid[LATENCY][side]
+          && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side]);
+
+      if (rank > 0) begin : g_order
+        a_half_sorted :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key);
+      end
+    end
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

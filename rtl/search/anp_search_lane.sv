@@ -1,0 +1,347 @@
+module anp_search_lane
+  import anp_pkg::*;
+#(
+    parameter int KMAX = KMAX_DEF
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        disp_lane_valid,
+    input  vec_t        disp_lane_vec,
+    output logic        lane_disp_ready,
+    output logic        lane_disp_empty,
+    output logic        lane_llr_valid,
+    output logic        lane_llr_first,
+    output logic        lane_llr_last,
+    output surv_t [1:0] lane_llr_entry,
+    output lctx_t       lane_llr_ctx
+);
+
+  localparam int COUNT_W = 7;
+  localparam int WAIT_W = K_W;
+
+  // context record, fields used first in the least significant bits
+  typedef struct packed {
+    mod_e modulation;
+    logic [R_W-1:0] r_diag;
+    logic [BETA_W-1:0] beta;
+    logic [RHO_W-1:0] rho;
+  } layer_core_t;
+
+  typedef struct packed {cplxz_t z;} row0_t;
+
+  typedef struct packed {
+    cplx16_t [0:0] r_off;
+    cplxz_t z;
+  } row1_t;
+
+  typedef struct packed {
+    cplx16_t [1:0] r_off;
+    cplxz_t z;
+  } row2_t;
+
+  typedef struct packed {
+    cplx16_t [2:0] r_off;
+    cplxz_t z;
+  } row3_t;
+
+  typedef struct packed {
+    lctx_t lctx;
+    logic [K_W-1:0] k;
+    logic [LAYERS_W-1:0] layers;
+    logic narrow;
+    layer_core_t core3;
+    row3_t row3;
+    layer_core_t core2;
+    row2_t row2;
+    layer_core_t core1;
+    row1_t row1;
+    layer_core_t core0;
+    row0_t row0;
+  } record_t;
+
+  localparam int RECORD_W = $bits(record_t);
+  localparam int CORE_W = $bits(layer_core_t);
+
+  // bits of the record used by earlier levels
+  function automatic int record_offset(input int level);
+    record_offset = 0;
+    for (int earlier = 0; earlier < level; earlier++) begin
+      record_offset += (earlier % 2 == 1) ? CORE_W :
+          $bits(cplxz_t) + (earlier / 2) * $bits(cplx16_t);
+    end
+  endfunction
+
+  // the longest level (element 9, sorter n + 4) holds eight vectors at two cycles apart
+  localparam int CONTEXT_DEPTH = 8;
+
+  function automatic record_t build_record(input vec_t vec);
+    record_t record;
+    record.lctx = '{
+        layers: vec.ctx.layers,
+        modulation: vec.ctx.modulation,
+        perm: vec.ctx.perm,
+        llr_scale: vec.ctx.llr_scale,
+        llr_clip: vec.ctx.llr_clip,
+        bit_order: vec.ctx.bit_order,
+        ns_mant: vec.ctx.ns_mant,
+        ns_exp: vec.ctx.ns_exp,
+        job_id: vec.ctx.job_id,
+        last: vec.ctx.last,
+        pad: vec.ctx.pad
+    };
+    record.k = vec.ctx.k;
+    record.layers = vec.ctx.layers;
+    record.narrow = vec.ctx.narrow;
+    record.core0 = '{vec.ctx.modulation[0], vec.ctx.r_diag[0], vec.ctx.beta[0], vec.ctx.rho[0]};
+    record.core1 = '{vec.ctx.modulation[1], vec.ctx.r_diag[1], vec.ctx.beta[1], vec.ctx.rho[1]};
+    record.core2 = '{vec.ctx.modulation[2], vec.ctx.r_diag[2], vec.ctx.beta[2], vec.ctx.rho[2]};
+    record.core3 = '{vec.ctx.modulation[3], vec.ctx.r_diag[3], vec.ctx.beta[3], vec.ctx.rho[3]};
+    record.row0.z = vec.z[0];
+    record.row1.z = vec.z[1];
+    record.row2.z = vec.z[2];
+    record.row3.z = vec.z[3];
+    record.row1.r_off = vec.ctx.r_off[0:0];
+    record.row2.r_off = vec.ctx.r_off[2:1];
+    record.row3.r_off = vec.ctx.r_off[5:3];
+    return record;
+  endfunction
+
+  // the llr fields of the record pass the slice by
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lvl_ctx_t level_slice(input record_t record, input int layer);
+    lvl_ctx_t    slice;
+    layer_core_t core;
+    slice = '0;
+    case (layer)
+      0: begin
+        core = record.core0;
+        slice.z = record.row0.z;
+      end
+      1: begin
+        core = record.core1;
+        slice.z = record.row1.z;
+        slice.r_off[0:0] = record.row1.r_off;
+      end
+      2: begin
+        core = record.core2;
+        slice.z = record.row2.z;
+        slice.r_off[1:0] = record.row2.r_off;
+      end
+      default: begin
+        core = record.core3;
+        slice.z = record.row3.z;
+        slice.r_off = record.row3.r_off;
+      end
+    endcase
+    slice.used = LAYERS_W'(layer) < record.layers;
+    slice.k = record.k;
+    slice.modulation = core.modulation;
+    slice.narrow = record.narrow;
+    slice.r_diag = core.r_diag;
+    slice.beta = core.beta;
+    slice.rho = core.rho;
+    return slice;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // acceptance
+  logic                  disp_lane_take;
+  logic    [ WAIT_W-1:0] accept_wait;
+  logic    [ WAIT_W-1:0] accept_pairs;
+  logic    [COUNT_W-1:0] accept_in_flight;
+  record_t               accept_record;
+  logic                  out_done;
+
+  assign disp_lane_take  = disp_lane_valid && lane_disp_ready;
+  assign accept_pairs    = (disp_lane_vec.ctx.k + K_W'(1)) >> 1;
+  assign lane_disp_ready = (accept_wait == '0);
+  assign lane_disp_empty = (accept_in_flight == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_wait <= '0;
+    end else if (disp_lane_take) begin
+      accept_wait <= (accept_pairs > WAIT_W'(2)) ? accept_pairs - WAIT_W'(1) : WAIT_W'(1);
+    end else if (accept_wait != '0) begin
+      accept_wait <= accept_wait - WAIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_in_flight <= '0;
+    end else if (disp_lane_take != out_done) begin
+      accept_in_flight <= disp_lane_take ? accept_in_flight + COUNT_W'(1)
+          : accept_in_flight - COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_lane_take) begin
+      accept_record <= build_record(disp_lane_vec);
+    end
+  end
+
+  // level-0 list, the root then invalid parents
+  localparam surv_t ROOT = '{
+      key: '{invalid: 1'b0, ped: '0, parent_slot: '0, child_rank: '0},
+      pay: '0
+  };
+
+  logic              root_valid;
+  logic              root_first;
+  logic              root_last;
+  logic [   K_W-1:0] root_k;
+  logic [WAIT_W-1:0] root_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_valid <= 1'b0;
+      root_first <= 1'b0;
+      root_last  <= 1'b0;
+      root_left  <= '0;
+    end else if (disp_lane_take) begin
+      root_valid <= 1'b1;
+      root_first <= 1'b1;
+      root_last  <= accept_pairs == WAIT_W'(1);
+      root_left  <= accept_pairs - WAIT_W'(1);
+    end else begin
+      root_valid <= root_left != '0;
+      root_first <= 1'b0;
+      root_last  <= root_left == WAIT_W'(1);
+      root_left  <= (root_left != '0) ? root_left - WAIT_W'(1) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_lane_take) begin
+      root_k <= disp_lane_vec.ctx.k;
+    end
+  end
+
+  // parents entering each level, and the remaining context beside them
+  logic                   level_valid        [NUM_LEVELS+1];
+  logic                   level_first        [NUM_LEVELS+1];
+  logic                   level_last         [NUM_LEVELS+1];
+  logic    [     K_W-1:0] level_k            [NUM_LEVELS+1];
+  surv_t   [         1:0] level_parent       [NUM_LEVELS+1];
+  record_t                level_record       [NUM_LEVELS+1];
+  logic                   level_start        [NUM_LEVELS+1];
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_LEVELS:1] boundary_overflow;
+  logic    [NUM_LEVELS:1] boundary_underflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign level_valid[0]     = root_valid;
+  assign level_first[0]     = root_first;
+  assign level_last[0]      = root_last;
+  assign level_k[0]         = root_k;
+  assign level_parent[0][0] = root_first ? ROOT : '1;
+  assign level_parent[0][1] = '1;
+  assign level_record[0]    = accept_record;
+
+  for (genvar level = 0; level <= NUM_LEVELS; level++) begin : g_start
+    assign level_start[level] = level_valid[level] && level_first[level];
+  end
+
+  for (genvar level = 1; level <= NUM_LEVELS; level++) begin : g_boundary
+    localparam int OFFSET = record_offset(level);
+    localparam int WIDTH = RECORD_W - OFFSET;
+    localparam int DEPTH = CONTEXT_DEPTH;
+    localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
+
+    logic [      WIDTH-1:0] pop_data;
+    // the count is left to the checker of the FIFO
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COUNT_WIDTH-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                   push_ready;
+    logic                   pop_valid;
+
+    anp_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_context_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(level_start[level-1]),
+        .push_ready(push_ready),
+        .push_data (level_record[level-1][RECORD_W-1:OFFSET]),
+        .pop_valid (pop_valid),
+        .pop_ready (level_start[level]),
+        .pop_data  (pop_data),
+        .count     (count)
+    );
+
+    assign level_record[level] = {pop_data, {OFFSET{1'b0}}};
+    assign boundary_overflow[level] = level_start[level-1] && !push_ready;
+    assign boundary_underflow[level] = level_start[level] && !pop_valid;
+  end
+
+  // element and sorter of each level
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+    localparam int CHILDREN = (level < 2) ? CAP_TOP : CAP_LOW;
+
+    logic                      pe_sort_valid;
+    logic                      pe_sort_first;
+    logic                      pe_sort_last;
+    logic     [       K_W-1:0] pe_sort_k;
+    surv_t    [2*CHILDREN-1:0] pe_sort_block;
+    lvl_ctx_t                  lane_pe_ctx;
+
+    assign lane_pe_ctx = level_slice(level_record[level], level / 2);
+
+    anp_level_pe #(
+        .LEVEL   (level),
+        .CHILDREN(CHILDREN)
+    ) u_level_pe (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .lane_pe_valid (level_valid[level]),
+        .lane_pe_first (level_first[level]),
+        .lane_pe_last  (level_last[level]),
+        .lane_pe_k     (level_k[level]),
+        .lane_pe_ctx   (lane_pe_ctx),
+        .lane_pe_parent(level_parent[level]),
+        .pe_sort_valid (pe_sort_valid),
+        .pe_sort_first (pe_sort_first),
+        .pe_sort_last  (pe_sort_last),
+        .pe_sort_k     (pe_sort_k),
+        .pe_sort_block (pe_sort_block)
+    );
+
+    // k rides in the sorter's user field
+    anp_survivor_sorter #(
+        .CHILDREN(CHILDREN),
+        .KMAX    (KMAX),
+        .K_W     (K_W),
+        .KEY_W   (SKEY_W),
+        .ENTRY_W (SURV_W),
+        .USER_W  (K_W)
+    ) u_survivor_sorter (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .pe_sort_valid (pe_sort_valid),
+        .pe_sort_first (pe_sort_first),
+        .pe_sort_last  (pe_sort_last),
+        .pe_sort_k     (pe_sort_k),
+        .pe_sort_user  (pe_sort_k),
+        .pe_sort_block (pe_sort_block),
+        .sort_out_valid(level_valid[level+1]),
+        .sort_out_first(level_first[level+1]),
+        .sort_out_last (level_last[level+1]),
+        .sort_out_user (level_k[level+1]),
+        .sort_out_entry(level_parent[level+1])
+    );
+  end
+
+  // final list
+  assign out_done       = level_valid[NUM_LEVELS] && level_last[NUM_LEVELS];
+  assign lane_llr_valid = level_valid[NUM_LEVELS];
+  assign lane_llr_first = level_first[NUM_LEVELS];
+  assign lane_llr_last  = level_last[NUM_LEVELS];
+  assign lane_llr_entry = level_parent[NUM_LEVELS];
+  assign lane_llr_ctx   = level_record[NUM_LEVELS].lctx;
+
+endmodule

@@ -1,0 +1,212 @@
+module anp_search_lane_chk
+  import anp_pkg::*;
+#(
+    parameter int KMAX = KMAX_DEF
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 disp_lane_valid,
+    input logic  [     K_W-1:0] disp_lane_k,
+    input logic                 lane_disp_ready,
+    input logic                 lane_disp_empty,
+    input logic                 lane_llr_valid,
+    input logic                 lane_llr_first,
+    input logic                 lane_llr_last,
+    input logic                 level_valid       [NUM_LEVELS+1],
+    input logic                 level_first       [NUM_LEVELS+1],
+    input logic                 level_last        [NUM_LEVELS+1],
+    input surv_t [         1:0] level_parent      [NUM_LEVELS+1],
+    input logic  [NUM_LEVELS:1] boundary_overflow,
+    input logic  [NUM_LEVELS:1] boundary_underflow
+);
+
+  localparam int DEPTH = 64;
+  localparam int POINTER_W = $clog2(DEPTH);
+
+  typedef logic [KMAX-1:0][PED_W:0] list_t;
+
+  logic                 take;
+  logic [      K_W-1:0] take_k;
+  logic [      K_W-1:0] take_pairs;
+  logic [      K_W-1:0] previous_k;
+  logic [      K_W-1:0] required_gap;
+  logic [          7:0] since_take;
+  logic                 taken_before;
+  logic [  POINTER_W:0] outstanding;
+  logic [      K_W-1:0] pairs_queue  [DEPTH];
+  logic [POINTER_W-1:0] queue_write;
+  logic [POINTER_W-1:0] queue_read;
+  logic [      K_W-1:0] out_pairs;
+  logic [      K_W-1:0] out_index;
+  logic                 out_done;
+
+  assign take       = disp_lane_valid && lane_disp_ready;
+  assign take_k     = disp_lane_k;
+  assign take_pairs = (take_k + K_W'(1)) >> 1;
+  assign out_done   = lane_llr_valid && lane_llr_last;
+  assign out_pairs  = pairs_queue[queue_read];
+
+  // spacing since the previous acceptance
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_k   <= '0;
+      required_gap <= '0;
+      since_take   <= '0;
+      taken_before <= 1'b0;
+    end else if (take) begin
+      previous_k   <= take_k;
+      required_gap <= (take_pairs > K_W'(2)) ? take_pairs : K_W'(2);
+      since_take   <= 8'd1;
+      taken_before <= 1'b1;
+    end else if (since_take != 8'hFF) begin
+      since_take <= since_take + 8'd1;
+    end
+  end
+
+  // vectors inside the lane, in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      queue_write <= '0;
+      queue_read  <= '0;
+      out_index   <= '0;
+    end else begin
+      outstanding <= outstanding + (POINTER_W + 1)'(take) - (POINTER_W + 1)'(out_done);
+      if (take) begin
+        queue_write <= queue_write + POINTER_W'(1);
+      end
+      if (out_done) begin
+        queue_read <= queue_read + POINTER_W'(1);
+      end
+      if (lane_llr_valid) begin
+        out_index <= lane_llr_last ? '0 : out_index + K_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      pairs_queue[queue_write] <= take_pairs;
+    end
+  end
+
+  // path metrics never fall from a parent to its children
+  logic [NUM_LEVELS-1:0] ped_error;
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_ped
+    list_t       lists    [$];
+    list_t       capture;
+    list_t       checking;
+    logic  [4:0] pair;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lists.delete();
+        pair <= '0;
+        ped_error[level] <= 1'b0;
+      end else begin
+        list_t parents;
+        int    beat;
+        logic  error;
+
+        if (level_valid[level]) begin
+          beat = level_first[level] ? 0 : int'(pair) + 1;
+          parents = capture;
+          for (int side = 0; side < 2; side++) begin
+            if (2 * beat + side < KMAX) begin
+              parents[2*beat+side] = {
+                level_parent[level][side].key.invalid, level_parent[level][side].key.ped
+              };
+            end
+          end
+          capture <= parents;
+          pair <= 5'(beat);
+          if (level_last[level]) begin
+            lists.push_back(parents);
+          end
+        end
+
+        error = 1'b0;
+        if (level_valid[level+1]) begin
+          parents = checking;
+          if (level_first[level+1]) begin
+            if (lists.size() == 0) begin
+              error = 1'b1;
+            end else begin
+              parents = lists.pop_front();
+            end
+          end
+          checking <= parents;
+          for (int side = 0; side < 2; side++) begin
+            logic [SLOT_IDX_W-1:0] slot;
+            slot = level_parent[level+1][side].key.parent_slot;
+            if (!level_parent[level+1][side].key.invalid) begin
+              if (parents[slot][PED_W]
+                  || level_parent[level+1][side].key.ped < parents[slot][PED_W-1:0]) begin
+                error = 1'b1;
+              end
+            end
+          end
+        end
+        ped_error[level] <= error;
+      end
+    end
+  end
+
+  // disable iff samples the reset as a plain condition, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // acceptance
+  a_take_k_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> take_k >= K_W'(1) && take_k <= K_W'(KMAX));
+
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && taken_before |-> since_take >= 8'(required_gap));
+
+  a_ready_after_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_before && since_take >= 8'(required_gap) |-> lane_disp_ready);
+
+  a_smaller_k_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_k < previous_k |-> lane_disp_empty);
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_disp_empty == (outstanding == '0));
+
+  a_context_room :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_overflow == '0);
+
+  a_context_present :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_underflow == '0);
+
+  // output framing
+  a_out_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_llr_valid |-> outstanding != '0);
+
+  a_out_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid |-> lane_llr_first == (out_index == '0));
+
+  a_out_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid |-> lane_llr_last == (out_index + K_W'(1) == out_pairs));
+
+  a_out_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && !lane_llr_last |=> lane_llr_valid);
+
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {lane_llr_valid, lane_disp_ready, lane_disp_empty}
+  ));
+
+  // path metrics along the lane
+  a_ped_grows :
+  assert property (@(posedge clk) disable iff (!rst_n) ped_error == '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
