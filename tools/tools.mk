@@ -24,7 +24,7 @@ lint: $(DESIGN_LIST) $(CHECKER_LIST)
 	  params=$$([ $$build = default ] || echo "-G$$build"); \
 	  log=$(BUILD)/lint/verilator_$$build.log; \
 	  if verilator --lint-only -Wall --timing --top-module $(TOP) $$params \
-	      -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
+	      $(LINT_WAIVERS) -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
 	    echo "lint verilator $$build: clean"; \
 	  else echo "lint verilator $$build: FAILED"; cat $$log; status=1; fi; \
 	  log=$(BUILD)/lint/slang_$$build.log; \
