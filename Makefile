@@ -4,6 +4,7 @@ AREAS := common regs front qr search back
 AREA_LISTS := $(foreach area,$(AREAS),rtl/$(area)/$(area).f)
 CHECKER_LISTS := $(foreach area,$(AREAS),rtl/$(area)/$(area)_chk.f)
 TESTS :=
+LINT_WAIVERS := lint/verilator.vlt
 
 # a gen command sees the test's build folder as the shell variable TEST_DIR
 TEST_DIR := $$TEST_DIR
