@@ -1,0 +1,315 @@
+module tb_dispatch #(
+    parameter int NUM_LANES = 2,
+    parameter int VECTORS   = 3000
+);
+
+  import anp_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+  localparam int SEQ_W = 32;
+
+  logic                    clk;
+  logic                    rst_n;
+  logic                    rot_disp_valid;
+  logic                    disp_rot_ready;
+  vec_t                    rot_disp_vec;
+  logic    [NUM_LANES-1:0] disp_lane_valid;
+  vec_t                    disp_lane_vec;
+  logic    [NUM_LANES-1:0] lane_disp_ready;
+  logic    [NUM_LANES-1:0] lane_disp_empty;
+  logic    [NUM_LANES-1:0] llr_disp_valid;
+  result_t [NUM_LANES-1:0] llr_disp_res;
+  logic                    disp_pack_valid;
+  logic                    pack_disp_ready;
+  result_t                 disp_pack_res;
+
+  anp_dispatch #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rot_disp_valid (rot_disp_valid),
+      .disp_rot_ready (disp_rot_ready),
+      .rot_disp_vec   (rot_disp_vec),
+      .disp_lane_valid(disp_lane_valid),
+      .disp_lane_vec  (disp_lane_vec),
+      .lane_disp_ready(lane_disp_ready),
+      .lane_disp_empty(lane_disp_empty),
+      .llr_disp_valid (llr_disp_valid),
+      .llr_disp_res   (llr_disp_res),
+      .disp_pack_valid(disp_pack_valid),
+      .pack_disp_ready(pack_disp_ready),
+      .disp_pack_res  (disp_pack_res)
+  );
+
+  int errors;
+  int cycle;
+  int received;
+  int sent;
+  int stalled_cycles;
+  int held_cycles;
+  int empty_waits;
+  int lane_vectors[NUM_LANES];
+  int k_down_dispatches;
+  int most_outstanding;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired after %0d cycles, %0d of %0d results", cycle, received, VECTORS);
+    end
+  end
+
+  // a vector carries its input sequence number in z[0].re
+  function automatic int unsigned seq_of_vec(input vec_t vec);
+    return int'(unsigned'(vec.z[0].re));
+  endfunction
+
+  function automatic int unsigned seq_of_res(input result_t res);
+    return res.hard;
+  endfunction
+
+  function automatic int blocks(input int k);
+    return (k + 1) / 2;
+  endfunction
+
+  // lane models, in order, with a K-dependent latency that differs per lane
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    int      due_queue      [$];
+    result_t result_queue   [$];
+    int      last_k;
+    int      next_ready;
+    int      due_last;
+    logic    empty_q;
+    logic    result_valid_q;
+    result_t result_q;
+
+    // every output of the model changes only through nonblocking assignments
+    assign lane_disp_empty[lane] = empty_q;
+    assign lane_disp_ready[lane] = rst_n && (cycle >= next_ready);
+    assign llr_disp_valid[lane]  = result_valid_q;
+    assign llr_disp_res[lane]    = result_q;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        due_queue.delete();
+        result_queue.delete();
+        last_k = 0;
+        next_ready     <= 0;
+        due_last       <= 0;
+        empty_q        <= 1'b1;
+        result_valid_q <= 1'b0;
+      end else begin
+        result_valid_q <= 1'b0;
+        if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
+          void'(due_queue.pop_front());
+          result_valid_q <= 1'b1;
+          result_q       <= result_queue.pop_front();
+        end
+        if (disp_lane_valid[lane]) begin
+          int k;
+          int due;
+          result_t res;
+          k = int'(disp_lane_vec.ctx.k);
+          if (!lane_disp_ready[lane]) begin
+            $error("lane %0d took a vector while not ready", lane);
+            errors++;
+          end
+          if (k < last_k && due_queue.size() != 0) begin
+            $error("lane %0d took K %0d after K %0d while busy", lane, k, last_k);
+            errors++;
+          end
+          if (k < last_k) begin
+            k_down_dispatches++;
+          end
+          last_k = k;
+          next_ready <= cycle + ((blocks(k) > 2) ? blocks(k) : 2);
+          due = cycle + 12 + 9 * lane + (4 + 2 * lane) * blocks(k) + $urandom_range(0, 3);
+          if (due <= due_last) begin
+            due = due_last + 1;
+          end
+          due_last <= due;
+          res        = '0;
+          res.hard   = seq_of_vec(disp_lane_vec);
+          res.job_id = disp_lane_vec.ctx.job_id;
+          res.last   = disp_lane_vec.ctx.last;
+          res.pad    = disp_lane_vec.ctx.pad;
+          res.llr    = $bits(res.llr)'({8{disp_lane_vec.z[1]}});
+          due_queue.push_back(due);
+          result_queue.push_back(res);
+          lane_vectors[lane]++;
+        end
+        empty_q <= due_queue.size() == 0;
+      end
+    end
+  end
+
+  // scoreboard, the expected order is the input order
+  always @(posedge clk) begin
+    if (rst_n && disp_pack_valid && pack_disp_ready) begin
+      if (seq_of_res(disp_pack_res) != received) begin
+        $error("result %0d arrived as number %0d", seq_of_res(disp_pack_res), received);
+        errors++;
+      end
+      if (disp_pack_res.job_id != JOB_ID_W'(received * 7)) begin
+        $error("result %0d carries job id %0d", received, disp_pack_res.job_id);
+        errors++;
+      end
+      received <= received + 1;
+    end
+    if (rst_n && disp_pack_valid && !pack_disp_ready) begin
+      held_cycles <= held_cycles + 1;
+    end
+    if (sent - received > most_outstanding) begin
+      most_outstanding <= sent - received;
+    end
+    if (rst_n && rot_disp_valid && !disp_rot_ready) begin
+      stalled_cycles <= stalled_cycles + 1;
+    end
+  end
+
+  // the source changes on the falling edge and learns of a handshake from this flag
+  logic rot_taken;
+  always @(posedge clk) begin
+    rot_taken <= rot_disp_valid && disp_rot_ready;
+  end
+
+  // output backpressure in phases: free, random, and long stops
+  int phase;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pack_disp_ready <= 1'b0;
+      phase <= 0;
+    end else begin
+      if ($urandom_range(0, 399) == 0) begin
+        phase <= $urandom_range(0, 3);
+      end
+      case (phase)
+        0: pack_disp_ready <= 1'b1;
+        1: pack_disp_ready <= $urandom_range(0, 1) == 1;
+        2: pack_disp_ready <= $urandom_range(0, 7) == 0;
+        default: pack_disp_ready <= 1'b0;
+      endcase
+    end
+  end
+
+  // vector source, holds each vector until it is taken
+  function automatic int pick_k(input int previous);
+    int choice;
+    choice = $urandom_range(0, 9);
+    if (choice < 5) begin
+      return previous;
+    end
+    case ($urandom_range(
+        0, 6
+    ))
+      0: return 1;
+      1: return 2;
+      2: return 4;
+      3: return 8;
+      4: return 16;
+      5: return 32;
+      default: return $urandom_range(1, 32);
+    endcase
+  endfunction
+
+  initial begin
+    int   k;
+    int   prev_k;
+    vec_t vec;
+
+    errors            = 0;
+    cycle             = 0;
+    received          = 0;
+    sent              = 0;
+    stalled_cycles    = 0;
+    held_cycles       = 0;
+    empty_waits       = 0;
+    k_down_dispatches = 0;
+    most_outstanding  = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_vectors[lane] = 0;
+    end
+    rst_n          = 1'b0;
+    rot_disp_valid = 1'b0;
+    rot_disp_vec   = '0;
+    prev_k         = 16;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int index = 0; index < VECTORS; index++) begin
+      k = pick_k(prev_k);
+      prev_k = k;
+      vec = '0;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        vec.z[layer].re = Z_W'($urandom);
+        vec.z[layer].im = Z_W'($urandom);
+      end
+      vec.z[0].re    = Z_W'(index);
+      vec.ctx.k      = K_W'(k);
+      vec.ctx.job_id = JOB_ID_W'(index * 7);
+      vec.ctx.last   = $urandom_range(0, 15) == 0;
+      vec.ctx.pad    = $urandom_range(0, 31) == 0;
+      vec.ctx.layers = 3'd4;
+      rot_disp_valid = 1'b1;
+      rot_disp_vec   = vec;
+      @(negedge clk);
+      while (!rot_taken) begin
+        @(negedge clk);
+      end
+      sent++;
+      if ($urandom_range(0, 3) == 0) begin
+        rot_disp_valid = 1'b0;
+        rot_disp_vec   = '1;
+        repeat ($urandom_range(1, 6)) @(negedge clk);
+      end
+    end
+    rot_disp_valid = 1'b0;
+
+    wait (received == VECTORS);
+    repeat (50) @(posedge clk);
+
+    $display("sent %0d received %0d, source stalled %0d cycles, output held %0d cycles", sent,
+             received, stalled_cycles, held_cycles);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      $display("lane %0d took %0d vectors", lane, lane_vectors[lane]);
+    end
+    $display("K fell %0d times at a dispatch, at most %0d vectors outstanding", k_down_dispatches,
+             most_outstanding);
+    // credits cover the lane fifos, and two more results wait at the output
+    if (most_outstanding < 32 * NUM_LANES || most_outstanding > 32 * NUM_LANES + 3) begin
+      $error("%0d vectors outstanding at most, credits not used up or exceeded", most_outstanding);
+      errors++;
+    end
+    if (received != VECTORS) begin
+      $error("%0d results lost", VECTORS - received);
+      errors++;
+    end
+    if (disp_pack_valid) begin
+      $error("extra result after the last one");
+      errors++;
+    end
+    if (stalled_cycles == 0 || held_cycles == 0 || k_down_dispatches == 0) begin
+      $error("backpressure or K changes were not exercised");
+      errors++;
+    end
+    if (NUM_LANES > 1 && lane_vectors[NUM_LANES-1] == 0) begin
+      $error("lane 1 was never used");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,228 @@
+module tb_llr_gen #(
+    parameter bit SOFT_OUTPUT = 1'b1,
+    parameter int LLR_W = 8
+);
+
+  import anp_pkg::*;
+
+  localparam int WATCHDOG = 200000;
+  localparam int HEAD_FIELDS = 19;
+  localparam int ENTRY_FIELDS = 13;
+
+  logic          clk;
+  logic          rst_n;
+  logic          lane_llr_valid;
+  logic          lane_llr_first;
+  logic          lane_llr_last;
+  surv_t   [1:0] lane_llr_entry;
+  lctx_t         lane_llr_ctx;
+  logic          llr_disp_valid;
+  result_t       llr_disp_res;
+
+  anp_llr_gen #(
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .LLR_W      (LLR_W)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_llr_valid(lane_llr_valid),
+      .lane_llr_first(lane_llr_first),
+      .lane_llr_last (lane_llr_last),
+      .lane_llr_entry(lane_llr_entry),
+      .lane_llr_ctx  (lane_llr_ctx),
+      .llr_disp_valid(llr_disp_valid),
+      .llr_disp_res  (llr_disp_res)
+  );
+
+  result_t expected_queue[$];
+  int      errors;
+  int      checked;
+  int      vectors;
+  int      cycle;
+  int      file;
+  string   test_dir;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  function automatic int read_int();
+    int value;
+    if ($fscanf(file, "%d", value) != 1) begin
+      $fatal(1, "vector file ended early");
+    end
+    return value;
+  endfunction
+
+  task automatic read_vector(output int gap, output int pairs, output lctx_t ctx,
+                             output surv_t entries[$], output result_t expected);
+    int head[HEAD_FIELDS];
+    int field[ENTRY_FIELDS];
+    surv_t entry;
+    for (int index = 0; index < HEAD_FIELDS; index++) begin
+      head[index] = read_int();
+    end
+    gap        = head[0];
+    pairs      = head[1];
+    ctx        = '0;
+    ctx.layers = LAYERS_W'(head[2]);
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      ctx.modulation[index] = mod_e'(head[3+index]);
+      ctx.perm[index]       = PERM_W'(head[7+index]);
+    end
+    ctx.llr_scale = LLR_SCALE_W'(head[11]);
+    ctx.llr_clip  = LLR_CLIP_W'(head[12]);
+    ctx.bit_order = head[13][0];
+    ctx.ns_mant   = NSM_W'(head[14]);
+    ctx.ns_exp    = NSE_W'(head[15]);
+    ctx.job_id    = JOB_ID_W'(head[16]);
+    ctx.last      = head[17][0];
+    ctx.pad       = head[18][0];
+    entries.delete();
+    for (int index = 0; index < 2 * pairs; index++) begin
+      for (int position = 0; position < ENTRY_FIELDS; position++) begin
+        field[position] = read_int();
+      end
+      entry                 = '0;
+      entry.key.invalid     = field[0][0];
+      entry.key.ped         = PED_W'(field[1]);
+      entry.key.parent_slot = SLOT_IDX_W'(field[2]);
+      entry.key.child_rank  = RANK_W'(field[3]);
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        entry.pay.x[layer].re = SYM_W'(field[4+2*layer]);
+        entry.pay.x[layer].im = SYM_W'(field[5+2*layer]);
+      end
+      entry.pay.u_im = U_W'(field[12]);
+      entries.push_back(entry);
+    end
+    expected = '0;
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      expected.llr[slot] = LLR_W_DEF'(read_int());
+    end
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      expected.hard[slot] = read_int() != 0;
+    end
+    expected.ped_sat    = read_int() != 0;
+    expected.clip_count = 6'(read_int());
+    expected.job_id     = ctx.job_id;
+    expected.last       = ctx.last;
+    expected.pad        = ctx.pad;
+  endtask
+
+  // stimulus changes on the falling edge, the scoreboard samples on the rising edge
+  always @(posedge clk) begin
+    if (rst_n && llr_disp_valid) begin
+      if (expected_queue.size() == 0) begin
+        $error("result without a list");
+        errors++;
+      end else begin
+        result_t expected;
+        expected = expected_queue.pop_front();
+        if (llr_disp_res !== expected) begin
+          errors++;
+          $error("vector %0d mismatch", checked);
+          if (llr_disp_res.llr !== expected.llr) begin
+            for (int slot = 0; slot < NUM_BITS; slot++) begin
+              if (llr_disp_res.llr[slot] !== expected.llr[slot]) begin
+                $display("  llr[%0d] got %0d expected %0d", slot, $signed(llr_disp_res.llr[slot]),
+                         $signed(expected.llr[slot]));
+              end
+            end
+          end
+          $display("  hard got %h expected %h", llr_disp_res.hard, expected.hard);
+          $display("  ped_sat got %0d expected %0d, clip_count got %0d expected %0d",
+                   llr_disp_res.ped_sat, expected.ped_sat, llr_disp_res.clip_count,
+                   expected.clip_count);
+          $display("  job %0d/%0d last %0d/%0d pad %0d/%0d", llr_disp_res.job_id, expected.job_id,
+                   llr_disp_res.last, expected.last, llr_disp_res.pad, expected.pad);
+        end
+        checked++;
+      end
+    end
+  end
+
+  task automatic drive_idle();
+    lane_llr_valid = 1'b0;
+    lane_llr_first = 1'b0;
+    lane_llr_last  = 1'b0;
+    lane_llr_entry = '1;
+    lane_llr_ctx   = '1;
+  endtask
+
+  initial begin
+    int gap;
+    int pairs;
+    lctx_t ctx;
+    surv_t entries[$];
+    result_t expected;
+
+    errors         = 0;
+    checked        = 0;
+    cycle          = 0;
+    rst_n          = 1'b0;
+    lane_llr_valid = 1'b0;
+    lane_llr_first = 1'b0;
+    lane_llr_last  = 1'b0;
+    lane_llr_entry = '0;
+    lane_llr_ctx   = '0;
+
+    if (!$value$plusargs("test_dir=%s", test_dir)) begin
+      test_dir = ".";
+    end
+    file = $fopen({test_dir, "/llr_vectors.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/llr_vectors.txt", test_dir);
+    end
+    vectors = read_int();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int vector = 0; vector < vectors; vector++) begin
+      read_vector(gap, pairs, ctx, entries, expected);
+      if (gap > 0) begin
+        drive_idle();
+        repeat (gap) @(negedge clk);
+      end
+      expected_queue.push_back(expected);
+      for (int pair = 0; pair < pairs; pair++) begin
+        lane_llr_valid    = 1'b1;
+        lane_llr_first    = pair == 0;
+        lane_llr_last     = pair == pairs - 1;
+        lane_llr_entry[0] = entries[2*pair];
+        lane_llr_entry[1] = entries[2*pair+1];
+        // the context is only valid with the first pair
+        lane_llr_ctx      = (pair == 0) ? ctx : ~ctx;
+        @(negedge clk);
+      end
+    end
+    drive_idle();
+    $fclose(file);
+
+    repeat (20) @(posedge clk);
+    if (expected_queue.size() != 0) begin
+      $error("%0d results missing", expected_queue.size());
+      errors++;
+    end
+    if (checked != vectors) begin
+      $error("checked %0d of %0d vectors", checked, vectors);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

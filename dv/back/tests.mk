@@ -1,0 +1,63 @@
+# llr generator against the reference model
+TESTS += back_llr_gen
+back_llr_gen.f    := dv/back/tb_llr_gen.f
+back_llr_gen.top  := tb_llr_gen
+back_llr_gen.seed := 101
+back_llr_gen.gen  := python3 dv/back/gen_llr_vectors.py --seed 101 --llr-w 8 --soft 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_w4
+back_llr_gen_w4.f      := dv/back/tb_llr_gen.f
+back_llr_gen_w4.top    := tb_llr_gen
+back_llr_gen_w4.seed   := 102
+back_llr_gen_w4.params := LLR_W=4
+back_llr_gen_w4.gen    := python3 dv/back/gen_llr_vectors.py --seed 102 --llr-w 4 --soft 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_hard
+back_llr_gen_hard.f      := dv/back/tb_llr_gen.f
+back_llr_gen_hard.top    := tb_llr_gen
+back_llr_gen_hard.seed   := 103
+back_llr_gen_hard.params := SOFT_OUTPUT=0
+back_llr_gen_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 103 --llr-w 8 --soft 0 --out $(TEST_DIR)/llr_vectors.txt
+
+# dispatch and reorder with behavioural lanes
+TESTS += back_dispatch
+back_dispatch.f      := dv/back/tb_dispatch.f
+back_dispatch.top    := tb_dispatch
+back_dispatch.seed   := 111
+back_dispatch.params := NUM_LANES=2
+
+TESTS += back_dispatch_one_lane
+back_dispatch_one_lane.f      := dv/back/tb_dispatch.f
+back_dispatch_one_lane.top    := tb_dispatch
+back_dispatch_one_lane.seed   := 112
+back_dispatch_one_lane.params := NUM_LANES=1
+
+TESTS += back_dispatch_macros
+back_dispatch_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_macros.top    := tb_dispatch
+back_dispatch_macros.seed   := 113
+back_dispatch_macros.params := NUM_LANES=2 VECTORS=1500
+
+# output packer
+TESTS += back_out_pack
+back_out_pack.f    := dv/back/tb_out_pack.f
+back_out_pack.top  := tb_out_pack
+back_out_pack.seed := 121
+
+TESTS += back_out_pack_w4
+back_out_pack_w4.f      := dv/back/tb_out_pack.f
+back_out_pack_w4.top    := tb_out_pack
+back_out_pack_w4.seed   := 122
+back_out_pack_w4.params := LLR_W=4
+
+TESTS += back_out_pack_hard
+back_out_pack_hard.f      := dv/back/tb_out_pack.f
+back_out_pack_hard.top    := tb_out_pack
+back_out_pack_hard.seed   := 123
+back_out_pack_hard.params := SOFT_OUTPUT=0
+
+TESTS += back_out_pack_saturate
+back_out_pack_saturate.f      := dv/back/tb_out_pack.f
+back_out_pack_saturate.top    := tb_out_pack
+back_out_pack_saturate.seed   := 124
+back_out_pack_saturate.params := JOBS=2 LONG_JOB=16777300

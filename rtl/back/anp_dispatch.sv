@@ -1,0 +1,230 @@
+module anp_dispatch
+  import anp_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = NUM_LANES_DEF
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    rot_disp_valid,
+    output logic                    disp_rot_ready,
+    input  vec_t                    rot_disp_vec,
+    output logic    [NUM_LANES-1:0] disp_lane_valid,
+    output vec_t                    disp_lane_vec,
+    input  logic    [NUM_LANES-1:0] lane_disp_ready,
+    input  logic    [NUM_LANES-1:0] lane_disp_empty,
+    input  logic    [NUM_LANES-1:0] llr_disp_valid,
+    input  result_t [NUM_LANES-1:0] llr_disp_res,
+    output logic                    disp_pack_valid,
+    input  logic                    pack_disp_ready,
+    output result_t                 disp_pack_res
+);
+
+  localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned ADDR_W = $clog2(RESULT_DEPTH);
+  localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int unsigned ORDER_DEPTH = NUM_LANES * RESULT_DEPTH;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  logic    [  NUM_LANES-1:0]               lane_open;
+  logic    [  NUM_LANES-1:0]               lane_select;
+  logic    [  NUM_LANES-1:0]               lane_dispatch;
+  logic    [     LANE_W-1:0]               dispatch_lane;
+  logic    [  NUM_LANES-1:0][     K_W-1:0] last_k_q;
+  logic    [  NUM_LANES-1:0][CREDIT_W-1:0] credit_q;
+  logic    [  NUM_LANES-1:0][CREDIT_W-1:0] stored_q;
+  logic    [  NUM_LANES-1:0][  ADDR_W-1:0] write_ptr_q;
+  logic    [  NUM_LANES-1:0][  ADDR_W-1:0] read_ptr_q;
+  logic    [  NUM_LANES-1:0]               lane_release;
+  result_t [  NUM_LANES-1:0]               lane_read_data;
+
+  logic                                    head_valid;
+  logic    [     LANE_W-1:0]               head_lane;
+  logic                                    head_stored;
+  logic                                    release_any;
+  logic                                    read_valid_q;
+  logic                                    out_push_ready;
+  logic    [OUT_COUNT_W-1:0]               out_count;
+  logic                                    out_pop;
+  logic                                    out_space;
+
+  // lane choice, lane 0 first
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_open
+    assign lane_open[lane] = lane_disp_ready[lane] && (credit_q[lane] != '0)
+        && ((rot_disp_vec.ctx.k >= last_k_q[lane]) || lane_disp_empty[lane]);
+  end
+
+  always_comb begin
+    lane_select   = '0;
+    dispatch_lane = '0;
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      if (lane_open[lane]) begin
+        lane_select = '0;
+        lane_select[lane] = 1'b1;
+        dispatch_lane = LANE_W'(lane);
+      end
+    end
+  end
+
+  assign disp_rot_ready = |lane_open;
+  assign lane_dispatch = {NUM_LANES{rot_disp_valid}} & lane_select;
+  assign disp_lane_valid = lane_dispatch;
+  assign disp_lane_vec = rot_disp_vec;
+
+  // release from the lane at the head of the order
+  assign out_pop = disp_pack_valid && pack_disp_ready;
+  assign out_space = (OUT_COUNT_W'(read_valid_q) + out_count) <= (OUT_COUNT_W'(1) + OUT_COUNT_W'(out_pop));
+  assign release_any = head_valid && head_stored && out_space;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    assign lane_release[lane] = release_any && (head_lane == LANE_W'(lane));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_k_q[lane] <= '0;
+      end else if (lane_dispatch[lane]) begin
+        last_k_q[lane] <= rot_disp_vec.ctx.k;
+      end
+    end
+
+    // credits leave with a dispatch and return with a release
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_q[lane] <= CREDIT_W'(RESULT_DEPTH);
+      end else if (lane_dispatch[lane] != lane_release[lane]) begin
+        credit_q[lane] <= lane_dispatch[lane] ? credit_q[lane] - 1'b1 : credit_q[lane] + 1'b1;
+      end
+    end
+
+    // result fifo
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_ptr_q[lane] <= '0;
+      end else if (llr_disp_valid[lane]) begin
+        write_ptr_q[lane] <= write_ptr_q[lane] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ptr_q[lane] <= '0;
+      end else if (lane_release[lane]) begin
+        read_ptr_q[lane] <= read_ptr_q[lane] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored_q[lane] <= '0;
+      end else if (llr_disp_valid[lane] != lane_release[lane]) begin
+        stored_q[lane] <= llr_disp_valid[lane] ? stored_q[lane] + 1'b1 : stored_q[lane] - 1'b1;
+      end
+    end
+
+    // a released entry was written in an earlier cycle, so it never meets its own write
+    anp_ram_1r1w #(
+        .WIDTH(RESULT_W),
+        .DEPTH(RESULT_DEPTH)
+    ) u_results (
+        .clk       (clk),
+        .write_en  (llr_disp_valid[lane]),
+        .write_addr(write_ptr_q[lane]),
+        .write_data(llr_disp_res[lane]),
+        .read_en   (lane_release[lane]),
+        .read_addr (read_ptr_q[lane]),
+        .read_data (lane_read_data[lane])
+    );
+  end
+
+  // lane order
+  if (NUM_LANES > 1) begin : g_order
+    logic order_push_ready;
+    logic [$clog2(ORDER_DEPTH + 1)-1:0] order_count;
+
+    anp_fifo #(
+        .WIDTH(LANE_W),
+        .DEPTH(ORDER_DEPTH)
+    ) u_order (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(|lane_dispatch),
+        .push_ready(order_push_ready),
+        .push_data (dispatch_lane),
+        .pop_valid (head_valid),
+        .pop_ready (release_any),
+        .pop_data  (head_lane),
+        .count     (order_count)
+    );
+
+    // credits bound the queue, so it never fills
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_order;
+    assign unused_order = ^{order_push_ready, order_count};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_single
+    // dispatch_lane has one value, so the single lane is always the head
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_dispatch_lane;
+    assign unused_dispatch_lane = ^dispatch_lane;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign head_valid = stored_q[0] != '0;
+    assign head_lane = '0;
+  end
+
+  always_comb begin
+    head_stored = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (head_lane == LANE_W'(lane)) begin
+        head_stored = stored_q[lane] != '0;
+      end
+    end
+  end
+
+  // read data lands one cycle after the release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= release_any;
+    end
+  end
+
+  result_t read_data;
+
+  if (NUM_LANES > 1) begin : g_read_mux
+    logic [LANE_W-1:0] read_lane_q;
+
+    always_ff @(posedge clk) begin
+      if (release_any) begin
+        read_lane_q <= head_lane;
+      end
+    end
+
+    assign read_data = lane_read_data[read_lane_q];
+  end else begin : g_read_single
+    assign read_data = lane_read_data[0];
+  end
+
+  anp_fifo #(
+      .WIDTH(RESULT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_valid_q),
+      .push_ready(out_push_ready),
+      .push_data (read_data),
+      .pop_valid (disp_pack_valid),
+      .pop_ready (pack_disp_ready),
+      .pop_data  (disp_pack_res),
+      .count     (out_count)
+  );
+
+  // out_space reserves the slot, so the push is always taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_out;
+  assign unused_out = out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

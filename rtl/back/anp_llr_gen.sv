@@ -1,0 +1,327 @@
+module anp_llr_gen
+  import anp_pkg::*;
+#(
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          lane_llr_valid,
+    input  logic          lane_llr_first,
+    input  logic          lane_llr_last,
+    input  surv_t   [1:0] lane_llr_entry,
+    input  lctx_t         lane_llr_ctx,
+    output logic          llr_disp_valid,
+    output result_t       llr_disp_res
+);
+
+  localparam int unsigned AXIS_BITS = BITS_PER_LAYER / 2;
+  localparam int unsigned MAG_W = LLR_W - 1;
+  localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
+
+  // label bits by detection index, axis (0 real) and gray bit
+  typedef logic [NUM_LAYERS-1:0][1:0][AXIS_BITS-1:0] label_t;
+
+  typedef struct packed {
+    label_t ml_label;
+    logic [LAYERS_W-1:0] layers;
+    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic bit_order;
+    logic [JOB_ID_W-1:0] job_id;
+    logic last;
+    logic pad;
+    logic ped_sat;
+  } side_t;
+
+  localparam int unsigned SIDE_W = $bits(side_t);
+
+  function automatic logic [SYM_W-2:0] fold(input logic [SYM_W-2:0] magnitude,
+                                            input logic [SYM_W-2:0] threshold);
+    fold = (magnitude > threshold) ? magnitude - threshold : threshold - magnitude;
+  endfunction
+
+  // gray labels of one axis value
+  function automatic logic [AXIS_BITS-1:0] axis_label(input logic signed [SYM_W-1:0] value,
+                                                      input mod_e modulation);
+    logic [SYM_W-2:0] magnitude;
+    logic [SYM_W-2:0] folded;
+    magnitude = value[SYM_W-1] ? (SYM_W - 1)'(-value) : value[SYM_W-2:0];
+    folded = magnitude;
+    axis_label = '0;
+    axis_label[0] = value[SYM_W-1];
+    case (modulation)
+      MOD_QAM16: begin
+        axis_label[1] = magnitude > 4'd2;
+      end
+      MOD_QAM64: begin
+        axis_label[1] = magnitude > 4'd4;
+        folded = fold(magnitude, 4'd4);
+        axis_label[2] = folded > 4'd2;
+      end
+      MOD_QAM256: begin
+        axis_label[1] = magnitude > 4'd8;
+        folded = fold(magnitude, 4'd8);
+        axis_label[2] = folded > 4'd4;
+        folded = fold(folded, 4'd4);
+        axis_label[3] = folded > 4'd2;
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function automatic label_t vector_label(input sym_t [NUM_LAYERS-1:0] symbol,
+                                          input mod_e [NUM_LAYERS-1:0] modulation);
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      vector_label[index][0] = axis_label(symbol[index].re, modulation[index]);
+      vector_label[index][1] = axis_label(symbol[index].im, modulation[index]);
+    end
+  endfunction
+
+  logic                             pair_first;
+  label_t                           ml_entry_label;
+  logic   [         1:0]            entry_valid;
+  label_t                           ml_label;
+  logic                             pair_sat;
+  logic                             vector_sat;
+  side_t                            pair_side;
+  lctx_t                            ctx_held_q;
+  label_t                           ml_label_q;
+  logic                             vector_sat_q;
+  lctx_t                            vector_ctx;
+
+  logic                             done_valid;
+  side_t                            done_side;
+  logic   [NUM_BITS-1:0]            done_clipped;
+  logic   [NUM_BITS-1:0][MAG_W-1:0] done_mag;
+
+  assign pair_first = lane_llr_valid && lane_llr_first;
+  assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
+
+  // the first entry of a list is the ml candidate
+  assign ml_entry_label = vector_label(lane_llr_entry[0].pay.x, vector_ctx.modulation);
+  assign ml_label = lane_llr_first ? ml_entry_label : ml_label_q;
+  assign entry_valid[0] = !lane_llr_entry[0].key.invalid;
+  assign entry_valid[1] = !lane_llr_entry[1].key.invalid;
+
+  assign pair_sat = (entry_valid[0] && (lane_llr_entry[0].key.ped == PED_MAX))
+                 || (entry_valid[1] && (lane_llr_entry[1].key.ped == PED_MAX));
+  assign vector_sat = pair_sat || (!lane_llr_first && vector_sat_q);
+
+  // vector state held from the first pair
+  always_ff @(posedge clk) begin
+    if (pair_first) begin
+      ctx_held_q <= lane_llr_ctx;
+      ml_label_q <= ml_entry_label;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vector_sat_q <= 1'b0;
+    end else if (lane_llr_valid) begin
+      vector_sat_q <= vector_sat;
+    end
+  end
+
+  always_comb begin
+    pair_side            = '0;
+    pair_side.ml_label   = ml_label;
+    pair_side.layers     = vector_ctx.layers;
+    pair_side.modulation = vector_ctx.modulation;
+    pair_side.perm       = vector_ctx.perm;
+    pair_side.bit_order  = vector_ctx.bit_order;
+    pair_side.job_id     = vector_ctx.job_id;
+    pair_side.last       = vector_ctx.last;
+    pair_side.pad        = vector_ctx.pad;
+    pair_side.ped_sat    = vector_sat;
+  end
+
+  if (SOFT_OUTPUT) begin : g_soft
+    label_t                             second_label;
+    logic   [  PED_W-1:0]               ml_ped;
+    logic   [  PED_W-1:0]               ml_ped_q;
+    logic   [        1:0][NUM_BITS-1:0] entry_differ;
+    logic   [        1:0][   PED_W-1:0] entry_delta;
+    logic   [SCALE_W-1:0]               vector_scale;
+
+    assign second_label = vector_label(lane_llr_entry[1].pay.x, vector_ctx.modulation);
+    assign ml_ped = lane_llr_first ? lane_llr_entry[0].key.ped : ml_ped_q;
+
+    always_ff @(posedge clk) begin
+      if (pair_first) begin
+        ml_ped_q <= lane_llr_entry[0].key.ped;
+      end
+    end
+
+    // counter-hypothesis candidates
+    assign entry_differ[0] = (ml_entry_label ^ ml_label) & {NUM_BITS{entry_valid[0]}};
+    assign entry_differ[1] = (second_label ^ ml_label) & {NUM_BITS{entry_valid[1]}};
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_delta
+      assign entry_delta[entry] = lane_llr_entry[entry].key.ped - ml_ped;
+    end
+
+    // noise scale, one product for every bit of the vector
+    assign vector_scale = vector_ctx.ns_mant * vector_ctx.llr_scale;
+
+    anp_llr_soft #(
+        .MAG_W  (MAG_W),
+        .SCALE_W(SCALE_W),
+        .SIDE_W (SIDE_W)
+    ) u_soft (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .gen_soft_valid  (lane_llr_valid),
+        .gen_soft_first  (lane_llr_first),
+        .gen_soft_last   (lane_llr_last),
+        .gen_soft_differ (entry_differ),
+        .gen_soft_delta  (entry_delta),
+        .gen_soft_scale  (vector_scale),
+        .gen_soft_exp    (vector_ctx.ns_exp),
+        .gen_soft_clip   (vector_ctx.llr_clip[MAG_W-1:0]),
+        .gen_soft_side   (pair_side),
+        .soft_gen_valid  (done_valid),
+        .soft_gen_side   (done_side),
+        .soft_gen_mag    (done_mag),
+        .soft_gen_clipped(done_clipped)
+    );
+  end else begin : g_hard
+    logic  done_valid_q;
+    side_t done_side_q;
+
+    // noise scale and clip feed only the soft path
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic  unused_ctx;
+    assign unused_ctx = ^{vector_ctx.ns_mant, vector_ctx.ns_exp, vector_ctx.llr_scale, vector_ctx.llr_clip};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // the hard path ends with the last pair
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_valid_q <= 1'b0;
+      end else begin
+        done_valid_q <= lane_llr_valid && lane_llr_last;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_llr_valid && lane_llr_last) begin
+        done_side_q <= pair_side;
+      end
+    end
+
+    assign done_valid   = done_valid_q;
+    assign done_side    = done_side_q;
+    assign done_mag     = '0;
+    assign done_clipped = '0;
+  end
+
+  // slot mapping
+  logic    [        NUM_LAYERS-1:0][    NUM_LAYERS-1:0]            layer_select;
+  logic    [        NUM_LAYERS-1:0]                                layer_used;
+  mod_e    [        NUM_LAYERS-1:0]                                layer_modulation;
+  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0]            layer_hard;
+  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0]            layer_clipped;
+  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0][MAG_W-1:0] layer_mag;
+  logic    [          NUM_BITS-1:0]                                slot_used;
+  logic    [          NUM_BITS-1:0]                                slot_hard;
+  logic    [          NUM_BITS-1:0]                                slot_clipped;
+  logic    [          NUM_BITS-1:0][         MAG_W-1:0]            slot_mag;
+  logic    [$clog2(NUM_BITS+1)-1:0]                                slot_clip_count;
+  result_t                                                         done_res;
+
+  always_comb begin
+    layer_select     = '0;
+    layer_used       = '0;
+    layer_modulation = '{default: MOD_QPSK};
+    layer_hard       = '0;
+    layer_clipped    = '0;
+    layer_mag        = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int index = 0; index < NUM_LAYERS; index++) begin
+        layer_select[layer][index] = (done_side.perm[index] == PERM_W'(layer))
+                                  && (LAYERS_W'(index) < done_side.layers);
+        if (layer_select[layer][index]) begin
+          layer_used[layer]       = 1'b1;
+          layer_modulation[layer] = mod_e'(layer_modulation[layer] | done_side.modulation[index]);
+          layer_hard[layer]       = layer_hard[layer] | done_side.ml_label[index];
+          layer_clipped[layer]    = layer_clipped[layer] | done_clipped[8*index+:8];
+          for (int position = 0; position < BITS_PER_LAYER; position++) begin
+            layer_mag[layer][position] = layer_mag[layer][position] | done_mag[8*index+position];
+          end
+        end
+      end
+    end
+  end
+
+  // bit order within a layer
+  always_comb begin
+    int unsigned axis_bits;
+    int unsigned position;
+    slot_used    = '0;
+    slot_hard    = '0;
+    slot_clipped = '0;
+    slot_mag     = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      axis_bits = int'(layer_modulation[layer]) + 1;
+      for (int bit_index = 0; bit_index < BITS_PER_LAYER; bit_index++) begin
+        if (done_side.bit_order) begin
+          position = (bit_index < axis_bits) ? bit_index : AXIS_BITS + bit_index - axis_bits;
+        end else begin
+          position = AXIS_BITS * (bit_index % 2) + bit_index / 2;
+        end
+        position                        = position % BITS_PER_LAYER;
+        slot_used[8*layer+bit_index]    = layer_used[layer] && (bit_index < 2 * axis_bits);
+        slot_hard[8*layer+bit_index]    = layer_hard[layer][position];
+        slot_clipped[8*layer+bit_index] = layer_clipped[layer][position];
+        slot_mag[8*layer+bit_index]     = layer_mag[layer][position];
+      end
+    end
+  end
+
+  always_comb begin
+    slot_clip_count = '0;
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      slot_clip_count = slot_clip_count +
+          ($clog2(NUM_BITS + 1))'(slot_used[slot] && slot_clipped[slot]);
+    end
+  end
+
+  always_comb begin
+    done_res        = '0;
+    done_res.job_id = done_side.job_id;
+    done_res.last   = done_side.last;
+    done_res.pad    = done_side.pad;
+    if (!done_side.pad) begin
+      done_res.hard    = slot_hard & slot_used;
+      done_res.ped_sat = done_side.ped_sat;
+      if (SOFT_OUTPUT) begin
+        done_res.clip_count = slot_clip_count;
+        for (int slot = 0; slot < NUM_BITS; slot++) begin
+          if (slot_used[slot]) begin
+            done_res.llr[slot] = slot_hard[slot] ? -LLR_W_DEF'(slot_mag[slot])
+                                                 : LLR_W_DEF'(slot_mag[slot]);
+          end
+        end
+      end
+    end
+  end
+
+  // result register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_disp_valid <= 1'b0;
+    end else begin
+      llr_disp_valid <= done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      llr_disp_res <= done_res;
+    end
+  end
+
+endmodule

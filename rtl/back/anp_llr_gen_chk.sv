@@ -1,0 +1,127 @@
+module anp_llr_gen_chk
+  import anp_pkg::*;
+#(
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          lane_llr_valid,
+    input logic          lane_llr_first,
+    input logic          lane_llr_last,
+    input surv_t   [1:0] lane_llr_entry,
+    input logic          llr_disp_valid,
+    // only the clip and pad fields and the result flags are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lctx_t         lane_llr_ctx,
+    input result_t       llr_disp_res
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // cycles from the last pair to the result
+  localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
+  localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
+
+  logic         list_open_q;
+  skey_t        previous_key_q;
+  skey_t [ 1:0] entry_key;
+  logic         pair_sorted;
+  logic         list_sorted;
+  logic  [31:0] lists_in;
+  logic  [31:0] results_out;
+
+  assign entry_key[0] = lane_llr_entry[0].key;
+  assign entry_key[1] = lane_llr_entry[1].key;
+
+  // valid entries first, then in ped order; slot and rank break ties upstream
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic key_order(input skey_t earlier, input skey_t later);
+    if (earlier.invalid) begin
+      key_order = later.invalid;
+    end else begin
+      key_order = later.invalid || (later.ped >= earlier.ped);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pair_sorted = key_order(entry_key[0], entry_key[1]);
+  assign list_sorted = lane_llr_first || key_order(previous_key_q, entry_key[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_open_q    <= 1'b0;
+      previous_key_q <= '0;
+      lists_in       <= '0;
+      results_out    <= '0;
+    end else begin
+      if (lane_llr_valid) begin
+        list_open_q    <= !lane_llr_last;
+        previous_key_q <= entry_key[1];
+      end
+      if (lane_llr_valid && lane_llr_last) begin
+        lists_in <= lists_in + 1;
+      end
+      if (llr_disp_valid) begin
+        results_out <= results_out + 1;
+      end
+    end
+  end
+
+  // disable iff samples the reset as a plain condition, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // list framing
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && list_open_q |-> !lane_llr_first);
+
+  a_open_needs_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && !list_open_q |-> lane_llr_first);
+
+  a_ml_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad |-> !entry_key[0].invalid);
+
+  a_list_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid |-> pair_sorted && list_sorted);
+
+  if (SOFT_OUTPUT && LLR_W < LLR_W_DEF) begin : g_clip
+    a_clip_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_llr_valid && lane_llr_first |-> lane_llr_ctx.llr_clip <= LLR_CLIP_W'(CLIP_LIMIT));
+  end
+
+  // one result per list at a fixed latency
+  a_result_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && lane_llr_last |-> ##LATENCY llr_disp_valid);
+
+  a_result_count :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_disp_valid |-> results_out < lists_in);
+
+  // result content
+  a_pad_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_disp_valid && llr_disp_res.pad |->
+      llr_disp_res.llr == '0 && llr_disp_res.hard == '0 && llr_disp_res.clip_count == '0
+      && !llr_disp_res.ped_sat);
+
+  a_hard_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_disp_valid && !SOFT_OUTPUT |-> llr_disp_res.llr == '0 && llr_disp_res.clip_count == '0);
+
+  a_clip_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_disp_valid |-> llr_disp_res.clip_count <= 6'(NUM_BITS));
+
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !llr_disp_valid);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lane_llr_valid && lane_llr_last ##1 lane_llr_valid && lane_llr_first);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

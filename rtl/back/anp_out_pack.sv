@@ -1,0 +1,162 @@
+module anp_out_pack
+  import anp_pkg::*;
+#(
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     disp_pack_valid,
+    output logic                     pack_disp_ready,
+    input  result_t                  disp_pack_res,
+    output logic    [OUT_DATA_W-1:0] m_out_tdata,
+    output logic    [OUT_USER_W-1:0] m_out_tuser,
+    output logic                     m_out_tlast,
+    output logic                     m_out_tvalid,
+    input  logic                     m_out_tready,
+    output logic                     pack_regs_stat_valid,
+    output logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id,
+    output logic    [STAT_CNT_W-1:0] pack_regs_stat_clip,
+    output logic    [STAT_CNT_W-1:0] pack_regs_stat_sat
+);
+
+  localparam int unsigned CLIP_COUNT_W = $bits(disp_pack_res.clip_count);
+  localparam int unsigned USER_JOB = 0;
+  localparam int unsigned USER_SAT = 8;
+  localparam int unsigned USER_CLIPPED = 9;
+  localparam int unsigned USER_PAD = 10;
+
+  typedef struct packed {
+    logic last;
+    logic [OUT_USER_W-1:0] user;
+    logic [OUT_DATA_W-1:0] data;
+  } beat_t;
+
+  localparam int unsigned BEAT_W = $bits(beat_t);
+
+  logic  [  OUT_DATA_W-1:0] beat_data;
+  beat_t                    result_beat;
+  beat_t                    out_beat;
+  logic                     out_valid;
+  logic  [CLIP_COUNT_W-1:0] out_clip_count;
+  logic                     out_take;
+
+  // beat layout
+  always_comb begin
+    result_beat = '0;
+    result_beat.last = disp_pack_res.last;
+    result_beat.user[USER_JOB+:JOB_ID_W] = disp_pack_res.job_id;
+    result_beat.user[USER_SAT] = disp_pack_res.ped_sat;
+    result_beat.user[USER_CLIPPED] = SOFT_OUTPUT && (disp_pack_res.clip_count != '0);
+    result_beat.user[USER_PAD] = disp_pack_res.pad;
+    result_beat.data = beat_data;
+  end
+
+  if (SOFT_OUTPUT) begin : g_soft_data
+    always_comb begin
+      for (int slot = 0; slot < NUM_BITS; slot++) begin
+        beat_data[slot*LLR_W+:LLR_W] = disp_pack_res.llr[slot][LLR_W-1:0];
+      end
+      beat_data[NUM_BITS*LLR_W+:NUM_BITS] = disp_pack_res.hard;
+    end
+  end else begin : g_hard_data
+    assign beat_data = disp_pack_res.hard;
+  end
+
+  // output register, the clip count rides beside the beat for the statistics
+  if (SOFT_OUTPUT) begin : g_soft
+    logic [BEAT_W+CLIP_COUNT_W-1:0] skid_out;
+
+    // the top llr bits are dropped at narrow widths
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_llr;
+    assign unused_llr = ^disp_pack_res.llr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    anp_skid #(
+        .WIDTH(BEAT_W + CLIP_COUNT_W)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (disp_pack_valid),
+        .in_ready (pack_disp_ready),
+        .in_data  ({result_beat, disp_pack_res.clip_count}),
+        .out_valid(out_valid),
+        .out_ready(m_out_tready),
+        .out_data (skid_out)
+    );
+
+    assign out_beat       = skid_out[CLIP_COUNT_W+:BEAT_W];
+    assign out_clip_count = skid_out[CLIP_COUNT_W-1:0];
+  end else begin : g_hard
+    // llrs and clip counts are zero in a hard-only build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_soft;
+    assign unused_soft = ^{disp_pack_res.llr, disp_pack_res.clip_count};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    anp_skid #(
+        .WIDTH(BEAT_W)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (disp_pack_valid),
+        .in_ready (pack_disp_ready),
+        .in_data  (result_beat),
+        .out_valid(out_valid),
+        .out_ready(m_out_tready),
+        .out_data (out_beat)
+    );
+
+    assign out_clip_count = '0;
+  end
+
+  assign m_out_tvalid = out_valid;
+  assign m_out_tdata  = out_beat.data;
+  assign m_out_tuser  = out_beat.user;
+  assign m_out_tlast  = out_beat.last;
+  assign out_take     = out_valid && m_out_tready;
+
+  // per-job statistics
+  logic [STAT_CNT_W-1:0] clip_total_q;
+  logic [STAT_CNT_W-1:0] sat_total_q;
+  logic [  STAT_CNT_W:0] clip_sum;
+  logic [  STAT_CNT_W:0] sat_sum;
+  logic [STAT_CNT_W-1:0] clip_total;
+  logic [STAT_CNT_W-1:0] sat_total;
+  logic                  beat_counted;
+
+  assign beat_counted = !out_beat.user[USER_PAD];
+  assign clip_sum = {1'b0, clip_total_q} + (STAT_CNT_W + 1)'(beat_counted ? out_clip_count : '0);
+  assign sat_sum = {1'b0, sat_total_q} + (STAT_CNT_W + 1)'(beat_counted && out_beat.user[USER_SAT]);
+  assign clip_total = clip_sum[STAT_CNT_W] ? '1 : clip_sum[STAT_CNT_W-1:0];
+  assign sat_total = sat_sum[STAT_CNT_W] ? '1 : sat_sum[STAT_CNT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_total_q <= '0;
+      sat_total_q  <= '0;
+    end else if (out_take) begin
+      clip_total_q <= out_beat.last ? '0 : clip_total;
+      sat_total_q  <= out_beat.last ? '0 : sat_total;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_regs_stat_valid <= 1'b0;
+    end else begin
+      pack_regs_stat_valid <= out_take && out_beat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_take && out_beat.last) begin
+      pack_regs_stat_job_id <= out_beat.user[USER_JOB+:JOB_ID_W];
+      pack_regs_stat_clip   <= clip_total;
+      pack_regs_stat_sat    <= sat_total;
+    end
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+module anp_out_pack_chk
+  import anp_pkg::*;
+#(
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     disp_pack_valid,
+    input logic                     pack_disp_ready,
+    input result_t                  disp_pack_res,
+    input logic    [OUT_DATA_W-1:0] m_out_tdata,
+    input logic    [OUT_USER_W-1:0] m_out_tuser,
+    input logic                     m_out_tlast,
+    input logic                     m_out_tvalid,
+    input logic                     m_out_tready,
+    input logic                     pack_regs_stat_valid,
+    input logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id
+);
+
+  logic [JOB_ID_W-1:0] last_job_q;
+
+  always_ff @(posedge clk) begin
+    if (m_out_tvalid && m_out_tready && m_out_tlast) begin
+      last_job_q <= m_out_tuser[JOB_ID_W-1:0];
+    end
+  end
+
+  // disable iff samples the reset as a plain condition, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_pack_valid && !pack_disp_ready |=> disp_pack_valid && $stable(
+      disp_pack_res
+  ));
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_tvalid && !m_out_tready |=>
+      m_out_tvalid && $stable(
+      m_out_tdata
+  ) && $stable(
+      m_out_tuser
+  ) && $stable(
+      m_out_tlast
+  ));
+
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !m_out_tvalid && !pack_regs_stat_valid);
+
+  // beat content
+  a_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_tvalid |-> m_out_tuser[OUT_USER_W-1:11] == '0);
+
+  a_pad_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_tvalid && m_out_tuser[10] |-> m_out_tdata == '0 && !m_out_tuser[9] && !m_out_tuser[8]);
+
+  a_hard_unclipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_tvalid && !SOFT_OUTPUT |-> !m_out_tuser[9]);
+
+  // statistics follow each job's last beat
+  a_stat_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_out_tvalid && m_out_tready && m_out_tlast |=> pack_regs_stat_valid);
+
+  a_stat_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_regs_stat_valid |-> $past(
+      m_out_tvalid && m_out_tready && m_out_tlast
+  ) && pack_regs_stat_job_id == last_job_q);
+
+  c_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_out_tvalid && !m_out_tready);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
