@@ -1,0 +1,74 @@
+module tb_top_stream_driver #(
+    parameter int DATA_W = 32,
+    parameter int USER_W = 8
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    output logic [DATA_W-1:0] tdata,
+    output logic [USER_W-1:0] tuser,
+    output logic              tlast,
+    output logic              tvalid,
+    input  logic              tready
+);
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [USER_W-1:0] user;
+    logic last;
+  } beat_t;
+
+  beat_t beats[$];
+  int unsigned gap_pct;
+  int unsigned accepted;
+  bit present_next;
+
+  function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
+                               input logic last, input bit without_gap = 1'b0);
+    beat_t beat;
+    beat.data = data;
+    beat.user = user;
+    beat.last = last;
+    beats.push_back(beat);
+    if (without_gap) present_next = 1'b1;
+  endfunction
+
+  // a beat that is offered when reset hits goes back to the queue head
+  initial begin
+    beat_t beat;
+    tdata = '0;
+    tuser = '0;
+    tlast = 1'b0;
+    tvalid = 1'b0;
+    accepted = 0;
+    present_next = 1'b0;
+    gap_pct = 0;
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) begin
+        if (tvalid) begin
+          beat.data = tdata;
+          beat.user = tuser;
+          beat.last = tlast;
+          beats.push_front(beat);
+        end
+        tvalid <= 1'b0;
+      end else begin
+        if (tvalid && tready) accepted++;
+        if (!tvalid || tready) begin
+          if (beats.size() != 0 && (present_next || $urandom_range(99) >= gap_pct)) begin
+            beat = beats.pop_front();
+            tdata  <= beat.data;
+            tuser  <= beat.user;
+            tlast  <= beat.last;
+            tvalid <= 1'b1;
+            present_next = 1'b0;
+          end else begin
+            tvalid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

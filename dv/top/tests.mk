@@ -1,0 +1,295 @@
+# one test per model case, default build
+TESTS += top_back_to_back
+top_back_to_back.f        := dv/top/tb_top.f
+top_back_to_back.top      := tb_top
+top_back_to_back.seed     := 101
+top_back_to_back.dut      := anp_top
+top_back_to_back.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
+top_back_to_back.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back
+
+TESTS += top_basic
+top_basic.f        := dv/top/tb_top.f
+top_basic.top      := tb_top
+top_basic.seed     := 102
+top_basic.dut      := anp_top
+top_basic.plusargs := +case=basic +gap_pct=0 +ready_pct=100
+top_basic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic
+
+TESTS += top_cfg_in_flight
+top_cfg_in_flight.f        := dv/top/tb_top.f
+top_cfg_in_flight.top      := tb_top
+top_cfg_in_flight.seed     := 103
+top_cfg_in_flight.dut      := anp_top
+top_cfg_in_flight.plusargs := +case=cfg_in_flight +gap_pct=40 +ready_pct=50
+top_cfg_in_flight.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case cfg_in_flight
+
+TESTS += top_frame_apb
+top_frame_apb.f        := dv/top/tb_top.f
+top_frame_apb.top      := tb_top
+top_frame_apb.seed     := 104
+top_frame_apb.dut      := anp_top
+top_frame_apb.plusargs := +case=frame_apb +gap_pct=10 +ready_pct=90
+top_frame_apb.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_apb
+
+TESTS += top_frame_chan_no_tlast
+top_frame_chan_no_tlast.f        := dv/top/tb_top.f
+top_frame_chan_no_tlast.top      := tb_top
+top_frame_chan_no_tlast.seed     := 105
+top_frame_chan_no_tlast.dut      := anp_top
+top_frame_chan_no_tlast.plusargs := +case=frame_chan_no_tlast +gap_pct=20 +ready_pct=70
+top_frame_chan_no_tlast.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_no_tlast
+
+TESTS += top_frame_chan_old_slot
+top_frame_chan_old_slot.f        := dv/top/tb_top.f
+top_frame_chan_old_slot.top      := tb_top
+top_frame_chan_old_slot.seed     := 106
+top_frame_chan_old_slot.dut      := anp_top
+top_frame_chan_old_slot.plusargs := +case=frame_chan_old_slot +gap_pct=0 +ready_pct=100
+top_frame_chan_old_slot.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_old_slot
+
+TESTS += top_frame_chan_slot_change
+top_frame_chan_slot_change.f        := dv/top/tb_top.f
+top_frame_chan_slot_change.top      := tb_top
+top_frame_chan_slot_change.seed     := 107
+top_frame_chan_slot_change.dut      := anp_top
+top_frame_chan_slot_change.plusargs := +case=frame_chan_slot_change +gap_pct=40 +ready_pct=50
+top_frame_chan_slot_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_slot_change
+
+TESTS += top_frame_chan_tlast_early
+top_frame_chan_tlast_early.f        := dv/top/tb_top.f
+top_frame_chan_tlast_early.top      := tb_top
+top_frame_chan_tlast_early.seed     := 108
+top_frame_chan_tlast_early.dut      := anp_top
+top_frame_chan_tlast_early.plusargs := +case=frame_chan_tlast_early +gap_pct=10 +ready_pct=90
+top_frame_chan_tlast_early.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_tlast_early
+
+TESTS += top_frame_commit
+top_frame_commit.f        := dv/top/tb_top.f
+top_frame_commit.top      := tb_top
+top_frame_commit.seed     := 109
+top_frame_commit.dut      := anp_top
+top_frame_commit.plusargs := +case=frame_commit +gap_pct=20 +ready_pct=70
+top_frame_commit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_commit
+
+TESTS += top_frame_last_group_early
+top_frame_last_group_early.f        := dv/top/tb_top.f
+top_frame_last_group_early.top      := tb_top
+top_frame_last_group_early.seed     := 110
+top_frame_last_group_early.dut      := anp_top
+top_frame_last_group_early.plusargs := +case=frame_last_group_early +gap_pct=0 +ready_pct=100
+top_frame_last_group_early.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_last_group_early
+
+TESTS += top_frame_last_group_missing
+top_frame_last_group_missing.f        := dv/top/tb_top.f
+top_frame_last_group_missing.top      := tb_top
+top_frame_last_group_missing.seed     := 111
+top_frame_last_group_missing.dut      := anp_top
+top_frame_last_group_missing.plusargs := +case=frame_last_group_missing +gap_pct=40 +ready_pct=50
+top_frame_last_group_missing.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_last_group_missing
+
+TESTS += top_frame_samp_no_tlast
+top_frame_samp_no_tlast.f        := dv/top/tb_top.f
+top_frame_samp_no_tlast.top      := tb_top
+top_frame_samp_no_tlast.seed     := 112
+top_frame_samp_no_tlast.dut      := anp_top
+top_frame_samp_no_tlast.plusargs := +case=frame_samp_no_tlast +gap_pct=10 +ready_pct=90
+top_frame_samp_no_tlast.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_samp_no_tlast
+
+TESTS += top_frame_samp_old_slot
+top_frame_samp_old_slot.f        := dv/top/tb_top.f
+top_frame_samp_old_slot.top      := tb_top
+top_frame_samp_old_slot.seed     := 113
+top_frame_samp_old_slot.dut      := anp_top
+top_frame_samp_old_slot.plusargs := +case=frame_samp_old_slot +gap_pct=20 +ready_pct=70
+top_frame_samp_old_slot.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_samp_old_slot
+
+TESTS += top_frame_samp_skip
+top_frame_samp_skip.f        := dv/top/tb_top.f
+top_frame_samp_skip.top      := tb_top
+top_frame_samp_skip.seed     := 114
+top_frame_samp_skip.dut      := anp_top
+top_frame_samp_skip.plusargs := +case=frame_samp_skip +gap_pct=0 +ready_pct=100
+top_frame_samp_skip.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_samp_skip
+
+TESTS += top_frame_samp_slot_change
+top_frame_samp_slot_change.f        := dv/top/tb_top.f
+top_frame_samp_slot_change.top      := tb_top
+top_frame_samp_slot_change.seed     := 115
+top_frame_samp_slot_change.dut      := anp_top
+top_frame_samp_slot_change.plusargs := +case=frame_samp_slot_change +gap_pct=40 +ready_pct=50
+top_frame_samp_slot_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_samp_slot_change
+
+TESTS += top_frame_samp_tlast_early
+top_frame_samp_tlast_early.f        := dv/top/tb_top.f
+top_frame_samp_tlast_early.top      := tb_top
+top_frame_samp_tlast_early.seed     := 116
+top_frame_samp_tlast_early.dut      := anp_top
+top_frame_samp_tlast_early.plusargs := +case=frame_samp_tlast_early +gap_pct=10 +ready_pct=90
+top_frame_samp_tlast_early.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_samp_tlast_early
+
+TESTS += top_k1
+top_k1.f        := dv/top/tb_top.f
+top_k1.top      := tb_top
+top_k1.seed     := 117
+top_k1.dut      := anp_top
+top_k1.plusargs := +case=k1 +gap_pct=20 +ready_pct=70
+top_k1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case k1
+
+TESTS += top_k_large
+top_k_large.f        := dv/top/tb_top.f
+top_k_large.top      := tb_top
+top_k_large.seed     := 118
+top_k_large.dut      := anp_top
+top_k_large.plusargs := +case=k_large +gap_pct=0 +ready_pct=100
+top_k_large.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case k_large
+
+TESTS += top_kmax
+top_kmax.f        := dv/top/tb_top.f
+top_kmax.top      := tb_top
+top_kmax.seed     := 119
+top_kmax.dut      := anp_top
+top_kmax.plusargs := +case=kmax +gap_pct=40 +ready_pct=50
+top_kmax.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case kmax
+
+TESTS += top_layers
+top_layers.f        := dv/top/tb_top.f
+top_layers.top      := tb_top
+top_layers.seed     := 120
+top_layers.dut      := anp_top
+top_layers.plusargs := +case=layers +gap_pct=10 +ready_pct=90
+top_layers.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case layers
+
+TESTS += top_mixed_modulation
+top_mixed_modulation.f        := dv/top/tb_top.f
+top_mixed_modulation.top      := tb_top
+top_mixed_modulation.seed     := 121
+top_mixed_modulation.dut      := anp_top
+top_mixed_modulation.plusargs := +case=mixed_modulation +gap_pct=20 +ready_pct=70
+top_mixed_modulation.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_modulation
+
+TESTS += top_ml_k32
+top_ml_k32.f        := dv/top/tb_top.f
+top_ml_k32.top      := tb_top
+top_ml_k32.seed     := 122
+top_ml_k32.dut      := anp_top
+top_ml_k32.plusargs := +case=ml_k32 +gap_pct=0 +ready_pct=100
+top_ml_k32.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case ml_k32
+
+TESTS += top_modulation
+top_modulation.f        := dv/top/tb_top.f
+top_modulation.top      := tb_top
+top_modulation.seed     := 123
+top_modulation.dut      := anp_top
+top_modulation.plusargs := +case=modulation +gap_pct=40 +ready_pct=50
+top_modulation.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case modulation
+
+TESTS += top_random_4layer
+top_random_4layer.f        := dv/top/tb_top.f
+top_random_4layer.top      := tb_top
+top_random_4layer.seed     := 124
+top_random_4layer.dut      := anp_top
+top_random_4layer.plusargs := +case=random_4layer +gap_pct=10 +ready_pct=90
+top_random_4layer.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case random_4layer
+
+TESTS += top_rank_deficient
+top_rank_deficient.f        := dv/top/tb_top.f
+top_rank_deficient.top      := tb_top
+top_rank_deficient.seed     := 125
+top_rank_deficient.dut      := anp_top
+top_rank_deficient.plusargs := +case=rank_deficient +gap_pct=20 +ready_pct=70
+top_rank_deficient.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rank_deficient
+
+TESTS += top_saturated_ped
+top_saturated_ped.f        := dv/top/tb_top.f
+top_saturated_ped.top      := tb_top
+top_saturated_ped.seed     := 126
+top_saturated_ped.dut      := anp_top
+top_saturated_ped.plusargs := +case=saturated_ped +gap_pct=0 +ready_pct=100
+top_saturated_ped.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case saturated_ped
+
+TESTS += top_slot_missing_last_group
+top_slot_missing_last_group.f        := dv/top/tb_top.f
+top_slot_missing_last_group.top      := tb_top
+top_slot_missing_last_group.seed     := 127
+top_slot_missing_last_group.dut      := anp_top
+top_slot_missing_last_group.plusargs := +case=slot_missing_last_group +gap_pct=40 +ready_pct=50
+top_slot_missing_last_group.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case slot_missing_last_group
+
+TESTS += top_slot_missing_tlast
+top_slot_missing_tlast.f        := dv/top/tb_top.f
+top_slot_missing_tlast.top      := tb_top
+top_slot_missing_tlast.seed     := 128
+top_slot_missing_tlast.dut      := anp_top
+top_slot_missing_tlast.plusargs := +case=slot_missing_tlast +gap_pct=10 +ready_pct=90
+top_slot_missing_tlast.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case slot_missing_tlast
+
+TESTS += top_slot_reset_leftover
+top_slot_reset_leftover.f        := dv/top/tb_top.f
+top_slot_reset_leftover.top      := tb_top
+top_slot_reset_leftover.seed     := 129
+top_slot_reset_leftover.dut      := anp_top
+top_slot_reset_leftover.plusargs := +case=slot_reset_leftover +gap_pct=20 +ready_pct=70
+top_slot_reset_leftover.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case slot_reset_leftover
+
+TESTS += top_stats_overflow
+top_stats_overflow.f        := dv/top/tb_top.f
+top_stats_overflow.top      := tb_top
+top_stats_overflow.seed     := 130
+top_stats_overflow.dut      := anp_top
+top_stats_overflow.plusargs := +case=stats_overflow +gap_pct=0 +ready_pct=100
+top_stats_overflow.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case stats_overflow
+
+TESTS += top_throughput
+top_throughput.f        := dv/top/tb_top.f
+top_throughput.top      := tb_top
+top_throughput.seed     := 131
+top_throughput.dut      := anp_top
+top_throughput.plusargs := +case=throughput +gap_pct=0 +ready_pct=100 +measure
+top_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
+
+TESTS += top_zero_channel
+top_zero_channel.f        := dv/top/tb_top.f
+top_zero_channel.top      := tb_top
+top_zero_channel.seed     := 132
+top_zero_channel.dut      := anp_top
+top_zero_channel.plusargs := +case=zero_channel +gap_pct=10 +ready_pct=90
+top_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case zero_channel
+
+# one lane
+TESTS += top_basic_one_lane
+top_basic_one_lane.f        := dv/top/tb_top.f
+top_basic_one_lane.top      := tb_top
+top_basic_one_lane.seed     := 201
+top_basic_one_lane.dut      := anp_top
+top_basic_one_lane.params   := NUM_LANES=1
+top_basic_one_lane.plusargs := +case=basic +gap_pct=20 +ready_pct=70
+top_basic_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build NUM_LANES=1
+
+TESTS += top_back_to_back_one_lane
+top_back_to_back_one_lane.f        := dv/top/tb_top.f
+top_back_to_back_one_lane.top      := tb_top
+top_back_to_back_one_lane.seed     := 202
+top_back_to_back_one_lane.dut      := anp_top
+top_back_to_back_one_lane.params   := NUM_LANES=1
+top_back_to_back_one_lane.plusargs := +case=back_to_back +gap_pct=0 +ready_pct=100
+top_back_to_back_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back --build NUM_LANES=1
+
+# hard output
+TESTS += top_basic_hard
+top_basic_hard.f        := dv/top/tb_top.f
+top_basic_hard.top      := tb_top
+top_basic_hard.seed     := 203
+top_basic_hard.dut      := anp_top
+top_basic_hard.params   := SOFT_OUTPUT=0
+top_basic_hard.plusargs := +case=basic +gap_pct=20 +ready_pct=70
+top_basic_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build SOFT_OUTPUT=0
+
+# no 256-QAM
+TESTS += top_basic_no_qam256
+top_basic_no_qam256.f        := dv/top/tb_top.f
+top_basic_no_qam256.top      := tb_top
+top_basic_no_qam256.seed     := 204
+top_basic_no_qam256.dut      := anp_top
+top_basic_no_qam256.params   := QAM256=0
+top_basic_no_qam256.plusargs := +case=basic +gap_pct=20 +ready_pct=70
+top_basic_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build QAM256=0

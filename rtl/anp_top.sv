@@ -1,0 +1,335 @@
+module anp_top
+  import anp_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = NUM_LANES_DEF,
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
+    parameter int unsigned KMAX = KMAX_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
+    parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    input  logic [CHAN_DATA_W-1:0] s_chan_tdata,
+    input  logic [CHAN_USER_W-1:0] s_chan_tuser,
+    input  logic                   s_chan_tlast,
+    input  logic                   s_chan_tvalid,
+    output logic                   s_chan_tready,
+
+    input  logic [SAMP_DATA_W-1:0] s_samp_tdata,
+    input  logic [SAMP_USER_W-1:0] s_samp_tuser,
+    input  logic                   s_samp_tlast,
+    input  logic                   s_samp_tvalid,
+    output logic                   s_samp_tready,
+
+    output logic [OUT_DATA_W-1:0] m_out_tdata,
+    output logic [OUT_USER_W-1:0] m_out_tuser,
+    output logic                  m_out_tlast,
+    output logic                  m_out_tvalid,
+    input  logic                  m_out_tready,
+
+    output logic irq
+);
+
+  logic rst_sync_n;
+
+  // job control
+  logic regs_ingest_enable;
+  logic regs_rot_enable;
+  cfg_t regs_ingest_cfg;
+  logic [JOB_ID_W-1:0] regs_ingest_job_id;
+  logic ingest_regs_job_start;
+  logic [SLOT_W-1:0] ingest_regs_slot;
+  logic ingest_regs_frame_err;
+  logic rot_regs_frame_err;
+  logic rot_regs_job_skip;
+  logic pack_regs_stat_valid;
+  logic [JOB_ID_W-1:0] pack_regs_stat_job_id;
+  logic [STAT_CNT_W-1:0] pack_regs_stat_clip;
+  logic [STAT_CNT_W-1:0] pack_regs_stat_sat;
+
+  // bank hand-over
+  bank_state_e [NUM_BANKS-1:0] store_bank_state;
+  desc_t [NUM_BANKS-1:0] store_bank_desc;
+  logic [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count;
+  logic ingest_store_start;
+  logic ingest_store_start_bank;
+  desc_t ingest_store_desc;
+  logic ingest_store_close;
+  logic ingest_store_close_bank;
+  logic [GCOUNT_W-1:0] ingest_store_groups;
+
+  // ingest to qr
+  logic ingest_qr_valid;
+  logic qr_ingest_ready;
+  cplx16_t ingest_qr_data;
+  logic [4:0] ingest_qr_beat;
+  logic [NOISE_W-1:0] ingest_qr_noise;
+  mtag_t ingest_qr_tag;
+
+  // qr to store
+  logic qr_store_valid;
+  logic qr_store_bank;
+  logic [GROUP_W-1:0] qr_store_group;
+  grp_entry_t qr_store_entry;
+
+  // rotation and store
+  logic rot_store_rd_valid;
+  logic rot_store_rd_bank;
+  logic [GROUP_W-1:0] rot_store_rd_group;
+  grp_entry_t store_rot_rd_entry;
+  logic rot_store_start;
+  logic rot_store_start_bank;
+  logic rot_store_free;
+  logic rot_store_free_bank;
+
+  // rotation to dispatch
+  logic rot_disp_valid;
+  logic disp_rot_ready;
+  vec_t rot_disp_vec;
+
+  // lanes
+  logic [NUM_LANES-1:0] disp_lane_valid;
+  vec_t disp_lane_vec;
+  logic [NUM_LANES-1:0] lane_disp_ready;
+  logic [NUM_LANES-1:0] lane_disp_empty;
+  logic [NUM_LANES-1:0] lane_llr_valid;
+  logic [NUM_LANES-1:0] lane_llr_first;
+  logic [NUM_LANES-1:0] lane_llr_last;
+  surv_t [NUM_LANES-1:0][1:0] lane_llr_entry;
+  lctx_t [NUM_LANES-1:0] lane_llr_ctx;
+  logic [NUM_LANES-1:0] llr_disp_valid;
+  result_t [NUM_LANES-1:0] llr_disp_res;
+
+  // reorder to packer
+  logic disp_pack_valid;
+  logic pack_disp_ready;
+  result_t disp_pack_res;
+
+  anp_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  anp_regs #(
+      .NUM_LANES      (NUM_LANES),
+      .SOFT_OUTPUT    (SOFT_OUTPUT),
+      .QAM256         (QAM256),
+      .KMAX           (KMAX),
+      .LLR_W          (LLR_W),
+      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+  ) u_regs (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .paddr                (paddr),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .pwdata               (pwdata),
+      .pstrb                (pstrb),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .regs_ingest_enable   (regs_ingest_enable),
+      .regs_rot_enable      (regs_rot_enable),
+      .regs_ingest_cfg      (regs_ingest_cfg),
+      .regs_ingest_job_id   (regs_ingest_job_id),
+      .ingest_regs_job_start(ingest_regs_job_start),
+      .ingest_regs_slot     (ingest_regs_slot),
+      .ingest_regs_frame_err(ingest_regs_frame_err),
+      .rot_regs_frame_err   (rot_regs_frame_err),
+      .rot_regs_job_skip    (rot_regs_job_skip),
+      .pack_regs_stat_valid (pack_regs_stat_valid),
+      .pack_regs_stat_job_id(pack_regs_stat_job_id),
+      .pack_regs_stat_clip  (pack_regs_stat_clip),
+      .pack_regs_stat_sat   (pack_regs_stat_sat),
+      .store_regs_bank_state(store_bank_state),
+      .irq                  (irq)
+  );
+
+  anp_chan_ingest u_chan_ingest (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .s_chan_tdata           (s_chan_tdata),
+      .s_chan_tuser           (s_chan_tuser),
+      .s_chan_tlast           (s_chan_tlast),
+      .s_chan_tvalid          (s_chan_tvalid),
+      .s_chan_tready          (s_chan_tready),
+      .regs_ingest_enable     (regs_ingest_enable),
+      .regs_ingest_cfg        (regs_ingest_cfg),
+      .regs_ingest_job_id     (regs_ingest_job_id),
+      .ingest_regs_job_start  (ingest_regs_job_start),
+      .ingest_regs_slot       (ingest_regs_slot),
+      .ingest_regs_frame_err  (ingest_regs_frame_err),
+      .store_bank_state       (store_bank_state),
+      .ingest_store_start     (ingest_store_start),
+      .ingest_store_start_bank(ingest_store_start_bank),
+      .ingest_store_desc      (ingest_store_desc),
+      .ingest_store_close     (ingest_store_close),
+      .ingest_store_close_bank(ingest_store_close_bank),
+      .ingest_store_groups    (ingest_store_groups),
+      .ingest_qr_valid        (ingest_qr_valid),
+      .qr_ingest_ready        (qr_ingest_ready),
+      .ingest_qr_data         (ingest_qr_data),
+      .ingest_qr_beat         (ingest_qr_beat),
+      .ingest_qr_noise        (ingest_qr_noise),
+      .ingest_qr_tag          (ingest_qr_tag)
+  );
+
+  anp_qr u_qr (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ingest_qr_valid(ingest_qr_valid),
+      .qr_ingest_ready(qr_ingest_ready),
+      .ingest_qr_data (ingest_qr_data),
+      .ingest_qr_beat (ingest_qr_beat),
+      .ingest_qr_noise(ingest_qr_noise),
+      .ingest_qr_tag  (ingest_qr_tag),
+      .store_qr_desc  (store_bank_desc),
+      .qr_store_valid (qr_store_valid),
+      .qr_store_bank  (qr_store_bank),
+      .qr_store_group (qr_store_group),
+      .qr_store_entry (qr_store_entry)
+  );
+
+  anp_matrix_store #(
+      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+  ) u_matrix_store (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ingest_store_start     (ingest_store_start),
+      .ingest_store_start_bank(ingest_store_start_bank),
+      .ingest_store_desc      (ingest_store_desc),
+      .ingest_store_close     (ingest_store_close),
+      .ingest_store_close_bank(ingest_store_close_bank),
+      .ingest_store_groups    (ingest_store_groups),
+      .qr_store_valid         (qr_store_valid),
+      .qr_store_bank          (qr_store_bank),
+      .qr_store_group         (qr_store_group),
+      .qr_store_entry         (qr_store_entry),
+      .rot_store_rd_valid     (rot_store_rd_valid),
+      .rot_store_rd_bank      (rot_store_rd_bank),
+      .rot_store_rd_group     (rot_store_rd_group),
+      .store_rot_rd_entry     (store_rot_rd_entry),
+      .rot_store_start        (rot_store_start),
+      .rot_store_start_bank   (rot_store_start_bank),
+      .rot_store_free         (rot_store_free),
+      .rot_store_free_bank    (rot_store_free_bank),
+      .store_bank_state       (store_bank_state),
+      .store_bank_desc        (store_bank_desc),
+      .store_bank_count       (store_bank_count)
+  );
+
+  anp_rotate u_rotate (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .s_samp_tdata      (s_samp_tdata),
+      .s_samp_tuser      (s_samp_tuser),
+      .s_samp_tlast      (s_samp_tlast),
+      .s_samp_tvalid     (s_samp_tvalid),
+      .s_samp_tready     (s_samp_tready),
+      .regs_rot_enable   (regs_rot_enable),
+      .rot_regs_frame_err(rot_regs_frame_err),
+      .rot_regs_job_skip (rot_regs_job_skip),
+      .store_bank_state  (store_bank_state),
+      .store_bank_desc   (store_bank_desc),
+      .store_bank_count  (store_bank_count),
+      .rot_store_rd_valid(rot_store_rd_valid),
+      .rot_store_rd_bank (rot_store_rd_bank),
+      .rot_store_rd_group(rot_store_rd_group),
+      .store_rot_rd_entry(store_rot_rd_entry),
+      .rot_store_start   (rot_store_start),
+      .rot_store_start_bank(rot_store_start_bank),
+      .rot_store_free    (rot_store_free),
+      .rot_store_free_bank(rot_store_free_bank),
+      .rot_disp_valid    (rot_disp_valid),
+      .disp_rot_ready    (disp_rot_ready),
+      .rot_disp_vec      (rot_disp_vec)
+  );
+
+  anp_dispatch #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dispatch (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .rot_disp_valid (rot_disp_valid),
+      .disp_rot_ready (disp_rot_ready),
+      .rot_disp_vec   (rot_disp_vec),
+      .disp_lane_valid(disp_lane_valid),
+      .disp_lane_vec  (disp_lane_vec),
+      .lane_disp_ready(lane_disp_ready),
+      .lane_disp_empty(lane_disp_empty),
+      .llr_disp_valid (llr_disp_valid),
+      .llr_disp_res   (llr_disp_res),
+      .disp_pack_valid(disp_pack_valid),
+      .pack_disp_ready(pack_disp_ready),
+      .disp_pack_res  (disp_pack_res)
+  );
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    anp_search_lane #(
+        .KMAX(KMAX)
+    ) u_search_lane (
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .disp_lane_valid(disp_lane_valid[lane]),
+        .disp_lane_vec  (disp_lane_vec),
+        .lane_disp_ready(lane_disp_ready[lane]),
+        .lane_disp_empty(lane_disp_empty[lane]),
+        .lane_llr_valid (lane_llr_valid[lane]),
+        .lane_llr_first (lane_llr_first[lane]),
+        .lane_llr_last  (lane_llr_last[lane]),
+        .lane_llr_entry (lane_llr_entry[lane]),
+        .lane_llr_ctx   (lane_llr_ctx[lane])
+    );
+
+    anp_llr_gen #(
+        .SOFT_OUTPUT(SOFT_OUTPUT),
+        .LLR_W      (LLR_W)
+    ) u_llr_gen (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .lane_llr_valid(lane_llr_valid[lane]),
+        .lane_llr_first(lane_llr_first[lane]),
+        .lane_llr_last (lane_llr_last[lane]),
+        .lane_llr_entry(lane_llr_entry[lane]),
+        .lane_llr_ctx  (lane_llr_ctx[lane]),
+        .llr_disp_valid(llr_disp_valid[lane]),
+        .llr_disp_res  (llr_disp_res[lane])
+    );
+  end
+
+  anp_out_pack #(
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .LLR_W      (LLR_W)
+  ) u_out_pack (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .disp_pack_valid      (disp_pack_valid),
+      .pack_disp_ready      (pack_disp_ready),
+      .disp_pack_res        (disp_pack_res),
+      .m_out_tdata          (m_out_tdata),
+      .m_out_tuser          (m_out_tuser),
+      .m_out_tlast          (m_out_tlast),
+      .m_out_tvalid         (m_out_tvalid),
+      .m_out_tready         (m_out_tready),
+      .pack_regs_stat_valid (pack_regs_stat_valid),
+      .pack_regs_stat_job_id(pack_regs_stat_job_id),
+      .pack_regs_stat_clip  (pack_regs_stat_clip),
+      .pack_regs_stat_sat   (pack_regs_stat_sat)
+  );
+
+endmodule
