@@ -266,7 +266,9 @@ then.
      - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
 
 Shadow fields reset to zero. Bits not named in the table are not stored and
-read zero. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
+read zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
+CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
+bit 0 at its intended value when it sets COMMIT. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
 FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
 and 3 for 256-QAM, for layer n. LLR_SCALE is unsigned with 4 fractional bits.
 BIT_ORDER selects the bit order within a layer (see LLR generation).

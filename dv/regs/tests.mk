@@ -1,0 +1,113 @@
+# register file and job control
+REGS_SMALL := NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 KMAX=8 LLR_W=5 GROUPS_PER_BANK=256
+REGS_LLR6 := KMAX=16 LLR_W=6 GROUPS_PER_BANK=512
+
+TESTS += regs_commit
+regs_commit.f        := dv/regs/tb_regs.f
+regs_commit.top      := tb_regs
+regs_commit.seed     := 101
+regs_commit.plusargs := +test=regs_commit
+
+TESTS += regs_commit_small
+regs_commit_small.f        := dv/regs/tb_regs.f
+regs_commit_small.top      := tb_regs
+regs_commit_small.seed     := 102
+regs_commit_small.params   := $(REGS_SMALL)
+regs_commit_small.plusargs := +test=regs_commit
+
+TESTS += regs_commit_llr6
+regs_commit_llr6.f        := dv/regs/tb_regs.f
+regs_commit_llr6.top      := tb_regs
+regs_commit_llr6.seed     := 103
+regs_commit_llr6.params   := $(REGS_LLR6)
+regs_commit_llr6.plusargs := +test=regs_commit
+
+TESTS += regs_shadow
+regs_shadow.f        := dv/regs/tb_regs.f
+regs_shadow.top      := tb_regs
+regs_shadow.seed     := 111
+regs_shadow.plusargs := +test=regs_shadow
+
+TESTS += regs_commit_meet
+regs_commit_meet.f        := dv/regs/tb_regs.f
+regs_commit_meet.top      := tb_regs
+regs_commit_meet.seed     := 121
+regs_commit_meet.plusargs := +test=regs_commit_meet
+
+TESTS += regs_enable
+regs_enable.f        := dv/regs/tb_regs.f
+regs_enable.top      := tb_regs
+regs_enable.seed     := 131
+regs_enable.plusargs := +test=regs_enable
+
+TESTS += regs_reuse
+regs_reuse.f        := dv/regs/tb_regs.f
+regs_reuse.top      := tb_regs
+regs_reuse.seed     := 141
+regs_reuse.plusargs := +test=regs_reuse
+
+TESTS += regs_irq
+regs_irq.f        := dv/regs/tb_regs.f
+regs_irq.top      := tb_regs
+regs_irq.seed     := 151
+regs_irq.plusargs := +test=regs_irq
+
+TESTS += regs_stats
+regs_stats.f        := dv/regs/tb_regs.f
+regs_stats.top      := tb_regs
+regs_stats.seed     := 161
+regs_stats.plusargs := +test=regs_stats
+
+TESTS += regs_apb
+regs_apb.f        := dv/regs/tb_regs.f
+regs_apb.top      := tb_regs
+regs_apb.seed     := 171
+regs_apb.plusargs := +test=regs_apb
+
+TESTS += regs_apb_small
+regs_apb_small.f        := dv/regs/tb_regs.f
+regs_apb_small.top      := tb_regs
+regs_apb_small.seed     := 172
+regs_apb_small.params   := $(REGS_SMALL)
+regs_apb_small.plusargs := +test=regs_apb
+
+TESTS += regs_apb_groups64k
+regs_apb_groups64k.f        := dv/regs/tb_regs.f
+regs_apb_groups64k.top      := tb_regs
+regs_apb_groups64k.seed     := 173
+regs_apb_groups64k.params   := GROUPS_PER_BANK=65536 KMAX=2
+regs_apb_groups64k.plusargs := +test=regs_apb
+
+TESTS += regs_reset
+regs_reset.f        := dv/regs/tb_regs.f
+regs_reset.top      := tb_regs
+regs_reset.seed     := 181
+regs_reset.plusargs := +test=regs_reset
+regs_reset.dut      := tb_regs.u_dut
+
+TESTS += regs_random
+regs_random.f        := dv/regs/tb_regs.f
+regs_random.top      := tb_regs
+regs_random.seed     := 191
+regs_random.plusargs := +test=regs_random
+
+TESTS += regs_random_init
+regs_random_init.f        := dv/regs/tb_regs.f
+regs_random_init.top      := tb_regs
+regs_random_init.seed     := 192
+regs_random_init.plusargs := +test=regs_random +cycles=20000
+regs_random_init.dut      := tb_regs.u_dut
+
+TESTS += regs_random_small
+regs_random_small.f        := dv/regs/tb_regs.f
+regs_random_small.top      := tb_regs
+regs_random_small.seed     := 193
+regs_random_small.params   := $(REGS_SMALL)
+regs_random_small.plusargs := +test=regs_random
+
+TESTS += regs_random_llr6
+regs_random_llr6.f        := dv/regs/tb_regs.f
+regs_random_llr6.top      := tb_regs
+regs_random_llr6.seed     := 194
+regs_random_llr6.params   := $(REGS_LLR6)
+regs_random_llr6.plusargs := +test=regs_random

@@ -1,0 +1,494 @@
+module anp_regs
+  import anp_pkg::*;
+#(
+    parameter int NUM_LANES       = NUM_LANES_DEF,
+    parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
+    parameter bit QAM256          = QAM256_DEF,
+    parameter int KMAX            = KMAX_DEF,
+    parameter int LLR_W           = LLR_W_DEF,
+    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic        [  APB_ADDR_W-1:0] paddr,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic        [  APB_DATA_W-1:0] pwdata,
+    input  logic        [APB_DATA_W/8-1:0] pstrb,
+    output logic        [  APB_DATA_W-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+    output logic                           regs_ingest_enable,
+    output logic                           regs_rot_enable,
+    output cfg_t                           regs_ingest_cfg,
+    output logic        [    JOB_ID_W-1:0] regs_ingest_job_id,
+    input  logic                           ingest_regs_job_start,
+    input  logic        [      SLOT_W-1:0] ingest_regs_slot,
+    input  logic                           ingest_regs_frame_err,
+    input  logic                           rot_regs_frame_err,
+    input  logic                           rot_regs_job_skip,
+    input  logic                           pack_regs_stat_valid,
+    input  logic        [    JOB_ID_W-1:0] pack_regs_stat_job_id,
+    input  logic        [  STAT_CNT_W-1:0] pack_regs_stat_clip,
+    input  logic        [  STAT_CNT_W-1:0] pack_regs_stat_sat,
+    input  bank_state_e [   NUM_BANKS-1:0] store_regs_bank_state,
+    output logic                           irq
+);
+
+  // register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_ERR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_JOB_INFO = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG0 = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG1 = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG2 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_JOB = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_CLIP = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_SAT = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_POP = 12'h04C;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414E_5001;
+
+  // field positions
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_COMMIT = 1;
+
+  localparam int CFG0_LAYERS = 0;
+  localparam int CFG0_ANTENNAS = 4;
+  localparam int CFG0_MOD = 8;
+  localparam int CFG0_K = 16;
+  localparam int CFG0_GROUP_SIZE = 24;
+  localparam int CFG0_BIT_ORDER = 28;
+  localparam int CFG1_SUBCARRIERS = 0;
+  localparam int CFG1_SYMBOLS = 16;
+  localparam int CFG2_LLR_SCALE = 0;
+  localparam int CFG2_LLR_CLIP = 8;
+
+  localparam int BUILD_NUM_LANES = 0;
+  localparam int BUILD_SOFT_OUTPUT = 2;
+  localparam int BUILD_QAM256 = 3;
+  localparam int BUILD_LLR_W = 4;
+  localparam int BUILD_KMAX = 8;
+  localparam int BUILD_GROUPS = 16;
+
+  localparam int STATUS_ARMED = 0;
+  localparam int STATUS_CONFIGURED = 1;
+  localparam int STATUS_BANKS = 2;
+
+  localparam int JOB_INFO_ID = 0;
+  localparam int JOB_INFO_STARTED = 8;
+  localparam int JOB_INFO_SLOT = 16;
+
+  localparam int STAT_JOB_VALID = 8;
+
+  // commit limits
+  localparam int GROUP_SHIFT = $clog2(GROUPS_PER_BANK);
+  localparam int CAPACITY_W = GSIZE_W + GROUP_SHIFT + SUBC_W;
+  localparam int LLR_CLIP_MAX = (1 << (LLR_W - 1)) - 1;
+
+  typedef struct packed {
+    logic job_skipped;
+    logic stats_ovf;
+    logic samp_frame;
+    logic chan_frame;
+    logic commit_err;
+    logic job_done;
+    logic cfg_taken;
+  } irq_bits_t;
+
+  typedef struct packed {
+    logic llr_clip;
+    logic group_limit;
+    logic size_zero;
+    logic group_size;
+    logic qam256;
+    logic layers_antennas;
+    logic dimensions;
+    logic k;
+  } commit_err_t;
+
+  localparam int IRQ_W = $bits(irq_bits_t);
+  localparam int COMMIT_ERR_W = $bits(commit_err_t);
+
+  logic                         reset_done_q;
+  logic                         apb_access;
+  logic                         apb_write;
+  logic                         apb_read;
+  logic                         addr_mapped;
+  logic        [APB_DATA_W-1:0] strobe_mask;
+  logic        [APB_DATA_W-1:0] read_word;
+
+  logic                         ctrl_write;
+  logic                         irq_status_write;
+  logic                         irq_enable_write;
+  logic                         cfg0_write;
+  logic                         cfg1_write;
+  logic                         cfg2_write;
+  logic                         stat_pop_write;
+
+  logic                         enable_q;
+  logic                         enable_en;
+  logic                         configured_q;
+  logic                         armed_q;
+  logic                         armed_en;
+
+  logic        [APB_DATA_W-1:0] cfg0_word;
+  logic        [APB_DATA_W-1:0] cfg1_word;
+  logic        [APB_DATA_W-1:0] cfg2_word;
+  // reserved bits of the merged words are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [APB_DATA_W-1:0] cfg0_next;
+  logic        [APB_DATA_W-1:0] cfg1_next;
+  logic        [APB_DATA_W-1:0] cfg2_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cfg_t                         shadow_q;
+  cfg_t                         shadow_d;
+  logic                         shadow_en;
+  cfg_t                         pending_q;
+  cfg_t                         active_q;
+
+  commit_err_t                  commit_check;
+  commit_err_t                  commit_err_q;
+  logic        [CAPACITY_W-1:0] group_capacity;
+  logic                         llr_clip_high;
+  logic                         commit_request;
+  logic                         commit_accept;
+  logic                         commit_refuse;
+  logic                         take_pending;
+
+  logic        [  JOB_ID_W-1:0] next_job_id_q;
+  logic        [  JOB_ID_W-1:0] last_job_id_q;
+  logic                         job_started_q;
+  logic        [    SLOT_W-1:0] last_slot_q;
+
+  irq_bits_t                    irq_set;
+  irq_bits_t                    irq_clear;
+  irq_bits_t                    irq_status_q;
+  irq_bits_t                    irq_status_d;
+  logic                         irq_status_en;
+  irq_bits_t                    irq_enable_q;
+  irq_bits_t                    irq_enable_d;
+
+  logic                         stats_apb_valid;
+  logic        [  JOB_ID_W-1:0] stats_apb_job_id;
+  logic        [STAT_CNT_W-1:0] stats_apb_clip;
+  logic        [STAT_CNT_W-1:0] stats_apb_sat;
+  logic                         stats_irq_overflow;
+
+  // pready stays low in the cycle the reset is released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done_q <= 1'b0;
+    end else if (!reset_done_q) begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  // apb access phase
+  assign apb_access = psel && penable && reset_done_q;
+  assign apb_write  = apb_access && pwrite;
+  assign apb_read   = apb_access && !pwrite;
+
+  always_comb begin
+    case (paddr)
+      ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS: addr_mapped = 1'b1;
+      ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_COMMIT_ERR, ADDR_JOB_INFO: addr_mapped = 1'b1;
+      ADDR_CFG0, ADDR_CFG1, ADDR_CFG2: addr_mapped = 1'b1;
+      ADDR_STAT_JOB, ADDR_STAT_CLIP, ADDR_STAT_SAT, ADDR_STAT_POP: addr_mapped = 1'b1;
+      default: addr_mapped = 1'b0;
+    endcase
+  end
+
+  assign pready  = apb_access;
+  assign pslverr = apb_access && !addr_mapped;
+
+  // byte enables
+  always_comb begin
+    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      strobe_mask[8*lane+:8] = {8{pstrb[lane]}};
+    end
+  end
+
+  // write decode
+  assign ctrl_write = apb_write && (paddr == ADDR_CTRL);
+  assign irq_status_write = apb_write && (paddr == ADDR_IRQ_STATUS);
+  assign irq_enable_write = apb_write && (paddr == ADDR_IRQ_ENABLE);
+  assign cfg0_write = apb_write && (paddr == ADDR_CFG0);
+  assign cfg1_write = apb_write && (paddr == ADDR_CFG1);
+  assign cfg2_write = apb_write && (paddr == ADDR_CFG2);
+  assign stat_pop_write = apb_write && (paddr == ADDR_STAT_POP);
+
+  // enable
+  assign enable_en = ctrl_write && pstrb[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else if (enable_en) begin
+      enable_q <= pwdata[CTRL_ENABLE];
+    end
+  end
+
+  // shadow set
+  always_comb begin
+    cfg0_word = '0;
+    cfg0_word[CFG0_LAYERS+:LAYERS_W] = shadow_q.layers;
+    cfg0_word[CFG0_ANTENNAS+:ANT_W] = shadow_q.antennas;
+    cfg0_word[CFG0_MOD+:NUM_LAYERS*MOD_W] = shadow_q.modulation;
+    cfg0_word[CFG0_K+:K_W] = shadow_q.k;
+    cfg0_word[CFG0_GROUP_SIZE+:GSIZE_W] = shadow_q.group_size;
+    cfg0_word[CFG0_BIT_ORDER] = shadow_q.bit_order;
+  end
+
+  always_comb begin
+    cfg1_word = '0;
+    cfg1_word[CFG1_SUBCARRIERS+:SUBC_W] = shadow_q.subcarriers;
+    cfg1_word[CFG1_SYMBOLS+:SYMB_W] = shadow_q.symbols;
+  end
+
+  always_comb begin
+    cfg2_word = '0;
+    cfg2_word[CFG2_LLR_SCALE+:LLR_SCALE_W] = shadow_q.llr_scale;
+    cfg2_word[CFG2_LLR_CLIP+:LLR_CLIP_W] = shadow_q.llr_clip;
+  end
+
+  assign cfg0_next = cfg0_write ? ((cfg0_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg0_word;
+  assign cfg1_next = cfg1_write ? ((cfg1_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg1_word;
+  assign cfg2_next = cfg2_write ? ((cfg2_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg2_word;
+
+  always_comb begin
+    shadow_d.layers   = cfg0_next[CFG0_LAYERS+:LAYERS_W];
+    shadow_d.antennas = cfg0_next[CFG0_ANTENNAS+:ANT_W];
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      shadow_d.modulation[layer] = mod_e'(cfg0_next[CFG0_MOD+MOD_W*layer+:MOD_W]);
+    end
+    shadow_d.k = cfg0_next[CFG0_K+:K_W];
+    shadow_d.group_size = cfg0_next[CFG0_GROUP_SIZE+:GSIZE_W];
+    shadow_d.bit_order = cfg0_next[CFG0_BIT_ORDER];
+    shadow_d.subcarriers = cfg1_next[CFG1_SUBCARRIERS+:SUBC_W];
+    shadow_d.symbols = cfg1_next[CFG1_SYMBOLS+:SYMB_W];
+    shadow_d.llr_scale = cfg2_next[CFG2_LLR_SCALE+:LLR_SCALE_W];
+    shadow_d.llr_clip = cfg2_next[CFG2_LLR_CLIP+:LLR_CLIP_W];
+  end
+
+  assign shadow_en = cfg0_write || cfg1_write || cfg2_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+    end else if (shadow_en) begin
+      shadow_q <= shadow_d;
+    end
+  end
+
+  // commit checks
+  if (LLR_CLIP_MAX < (1 << LLR_CLIP_W) - 1) begin : g_clip_limit
+    assign llr_clip_high = shadow_q.llr_clip > LLR_CLIP_W'(LLR_CLIP_MAX);
+  end else begin : g_clip_field
+    assign llr_clip_high = 1'b0;
+  end
+
+  assign group_capacity = CAPACITY_W'(shadow_q.group_size) << GROUP_SHIFT;
+
+  always_comb begin
+    commit_check = '0;
+    commit_check.k = (shadow_q.k == '0) || (shadow_q.k > K_W'(KMAX));
+    commit_check.dimensions = (shadow_q.layers == '0) || (shadow_q.layers > LAYERS_W'(NUM_LAYERS))
+        || (shadow_q.antennas == '0) || (shadow_q.antennas > ANT_W'(NUM_ANT));
+    commit_check.layers_antennas = ANT_W'(shadow_q.layers) > shadow_q.antennas;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (!QAM256 && (LAYERS_W'(layer) < shadow_q.layers)
+          && (shadow_q.modulation[layer] == MOD_QAM256)) begin
+        commit_check.qam256 = 1'b1;
+      end
+    end
+    commit_check.group_size = (shadow_q.group_size == '0)
+        || (shadow_q.group_size > GSIZE_W'(GSIZE_MAX));
+    commit_check.size_zero = (shadow_q.subcarriers == '0) || (shadow_q.symbols == '0);
+    commit_check.group_limit = CAPACITY_W'(shadow_q.subcarriers) > group_capacity;
+    commit_check.llr_clip = SOFT_OUTPUT && ((shadow_q.llr_clip == '0) || llr_clip_high);
+  end
+
+  assign commit_request = ctrl_write && pstrb[0] && pwdata[CTRL_COMMIT];
+  assign commit_accept  = commit_request && (commit_check == '0);
+  assign commit_refuse  = commit_request && (commit_check != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_err_q <= '0;
+    end else if (commit_refuse) begin
+      commit_err_q <= commit_check;
+    end
+  end
+
+  // pending and active sets
+  assign take_pending = ingest_regs_job_start && armed_q;
+  assign armed_en = commit_accept || take_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (commit_accept) begin
+      pending_q <= shadow_q;
+    end
+  end
+
+  // a commit in the cycle of a job start arms the following job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (armed_en) begin
+      armed_q <= commit_accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      configured_q <= 1'b0;
+    end else if (commit_accept) begin
+      configured_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else if (take_pending) begin
+      active_q <= pending_q;
+    end
+  end
+
+  assign regs_ingest_cfg = armed_q ? pending_q : active_q;
+  assign regs_ingest_enable = enable_q && configured_q;
+  assign regs_rot_enable = enable_q;
+
+  // job ids
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_job_id_q <= '0;
+    end else if (ingest_regs_job_start) begin
+      next_job_id_q <= next_job_id_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_job_id_q <= '0;
+      job_started_q <= 1'b0;
+      last_slot_q   <= '0;
+    end else if (ingest_regs_job_start) begin
+      last_job_id_q <= next_job_id_q;
+      job_started_q <= 1'b1;
+      last_slot_q   <= ingest_regs_slot;
+    end
+  end
+
+  assign regs_ingest_job_id = next_job_id_q;
+
+  // statistics
+  anp_regs_stats #(
+      .DEPTH     (STATS_DEPTH),
+      .JOB_ID_W  (JOB_ID_W),
+      .STAT_CNT_W(STAT_CNT_W)
+  ) u_stats (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pack_stats_valid  (pack_regs_stat_valid),
+      .pack_stats_job_id (pack_regs_stat_job_id),
+      .pack_stats_clip   (pack_regs_stat_clip),
+      .pack_stats_sat    (pack_regs_stat_sat),
+      .apb_stats_pop     (stat_pop_write),
+      .stats_apb_valid   (stats_apb_valid),
+      .stats_apb_job_id  (stats_apb_job_id),
+      .stats_apb_clip    (stats_apb_clip),
+      .stats_apb_sat     (stats_apb_sat),
+      .stats_irq_overflow(stats_irq_overflow)
+  );
+
+  // interrupt status, a set wins over a clear in the same cycle
+  always_comb begin
+    irq_set = '0;
+    irq_set.cfg_taken = take_pending;
+    irq_set.job_done = pack_regs_stat_valid;
+    irq_set.commit_err = commit_refuse;
+    irq_set.chan_frame = ingest_regs_frame_err;
+    irq_set.samp_frame = rot_regs_frame_err;
+    irq_set.stats_ovf = stats_irq_overflow;
+    irq_set.job_skipped = rot_regs_job_skip;
+  end
+
+  assign irq_clear = irq_status_write ? irq_bits_t'(pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_status_en = irq_status_write || (irq_set != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (irq_status_en) begin
+      irq_status_q <= irq_status_d;
+    end
+  end
+
+  assign irq_enable_d = irq_bits_t'((irq_enable_q & ~strobe_mask[IRQ_W-1:0])
+      | (pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (irq_enable_write) begin
+      irq_enable_q <= irq_enable_d;
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // read data
+  always_comb begin
+    read_word = '0;
+    case (paddr)
+      ADDR_ID: read_word = ID_VALUE;
+      ADDR_BUILD: begin
+        read_word[BUILD_NUM_LANES+:2] = 2'(NUM_LANES);
+        read_word[BUILD_SOFT_OUTPUT] = SOFT_OUTPUT;
+        read_word[BUILD_QAM256] = QAM256;
+        read_word[BUILD_LLR_W+:4] = 4'(LLR_W);
+        read_word[BUILD_KMAX+:8] = 8'(KMAX);
+        read_word[BUILD_GROUPS+:16] = 16'(GROUPS_PER_BANK);
+      end
+      ADDR_CTRL: read_word[CTRL_ENABLE] = enable_q;
+      ADDR_STATUS: begin
+        read_word[STATUS_ARMED] = armed_q;
+        read_word[STATUS_CONFIGURED] = configured_q;
+        read_word[STATUS_BANKS+:2*NUM_BANKS] = store_regs_bank_state;
+        read_word[STATUS_BANKS+2*NUM_BANKS] = stats_apb_valid;
+      end
+      ADDR_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_q;
+      ADDR_IRQ_ENABLE: read_word[IRQ_W-1:0] = irq_enable_q;
+      ADDR_COMMIT_ERR: read_word[COMMIT_ERR_W-1:0] = commit_err_q;
+      ADDR_JOB_INFO: begin
+        read_word[JOB_INFO_ID+:JOB_ID_W] = last_job_id_q;
+        read_word[JOB_INFO_STARTED] = job_started_q;
+        read_word[JOB_INFO_SLOT+:SLOT_W] = last_slot_q;
+      end
+      ADDR_CFG0: read_word = cfg0_word;
+      ADDR_CFG1: read_word = cfg1_word;
+      ADDR_CFG2: read_word = cfg2_word;
+      ADDR_STAT_JOB: begin
+        read_word[JOB_ID_W-1:0]   = stats_apb_job_id;
+        read_word[STAT_JOB_VALID] = stats_apb_valid;
+      end
+      ADDR_STAT_CLIP: read_word[STAT_CNT_W-1:0] = stats_apb_clip;
+      ADDR_STAT_SAT: read_word[STAT_CNT_W-1:0] = stats_apb_sat;
+      default: read_word = '0;
+    endcase
+  end
+
+  assign prdata = apb_read ? read_word : '0;
+
+endmodule
