@@ -88,3 +88,9 @@ formal:
 accuracy:
 	@mkdir -p $(BUILD)/model
 	python3 dv/model/accuracy.py
+include dv/coverage/coverage.mk
+
+# one-line RTL mutants of the units marked for CI, see dv/mutants/mutants.tsv
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/mutants.py run

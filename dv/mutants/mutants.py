@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL mutants and runs them against the unit tests.
+
+draw: picks lines with shuf on a fixed random source, half in control logic,
+and appends them to the table. Rows already in the table are never redrawn.
+run: applies each mutant of a unit marked for CI to a copy of the tree and runs
+the unit's test there. A failing simulation kills the mutant. A build error, a
+missing line or a wall-clock time-out is not a kill.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ROOT / "dv/mutants/units.tsv"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status", "reason"]
+
+CONTROL_WORDS = re.compile(
+    r"\b\w*(state|valid|ready|count|credit|last|first|enable|busy|full|empty|"
+    r"armed|bank|slot|job|ptr|pointer|head|tail|drop|start|close|free|pending|"
+    r"phase|cycle|beat|level|lane|push|pop|stall|hold|done|err|skip|rst_n|reset)\w*\b"
+)
+
+# fixed operator list, tried in order from a per-row offset
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" >> ", " << "),
+    ("!", ""),
+    ("~", ""),
+]
+
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|import|module|endmodule|package|localparam|parameter|typedef|"
+    r"input|output|inout|logic|wire|reg|bit|int|genvar|function|endfunction|for\b|"
+    r"assert|assume|cover|property|\$)"
+)
+
+
+def read_rows(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_rows(path, rows):
+    header = [
+        "# deliberate test bugs: one-line RTL mutants, applied only to copies of the tree",
+        "# status: ci (runs in make mutants), pending (its unit's tests do not pass yet),",
+        "# waived (reason given), gone (line no longer in the file or no longer builds)",
+        "\t".join(COLUMNS),
+    ]
+    body = ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
+    path.write_text("\n".join(header + body) + "\n")
+
+
+def read_units():
+    units = []
+    for line in UNITS.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        name, pattern, test, in_ci = line.split("\t")
+        units.append((name, re.compile(pattern), test, in_ci == "yes"))
+    return units
+
+
+def unit_of(path, units):
+    for name, pattern, test, in_ci in units:
+        if pattern.search(path.name):
+            return name, test, in_ci
+    return None
+
+
+def operator_for(text, offset):
+    code = text.split("//")[0]
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(offset + step) % len(OPERATORS)]
+        if old == "!" and not re.search(r"!(?!=)", code):
+            continue
+        if old in code:
+            if old == "!":
+                index = re.search(r"!(?!=)", code).start()
+            else:
+                index = code.index(old)
+            return text[:index] + new + text[index + len(old):]
+    return None
+
+
+def candidates(units):
+    lines = {"control": [], "datapath": []}
+    for path in sorted((ROOT / "rtl").rglob("*.sv")):
+        relative = path.relative_to(ROOT)
+        if path.name.endswith(("_chk.sv", "_bind.sv")) or "models" in path.parts:
+            continue
+        if path.name in ("anp_pkg.sv", "anp_top.sv"):
+            continue
+        if unit_of(path, units) is None:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP_LINE.match(text) or not text.strip():
+                continue
+            if operator_for(text, 0) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "datapath"
+            lines[kind].append(f"{relative}:{number}")
+    return lines
+
+
+def shuf(items, count, seed):
+    source = ROOT / "build/mutants/random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((f"arnprior-{seed}\n" * 200000).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.split()
+
+
+def draw(args):
+    units = read_units()
+    rows = read_rows(TABLE)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = candidates(units)
+    half = args.count // 2
+    picks = []
+    for kind, count in (("control", args.count - half), ("datapath", half)):
+        items = [item for item in pool[kind] if tuple(item.split(":")) not in taken]
+        picks += [(kind, item) for item in shuf(items, count, args.seed)]
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for kind, item in picks:
+        file, number = item.split(":")
+        text = (ROOT / file).read_text().splitlines()[int(number) - 1]
+        mutated = operator_for(text, next_id)
+        name, test, in_ci = unit_of(pathlib.Path(file), units)
+        rows.append(
+            {
+                "id": f"m{next_id:02d}",
+                "unit": name,
+                "kind": kind,
+                "file": file,
+                "line": number,
+                "old": text.strip(),
+                "new": mutated.strip(),
+                "test": test,
+                "status": "ci" if in_ci else "pending",
+                "reason": "",
+            }
+        )
+        next_id += 1
+    write_rows(TABLE, rows)
+    print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines()
+    number = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        index = number
+    elif len(matches) == 1:
+        index = matches[0]
+    else:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+    return True
+
+
+def copy_tree(tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
+    shutil.copytree(ROOT, tree, ignore=ignore)
+
+
+def run_one(row, timeout):
+    tree = ROOT / "build/mutants" / row["id"] / "tree"
+    copy_tree(tree)
+    if not apply(row, tree):
+        return row, "gone", "line not found"
+    tests = row["test"].split("+")
+    for test in tests:
+        build = subprocess.run(
+            ["make", "-s", f"build-{test}"], cwd=tree, capture_output=True, text=True
+        )
+        if build.returncode != 0:
+            return row, "no kill", f"{test} does not build"
+    for test in tests:
+        try:
+            subprocess.run(
+                ["make", "-s", f"run-{test}"],
+                cwd=tree,
+                capture_output=True,
+                text=True,
+                timeout=timeout,
+            )
+        except subprocess.TimeoutExpired:
+            return row, "no kill", f"{test} wall-clock time-out"
+        verdict = subprocess.run(
+            [sys.executable, "dv/summarize.py", "--build", "build/test", test],
+            cwd=tree,
+            capture_output=True,
+            text=True,
+        )
+        if verdict.returncode != 0:
+            shutil.rmtree(tree, ignore_errors=True)
+            return row, "killed", f"by {test}"
+    return row, "survived", ""
+
+
+def run(args):
+    rows = [row for row in read_rows(TABLE) if row["status"] in args.status]
+    killed = not_killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, outcome, why = job.result()
+            print(f"{row['id']}  {row['unit']:<13} {outcome:<9} {why}".rstrip(), flush=True)
+            if outcome == "killed":
+                killed += 1
+            else:
+                not_killed += 1
+    print(f"mutants: {killed} killed, {not_killed} not killed")
+    return 0 if not_killed == 0 and rows else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--status", nargs="+", default=["ci"])
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
