@@ -15,7 +15,7 @@ module anp_fifo #(
     output logic [COUNT_WIDTH-1:0] count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] entry_q;
   logic [PTR_WIDTH-1:0] write_ptr_q;
   logic [PTR_WIDTH-1:0] read_ptr_q;
   logic [COUNT_WIDTH-1:0] count_q;
@@ -26,13 +26,24 @@ module anp_fifo #(
   assign pop_valid = (count_q != '0);
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
-  assign pop_data = mem[read_ptr_q];
   assign count = count_q;
 
-  // storage
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem[write_ptr_q] <= push_data;
+  // storage in flops, so that wide queues never become an inferred memory
+  for (genvar index = 0; index < DEPTH; index++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (write_ptr_q == PTR_WIDTH'(index))) begin
+        entry_q[index] <= push_data;
+      end
+    end
+  end
+
+  // read select
+  always_comb begin
+    pop_data = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (read_ptr_q == PTR_WIDTH'(index)) begin
+        pop_data = entry_q[index];
+      end
     end
   end
 
