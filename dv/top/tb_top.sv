@@ -150,8 +150,9 @@ module tb_top #(
   );
 
   tb_top_stream_driver #(
-      .DATA_W(SAMP_DATA_W),
-      .USER_W(SAMP_USER_W)
+      .DATA_W    (SAMP_DATA_W),
+      .USER_W    (SAMP_USER_W),
+      .PERIOD_ARG("samp_period=%d")
   ) u_samp (
       .clk(clk),
       .rst_n(rst_n),

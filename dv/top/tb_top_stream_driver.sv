@@ -1,6 +1,7 @@
 module tb_top_stream_driver #(
     parameter int DATA_W = 32,
-    parameter int USER_W = 8
+    parameter int USER_W = 8,
+    parameter string PERIOD_ARG = "period=%d"
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -19,6 +20,8 @@ module tb_top_stream_driver #(
 
   beat_t beats[$];
   int unsigned gap_pct;
+  int unsigned period;
+  int unsigned since_accept;
   int unsigned accepted;
   bit present_next;
 
@@ -42,7 +45,10 @@ module tb_top_stream_driver #(
     accepted = 0;
     present_next = 1'b0;
     gap_pct = 0;
+    period = 1;
+    since_accept = 0;
     void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs(PERIOD_ARG, period));
     forever begin
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin
@@ -54,9 +60,17 @@ module tb_top_stream_driver #(
         end
         tvalid <= 1'b0;
       end else begin
-        if (tvalid && tready) accepted++;
+        if (tvalid && tready) begin
+          accepted++;
+          since_accept = 0;
+        end else if (since_accept < period) begin
+          since_accept++;
+        end
         if (!tvalid || tready) begin
-          if (beats.size() != 0 && (present_next || $urandom_range(99) >= gap_pct)) begin
+          // a paced source offers its next beat period cycles after the last one was taken
+          if (beats.size() != 0 && since_accept + 1 >= period && (present_next || $urandom_range(
+                  99
+              ) >= gap_pct)) begin
             beat = beats.pop_front();
             tdata  <= beat.data;
             tuser  <= beat.user;

@@ -293,3 +293,12 @@ top_basic_no_qam256.dut      := anp_top
 top_basic_no_qam256.params   := QAM256=0
 top_basic_no_qam256.plusargs := +case=basic +gap_pct=20 +ready_pct=70
 top_basic_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build QAM256=0
+
+# the same job with one RE offered every 4 cycles, which must see no s_samp stall
+TESTS += top_throughput_paced
+top_throughput_paced.f        := dv/top/tb_top.f
+top_throughput_paced.top      := tb_top
+top_throughput_paced.seed     := 139
+top_throughput_paced.dut      := anp_top
+top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure
+top_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
