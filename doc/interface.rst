@@ -313,7 +313,8 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
      - none
      - LLR_CLIP is 0 or above 2^(LLR_W-1)-1 (soft-output builds only)
 
-``irq`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing
+``irq`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It
+follows a write to either register from the cycle after the access completes. Writing
 one to an IRQ_STATUS bit clears it unless the same bit is set in that cycle,
 in which case it stays set. COMMIT_ERR holds every reason found at the last
 refused commit and is overwritten by the next refused commit.
