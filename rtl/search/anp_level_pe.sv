@@ -277,6 +277,7 @@ module anp_level_pe
   logic signed [        E_W-1:0] grid_error      [         2] [POINTS];
   logic signed [        U_W-1:0] grid_u_im       [         2];
   logic        [     BIAS_W-1:0] grid_beta_square[MAGNITUDES];
+  logic        [     BIAS_W-1:0] grid_beta_top;
   logic                          grid_used;
   logic                          grid_narrow;
   mod_e                          grid_modulation;
@@ -322,6 +323,13 @@ module anp_level_pe
         grid_beta_square[magnitude] <= mul_beta
             * BIAS_W'((2 * magnitude + 1) * (2 * magnitude + 1));
       end
+      // beta * S^2 picked here, so the select stage holds only the subtract
+      case (mul_modulation)
+        MOD_QPSK:  grid_beta_top <= mul_beta * BIAS_W'(1);
+        MOD_QAM16: grid_beta_top <= mul_beta * BIAS_W'(9);
+        MOD_QAM64: grid_beta_top <= mul_beta * BIAS_W'(49);
+        default:   grid_beta_top <= mul_beta * BIAS_W'(225);
+      endcase
       grid_used       <= mul_used;
       grid_narrow     <= mul_narrow;
       grid_modulation <= mul_modulation;
@@ -393,7 +401,7 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
       for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        select_bias[magnitude] <= grid_beta_square[grid_top[3:1]] - grid_beta_square[magnitude];
+        select_bias[magnitude] <= grid_beta_top - grid_beta_square[magnitude];
       end
       select_used <= grid_used;
     end
