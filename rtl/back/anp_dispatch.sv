@@ -1,7 +1,8 @@
 module anp_dispatch
   import anp_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = NUM_LANES_DEF
+    parameter int unsigned NUM_LANES = NUM_LANES_DEF,
+    parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -19,10 +20,10 @@ module anp_dispatch
     output result_t                 disp_pack_res
 );
 
-  localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
-  localparam int unsigned ADDR_W = $clog2(RESULT_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1);
+  localparam int unsigned ADDR_W = $clog2(RESULT_FIFO_DEPTH);
   localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
-  localparam int unsigned ORDER_DEPTH = NUM_LANES * RESULT_DEPTH;
+  localparam int unsigned ORDER_DEPTH = NUM_LANES * RESULT_FIFO_DEPTH;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -90,7 +91,7 @@ module anp_dispatch
     // credits leave with a dispatch and return with a release
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        credit_q[lane] <= CREDIT_W'(RESULT_DEPTH);
+        credit_q[lane] <= CREDIT_W'(RESULT_FIFO_DEPTH);
       end else if (lane_dispatch[lane] != lane_release[lane]) begin
         credit_q[lane] <= lane_dispatch[lane] ? credit_q[lane] - 1'b1 : credit_q[lane] + 1'b1;
       end
@@ -124,7 +125,7 @@ module anp_dispatch
     // a released entry was written in an earlier cycle, so it never meets its own write
     anp_ram_1r1w #(
         .WIDTH(RESULT_W),
-        .DEPTH(RESULT_DEPTH)
+        .DEPTH(RESULT_FIFO_DEPTH)
     ) u_results (
         .clk       (clk),
         .write_en  (llr_disp_valid[lane]),
