@@ -1,0 +1,77 @@
+Verification
+============
+
+The block has one transaction-level reference model, ``dv/model/anp_model.py``,
+written from the interface specification. It is bit-exact and gives the
+expected values of every unit test that checks arithmetic and of every
+top-level test. Where the model and the RTL disagree, the specification
+decides which one is fixed.
+
+Checks in the per-landing run
+-----------------------------
+
+``.ci/run`` runs ``make lint elab mutants test`` in that order and ends with
+the test count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it checks
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only and no 256-QAM. The waivers and their reasons are in ``lint/verilator.vlt``
+   * - ``elab``
+     - The synthesis front end reads each of the four builds and refuses latches, combinational loops, undriven and multiply driven nets
+   * - ``mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill
+   * - ``test``
+     - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
+
+Unit tests
+----------
+
+Each unit has directed and random tests on fixed seeds, with backpressure and
+reset in mid-traffic where the unit has a handshake. The QR unit and the
+survivor sorter, the hardest units, have their own testbenches. The QR test
+checks 548 groups bit for bit against the model and measures the initiation
+interval. The sorter test runs every K from 1 to KMAX against an independent
+sort in the testbench, with ties at the saturated PED and invalid entries.
+
+Top-level tests
+---------------
+
+``dv/top/tb_top.sv`` reads the stimulus and expected files that
+``dv/model/gen_top.py`` writes for one named case. It drives APB, ``s_chan``
+and ``s_samp`` with random gaps, applies random ``m_out`` backpressure, and
+checks every output beat, register read and statistics entry in order. The
+DUT starts from a random state. An APB access and a stream beat are offered in
+the first cycle after reset, and a cycle watchdog fails a hung test. The cases
+cover the corner cases of the requirements and every framing row of the
+interface specification, and they run on the default build, on one lane, on
+the hard-output build and without 256-QAM.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs. Each proved property is written a
+second time as concurrent SVA and runs in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Property
+     - Result
+   * - ``sorter``
+     - The output is exactly the K smallest inputs by key, sorted, with nothing lost or duplicated (KMAX 4, 4-bit key)
+     - Proved by k-induction, depth 16, for 2 and 4 children a parent
+   * - ``reorder``
+     - Results leave in input order, nothing is lost or duplicated, and each leaves within 18 cycles of acceptance (2 lanes, result FIFOs of 2, lane latency up to 3, output ready at least every 2 cycles)
+     - Proved by k-induction, depth 24
+   * - ``config``
+     - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified (ingest, matrix store and rotation unit, 2 groups a bank)
+     - 8 properties proved by PDR without a depth limit. Four more (QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, alternating rotation starts) are checked to depth 48 only
+
+Measured results are in the README, each with the target that measured it.
