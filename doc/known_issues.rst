@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each line is a limit, a missed target, a failing test or a feature not yet
-built, with its reason.
+Each line is a limit, a missed target, a weakness, a failing test or a step
+not yet run, with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -12,3 +12,21 @@ built, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
+   * - Place and route, equivalence of the routed netlist and the gate-level test have not been run
+     - ``make pnr`` and the netlist checks are release steps that are not built yet. Only ``make synth`` has been run, on the full-size design
+   * - Synthesis meets 2.5 ns with no margin
+     - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
+   * - Four properties of the configuration proof are bounded
+     - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
+   * - Latency is measured in the throughput cases only
+     - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
+   * - No top-level case changes the slot number while the ingest drops beats after a beat 31 without tlast
+     - The rule is covered by the ingest unit test, and the coverage run reports the top-level cover point as missed
+   * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
+     - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
+   * - The sorter and element testbenches print the pass line even when a checker assertion fires
+     - The simulator then exits with 1, and the test runner counts that as a failure, so no failing run is reported as passed
+   * - Coverage runs start from zero state
+     - Verilator starts every variable at zero, so the random start state of the simulation runs is not part of the coverage figures
+   * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's
+     - ``top_ml_k32`` checks the RTL bit for bit against the model on 2x2 QPSK and 16-QAM at K=32, and ``model_independent`` checks the model against exhaustive ML on 14,000 other vectors. The top-level case's own vectors are not searched exhaustively
