@@ -70,18 +70,27 @@ test: $(addprefix run-,$(TESTS))
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f
 
-# proofs, outside the per-landing checks until every unit runs at the top level
-FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+# proofs, one make target per task so that they run in parallel
+FORMAL_TASKS := sorter.prove sorter.prove_c4 reorder.prove config.prove config.bmc
+FORMAL_COVER_TASKS := sorter.cover reorder.cover config.cover
 
-.PHONY: formal
-formal:
+define formal_rules
+.PHONY: formal-$(1)
+formal-$(1):
 	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "formal $$name: passed"; \
-	  else echo "formal $$name: FAILED, see $(BUILD)/formal/$$name.log"; status=1; fi; \
-	done; exit $$status
+	@if sby -f --prefix $(BUILD)/formal/$(1) \
+	    dv/formal/$(word 1,$(subst ., ,$(1)))/$(word 1,$(subst ., ,$(1))).sby \
+	    $(word 2,$(subst ., ,$(1))) > $(BUILD)/formal/$(1).log 2>&1 \
+	    && grep -q "DONE (PASS" $(BUILD)/formal/$(1).log; then \
+	  echo "formal $(1): passed"; \
+	else echo "formal $(1): FAILED, see $(BUILD)/formal/$(1).log"; exit 1; fi
+endef
+
+$(foreach task,$(FORMAL_TASKS) $(FORMAL_COVER_TASKS),$(eval $(call formal_rules,$(task))))
+
+.PHONY: formal formal-cover
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+formal-cover: $(addprefix formal-,$(FORMAL_COVER_TASKS))
 
 # model accuracy against a floating-point K-best, outside the per-landing checks
 .PHONY: accuracy
@@ -94,3 +103,8 @@ include dv/coverage/coverage.mk
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/mutants.py run
+
+# eqy proofs of the mutants marked equivalent, see dv/mutants/equiv
+.PHONY: mutants-equiv
+mutants-equiv:
+	python3 dv/mutants/mutants.py equiv

@@ -10,8 +10,8 @@ decides which one is fixed.
 Checks in the per-landing run
 -----------------------------
 
-``.ci/run`` runs ``make lint elab mutants test`` in that order and ends with
-the test count.
+``.ci/run`` runs ``make lint elab formal coverage mutants test`` in that
+order and ends with the test count.
 
 .. list-table::
    :header-rows: 1
@@ -23,6 +23,10 @@ the test count.
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only and no 256-QAM. The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``elab``
      - The synthesis front end reads each of the four builds and refuses latches, combinational loops, undriven and multiply driven nets
+   * - ``formal``
+     - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
+   * - ``coverage``
+     - Every test that builds in Verilator runs there with line, branch and cover-point counting. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill
    * - ``test``
