@@ -6,6 +6,10 @@ and appends them to the table. Rows already in the table are never redrawn.
 run: applies each mutant of a unit marked for CI to a copy of the tree and runs
 the unit's test there. A failing simulation kills the mutant. A build error, a
 missing line or a wall-clock time-out is not a kill.
+apply: writes one row's mutated copy of the tree to a folder.
+equiv: runs the eqy proof of every row marked equivalent against its mutated
+copy under build/mutants_equiv/. A proof that fails, is undecided or cannot
+run fails the command.
 """
 
 import argparse
@@ -16,10 +20,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/units.tsv"
+EQY_JOBS = 4
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status", "reason"]
 
 CONTROL_WORDS = re.compile(
@@ -63,6 +69,8 @@ def read_rows(path):
         if not line or line.startswith("#"):
             continue
         fields = line.split("\t")
+        if fields[0] == "id":
+            continue
         rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     return rows
 
@@ -71,7 +79,8 @@ def write_rows(path, rows):
     header = [
         "# deliberate test bugs: one-line RTL mutants, applied only to copies of the tree",
         "# status: ci (runs in make mutants), pending (its unit's tests do not pass yet),",
-        "# waived (reason given), gone (line no longer in the file or no longer builds)",
+        "# waived (reason given), equivalent (proved, see dv/mutants/equiv), open (survives,",
+        "# not yet resolved, listed in the known issues), gone (line gone or no longer builds)",
         "\t".join(COLUMNS),
     ]
     body = ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
@@ -254,6 +263,62 @@ def run(args):
     return 0 if not_killed == 0 and rows else 1
 
 
+def apply_copy(args):
+    rows = {row["id"]: row for row in read_rows(TABLE)}
+    if args.id not in rows:
+        print(f"{args.id}: no such row", file=sys.stderr)
+        return 1
+    tree = pathlib.Path(args.dir).resolve()
+    copy_tree(tree)
+    if not apply(rows[args.id], tree):
+        print(f"{args.id}: line not found", file=sys.stderr)
+        return 1
+    print(f"{args.id} applied to {tree}")
+    return 0
+
+
+def prove_one(row):
+    config = ROOT / "dv/mutants/equiv" / row["id"] / f"{row['id']}.eqy"
+    if not config.exists():
+        return row, "no proof", f"{config.relative_to(ROOT)} missing", 0.0
+    folder = ROOT / "build/mutants_equiv" / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    copy_tree(folder / "tree")
+    if not apply(row, folder / "tree"):
+        return row, "no proof", "line not found", 0.0
+    start = time.monotonic()
+    command = ["eqy", "-j", str(EQY_JOBS), "-f", "-d", str((folder / "work").relative_to(ROOT))]
+    with open(folder / "eqy.log", "w") as log:
+        try:
+            result = subprocess.run(
+                command + [str(config.relative_to(ROOT))],
+                cwd=ROOT,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+            )
+        except FileNotFoundError:
+            return row, "no proof", "eqy not found", 0.0
+    seconds = time.monotonic() - start
+    if result.returncode == 0 and (folder / "work/PASS").exists():
+        return row, "proved", "", seconds
+    return row, "not proved", f"see {(folder / 'eqy.log').relative_to(ROOT)}", seconds
+
+
+def equiv(args):
+    rows = [row for row in read_rows(TABLE) if row["status"] == "equivalent"]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    proved = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(prove_one, row) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, outcome, why, seconds = job.result()
+            print(f"{row['id']}  {row['unit']:<13} {outcome:<10} {seconds:6.0f} s  {why}".rstrip(), flush=True)
+            proved += outcome == "proved"
+    print(f"equivalence: {proved} proved, {len(rows) - proved} not proved")
+    return 0 if proved == len(rows) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -264,8 +329,18 @@ def main():
     run_parser.add_argument("--status", nargs="+", default=["ci"])
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    apply_parser = commands.add_parser("apply")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("dir")
+    equiv_parser = commands.add_parser("equiv")
+    equiv_parser.add_argument("id", nargs="*")
+    equiv_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     os.chdir(ROOT)
+    if args.command == "equiv":
+        return equiv(args)
+    if args.command == "apply":
+        return apply_copy(args)
     if args.command == "draw":
         draw(args)
         return 0
