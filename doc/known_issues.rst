@@ -20,8 +20,6 @@ not yet run, with its reason.
      - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
    * - Latency is measured in the throughput cases only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
-   * - No top-level case changes the slot number while the ingest drops beats after a beat 31 without tlast
-     - The rule is covered by the ingest unit test, and the coverage run reports the top-level cover point as missed
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
      - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
    * - The sorter and element testbenches print the pass line even when a checker assertion fires

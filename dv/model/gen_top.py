@@ -341,6 +341,22 @@ def case_frame_chan_slot_change(sc):
     sc.check()
 
 
+def case_frame_chan_drop_slot_change(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=12, symbols=1)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    noise = noise_field(20)
+    sc.chan_group(sc.h_ints(channels[0]), noise, 1, 0)
+    sc.chan_group(sc.h_ints(channels[1]), noise, 1, 0, beats=36, tlast_at=-1)
+    sc.send_chan(cfg, 2, channels, noise)
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.send_samp(cfg, 2, channels, 20)
+    sc.check()
+    clean_job(sc, 3)
+    sc.check()
+
+
 def case_frame_samp_old_slot(sc):
     sc.start()
     cfg = cfg_of(subcarriers=4, symbols=1)

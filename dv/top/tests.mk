@@ -302,3 +302,11 @@ top_throughput_paced.seed     := 139
 top_throughput_paced.dut      := anp_top
 top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure
 top_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
+
+TESTS += top_frame_chan_drop_slot_change
+top_frame_chan_drop_slot_change.f        := dv/top/tb_top.f
+top_frame_chan_drop_slot_change.top      := tb_top
+top_frame_chan_drop_slot_change.seed     := 140
+top_frame_chan_drop_slot_change.dut      := anp_top
+top_frame_chan_drop_slot_change.plusargs := +case=frame_chan_drop_slot_change +gap_pct=30 +ready_pct=60
+top_frame_chan_drop_slot_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_drop_slot_change
