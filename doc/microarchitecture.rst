@@ -48,9 +48,11 @@ The ingest sends exactly 32 beats a group to the QR unit in beat order
 beats itself where a group ended early. The tag (``mtag_t``) names the bank
 and the group index. The QR unit accepts a group every 32 cycles.
 
-The ingest opens a job with ``ingest_store_start`` (bank, descriptor) before
-its first group reaches the QR unit, and closes it with ``ingest_store_close``
-(bank, number of groups sent) after the last one. The store moves the bank
+The ingest opens a job with ``ingest_store_start``,
+``ingest_store_start_bank`` and ``ingest_store_desc`` before its first group
+reaches the QR unit, and closes it with ``ingest_store_close``,
+``ingest_store_close_bank`` and ``ingest_store_groups`` (the number of groups
+sent) after the last one. The store moves the bank
 from FILL to READY once it is closed and the QR unit has written as many
 groups as were sent. The QR unit reads the modulation, layers and antennas
 from ``store_bank_desc[tag.bank]`` and writes a ``grp_entry_t`` with
@@ -60,10 +62,11 @@ Rotation and store
 ------------------
 
 The rotation unit reads one group entry per RE (``rot_store_rd_valid``, bank,
-group, data one cycle later). It starts a job with ``rot_store_start``
-(READY to READ), copies ``store_bank_desc`` into its own registers, and frees
-the bank with ``rot_store_free`` when the job's last RE has left it, or when
-it discards a READY bank. It reads ``store_bank_count`` to give groups beyond
+group, data one cycle later). It starts a job with ``rot_store_start`` and
+``rot_store_start_bank`` (READY to READ), copies ``store_bank_desc`` into its
+own registers, and frees the bank with ``rot_store_free`` and
+``rot_store_free_bank`` when the job's last RE has left it, or when it
+discards a READY bank. It reads ``store_bank_count`` to give groups beyond
 the written count the zero entry. The rotation unit emits ``vec_t`` (the four
 rotated observations and the vector context ``vctx_t``) with valid and ready,
 at most one every 2 cycles.
