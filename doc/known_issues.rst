@@ -28,3 +28,5 @@ not yet run, with its reason.
      - Verilator starts every variable at zero, so the random start state of the simulation runs is not part of the coverage figures
    * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's
      - ``top_ml_k32`` checks the RTL bit for bit against the model on 2x2 QPSK and 16-QAM at K=32, and ``model_independent`` checks the model against exhaustive ML on 14,000 other vectors. The top-level case's own vectors are not searched exhaustively
+   * - Top-level resets are applied with no vector inside the block
+     - The model cannot say which beats in flight leave before a reset, so the top-level cases drain the block before they reset it, with a sample job still open on the input. Reset with data in flight is tested in the unit tests of the register file, the QR unit, the rotation unit, the ingest and the matrix store
