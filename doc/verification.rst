@@ -28,7 +28,7 @@ order and ends with the test count.
    * - ``coverage``
      - Every test that builds in Verilator runs there with line, branch and cover-point counting. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv`` (eqy), which takes about an hour and a half and is not part of the per-landing run
    * - ``test``
      - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
