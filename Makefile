@@ -12,7 +12,7 @@ TEST_DIR := $$TEST_DIR
 .PHONY: all
 all: lint test elab
 
-include tools/tools.mk
+include tools/tools.mk $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
 
 # flattened file lists
