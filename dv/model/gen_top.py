@@ -564,6 +564,144 @@ def case_stats_overflow(sc):
     sc.check()
 
 
+# resets in mid-traffic
+
+def listed_beats(sc):
+    listed = dict(chan=0, samp=0)
+    for event, _ in reversed(sc.run.log):
+        if event[0] == 'cut':
+            break
+        if event[0] in listed:
+            listed[event[0]] += 1
+    return listed
+
+
+def reset_in_traffic(sc, start, chan=0, samp=0, stall=0, irq=0):
+    # The testbench resets once chan s_chan and samp s_samp beats listed after start have been
+    # taken, and when stall is set, after s_samp has been refused for stall cycles behind a held
+    # m_out. The model cannot say which beats leave before that, so it runs the phase to its end
+    # and restarts as a fresh block. Beats of the phase that never left are dropped by the
+    # testbench.
+    listed = listed_beats(sc)
+    chan_at = start['chan'] + chan if chan else 0
+    samp_at = start['samp'] + samp if samp else 0
+    if chan_at > listed['chan'] or samp_at > listed['samp']:
+        raise m.ScenarioError('reset waits for %d s_chan and %d s_samp beats, %d and %d listed'
+                              % (chan_at, samp_at, listed['chan'], listed['samp']))
+    sc.run.barrier('reset')
+    sc.run.log.append((('cut', chan_at, samp_at, stall, irq), len(sc.run.block.out)))
+    sc.run.block.reset()
+
+
+def chan_tail(sc, h, noise, slot, last_group, start):
+    for b in range(start, 32):
+        re, im = h[b % 8][b // 8]
+        user = noise | last_group << 16 | slot << 17
+        sc.run.do(('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, user, int(b == 31)))
+
+
+def read_after_reset(sc):
+    for addr in (m.REG_CTRL, m.REG_STATUS, m.REG_IRQ_STATUS, m.REG_IRQ_ENABLE, m.REG_JOB_INFO,
+                 m.REG_STAT_JOB):
+        sc.read(addr)
+
+
+def case_reset_chan(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=12, symbols=2)
+    sc.commit(cfg)
+    for slot in (1, 2):
+        clean_job(sc, slot, cfg)
+    sc.check()
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, running, noise_field(20))
+    sc.send_samp(cfg, 3, running, 20)
+    cut = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, cut, noise_field(20))
+    # 12 beats into group 1 of slot 4, with group 0 in the QR unit
+    reset_in_traffic(sc, start, chan=96 + 32 + 12)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    sc.commit(cfg)
+    # both sources carry on where they stopped, so slot 4 restarts in mid-group
+    chan_tail(sc, sc.h_ints(cut[1]), noise_field(20), 4, 0, 12)
+    sc.chan_group(sc.h_ints(cut[2]), noise_field(20), 4, 1)
+    sc.send_samp(cfg, 3, running, 20, start=12)
+    sc.send_samp(cfg, 4, cut, 20)
+    clean_job(sc, 5, cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE | m.IRQ_CHAN_FRAME)
+
+
+def case_reset_samp(sc):
+    sc.start()
+    small = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(small)
+    for slot in (1, 2):
+        clean_job(sc, slot, small)
+    sc.check()
+    # long enough that the block fills behind the held m_out before the job ends
+    cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, running, noise_field(20))
+    sc.send_samp(cfg, 3, running, 20)
+    later = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, later, noise_field(20))
+    reset_in_traffic(sc, start, samp=60, stall=32)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    fresh_cfg = cfg_of(k=16, modulation=[2] * 4, subcarriers=8, symbols=2)
+    sc.commit(fresh_cfg)
+    fresh = sc.job_channels(fresh_cfg)
+    sc.send_chan(fresh_cfg, 4, fresh, noise_field(24))
+    sc.send_samp(cfg, 3, running, 20, count=200, start=180)
+    sc.send_samp(fresh_cfg, 4, fresh, 24)
+    clean_job(sc, 5, fresh_cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_reset_stats(sc):
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+    small = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(small)
+    for slot in (1, 2, 3):
+        clean_job(sc, slot, small)
+    sc.run.do(('drain',))
+    sc.run.do(('irq',))
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_STAT_JOB)
+    cfg = cfg_of(k=16, modulation=[2] * 4, subcarriers=12, symbols=8)
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, running, noise_field(20))
+    sc.send_samp(cfg, 4, running, 20)
+    later = sc.job_channels(cfg)
+    sc.send_chan(cfg, 5, later, noise_field(20))
+    reset_in_traffic(sc, start, samp=80, irq=1)
+
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_MASK)
+    sc.run.do(('irq',))
+    read_after_reset(sc)
+    for addr in (m.REG_STAT_CLIP, m.REG_STAT_SAT, m.REG_COMMIT_ERR, m.REG_CFG0, m.REG_CFG1,
+                 m.REG_CFG2):
+        sc.read(addr)
+    sc.write(m.REG_CTRL, 1)
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+    sc.commit(small)
+    fresh = sc.job_channels(small)
+    sc.send_chan(small, 6, fresh, noise_field(20))
+    sc.send_samp(cfg, 4, running, 20, count=90, start=84)
+    sc.send_samp(small, 6, fresh, 20)
+    clean_job(sc, 7, small)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 
@@ -592,10 +730,16 @@ def write_case(name, folder, seed):
             stim.append('D %d %d' % (result[0], 500 + 40 * result[1]))
         elif kind == 'reset':
             stim.append('X')
+        elif kind == 'cut':
+            stim.append('Y %d %d %d %d' % event[1:5])
     exp = []
     for beat in sc.run.block.out:
         data, user = m.pack_out(beat, build)
         exp.append('O %0*x %04x %d' % (digits, data, user, beat['last']))
+    # a reset in traffic ends a phase, whose beats may be cut short
+    for event, result in reversed(sc.run.log):
+        if event[0] == 'cut':
+            exp.insert(result, 'X')
     (folder / (name + '.stim')).write_text('\n'.join(stim) + '\n')
     (folder / (name + '.exp')).write_text('\n'.join(exp) + '\n')
     return len(exp)

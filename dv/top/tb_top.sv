@@ -13,6 +13,9 @@ module tb_top #(
   localparam int RESET_CYCLES = 8;
   localparam longint unsigned DRAIN_TIMEOUT = 5000;
   localparam int END_TIMEOUT = 20000;
+  localparam longint unsigned TRAFFIC_TIMEOUT = 20000;
+  localparam int CHAN_GROUP_BEATS = 32;
+  localparam longint unsigned QR_INTERVAL = 32;
 
   typedef struct {
     byte kind;
@@ -25,6 +28,10 @@ module tb_top #(
     logic [3:0] strb;
     int result;
     int timeout;
+    int chan_at;
+    int samp_at;
+    int stall;
+    int irq_high;
   } event_t;
 
   logic clk;
@@ -73,6 +80,12 @@ module tb_top #(
   bit out_active;
   bit early_guard;
   int early_line = 0;
+  bit early_samp_guard;
+  int early_samp_line = 0;
+  bit out_quiet;
+  bit irq_quiet;
+  longint unsigned chan_group_end_cycle;
+  int unsigned traffic_resets;
   bit measure = 1'b0;
 
   longint unsigned samp_accept_cycle[$];
@@ -200,22 +213,41 @@ module tb_top #(
             stall_limit, u_chan.accepted, u_samp.accepted, u_out.received, u_out.expected.size());
       end
 
-      // held low through the first cycle after release
-      if (released_cycles <= 1) begin
-        if (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0 || m_out_tvalid !== 1'b0 ||
-            pready !== 1'b0) begin
-          $error("%s: s_chan_tready %b s_samp_tready %b m_out_tvalid %b pready %b, all must be low",
-                 released_cycles == 0 ? "in reset" : "first cycle after reset", s_chan_tready,
-                 s_samp_tready, m_out_tvalid, pready);
-          errors++;
-        end
+      // held low in reset and through the first cycle after release, except at the first edge
+      // of the reset from the random start
+      if ((!rst_n && cycle > 1) || released_cycles <= 1) begin
+        check_reset_outputs(
+            !rst_n || released_cycles == 0 ? "in reset" : "first cycle after reset");
       end
       if (!rst_n) released_cycles = 0;
       else if (released_cycles < 2) released_cycles++;
 
+      // after reset, irq stays low up to a write of IRQ_ENABLE and m_out up to an s_samp beat
+      if (irq_quiet && irq !== 1'b0) begin
+        $error("irq high after reset before any write of IRQ_ENABLE");
+        errors++;
+      end
+      if (out_quiet && m_out_tvalid !== 1'b0) begin
+        $error("m_out_tvalid high after reset before any s_samp beat was taken");
+        errors++;
+      end
+      if (!rst_n) begin
+        irq_quiet = 1'b1;
+        out_quiet = 1'b1;
+      end else begin
+        if (psel && penable && pready && pwrite && paddr == 12'h014) irq_quiet = 1'b0;
+        if (s_samp_tvalid && s_samp_tready) out_quiet = 1'b0;
+        if (s_chan_tvalid && s_chan_tready && s_chan_tlast) chan_group_end_cycle = cycle;
+      end
+
       if (early_guard && s_chan_tvalid && s_chan_tready) begin
         $error("s_chan beat of stimulus line %0d taken before the accesses listed ahead of it",
                early_line);
+        errors++;
+      end
+      if (early_samp_guard && s_samp_tvalid && s_samp_tready) begin
+        $error("s_samp beat of stimulus line %0d taken before the events listed ahead of it",
+               early_samp_line);
         errors++;
       end
 
@@ -288,6 +320,9 @@ module tb_top #(
         "Q": count = $sscanf(line, "Q %d", item.result) - 1;
         "D": count = $sscanf(line, "D %d %d", item.result, item.timeout) - 2;
         "X": count = 0;
+        "Y":
+        count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
+                        item.irq_high) - 4;
         default: count = -1;
       endcase
       if (count != 0) $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
@@ -301,6 +336,10 @@ module tb_top #(
     while ($fgets(
         line, fd
     ) != 0) begin
+      if (line.len() >= 1 && line[0] == "X") begin
+        u_out.mark_cut();
+        continue;
+      end
       if (line.len() < 1 || line[0] != "O") continue;
       if ($sscanf(line, "O %h %h %d", out_data, out_user, out_last) != 3) begin
         $fatal(1, "%s: line not understood: %s", path, line);
@@ -312,12 +351,25 @@ module tb_top #(
              model_seed, events.size(), u_out.expected.size());
   endtask
 
+  function automatic void check_reset_outputs(input string when);
+    if (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0 || m_out_tvalid !== 1'b0 ||
+        pready !== 1'b0 || irq !== 1'b0) begin
+      $error(
+          "%s: s_chan_tready %b s_samp_tready %b m_out_tvalid %b pready %b irq %b, all must be low",
+          when, s_chan_tready, s_samp_tready, m_out_tvalid, pready, irq);
+      errors++;
+    end
+  endfunction
+
   // rst_n falls between edges and rises before the first cycle after reset
   task automatic pulse_reset();
     if ($time == 0) #1;
     else @(negedge clk);
     rst_n = 1'b0;
     out_active = 1'b1;
+    if ($time > 1) begin
+      #1 check_reset_outputs("as reset is asserted");
+    end
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -335,7 +387,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"S", "D", "X"}) break;
+      if (events[n].kind inside {"S", "D", "X", "Y"}) break;
       if (is_commit(events[n]) && n + 1 < events.size() && events[n+1].kind != "C") break;
     end
     if (index >= 0) begin
@@ -343,6 +395,28 @@ module tb_top #(
                   1'b1);
       early_guard = 1'b1;
       early_line  = events[index].line;
+    end
+  endtask
+
+  // the same for s_samp, unless an access listed after an s_chan beat comes ahead of the beat,
+  // because a bank could turn READY and let the block take the beat before that access
+  task automatic offer_early_samp(input int from, output int index);
+    bit chan_seen = 1'b0;
+    index = -1;
+    for (int n = from; n < events.size(); n++) begin
+      if (events[n].kind == "S") begin
+        index = n;
+        break;
+      end
+      if (events[n].kind inside {"D", "Q", "X", "Y"}) break;
+      if (events[n].kind == "C") chan_seen = 1'b1;
+      else if (chan_seen) break;
+    end
+    if (index >= 0) begin
+      u_samp.push(events[index].data, events[index].user[SAMP_USER_W-1:0], events[index].last,
+                  1'b1);
+      early_samp_guard = 1'b1;
+      early_samp_line  = events[index].line;
     end
   endtask
 
@@ -366,14 +440,89 @@ module tb_top #(
     repeat (item.timeout) @(negedge clk);
   endtask
 
+  // the case asks for the state it resets in, so a reset that misses it fails
+  task automatic check_traffic_state(input event_t item, input int chan_base, input int samp_base,
+                                     input int samp_listed);
+    int chan_taken = int'(u_chan.accepted) - chan_base;
+    int samp_taken = int'(u_samp.accepted) - samp_base;
+    $display(
+        "reset %0d in traffic at cycle %0d: %0d s_chan and %0d of %0d s_samp beats taken, %0d m_out beats out",
+        traffic_resets, cycle, chan_taken, samp_taken, samp_listed, u_out.received);
+    if (item.chan_at > 0) begin
+      if (chan_taken % CHAN_GROUP_BEATS == 0) begin
+        $error("reset %0d: s_chan is at a group boundary", traffic_resets);
+        errors++;
+      end
+      if (cycle - chan_group_end_cycle > QR_INTERVAL) begin
+        $error("reset %0d: no s_chan group ended in the last %0d cycles, the QR unit can be idle",
+               traffic_resets, QR_INTERVAL);
+        errors++;
+      end
+    end
+    if (item.samp_at > 0 && samp_taken >= samp_listed) begin
+      $error("reset %0d: every s_samp beat of the phase was taken", traffic_resets);
+      errors++;
+    end
+    if (item.stall > 0 && (m_out_tvalid !== 1'b1 || m_out_tready !== 1'b0)) begin
+      $error("reset %0d: m_out is not held with a beat waiting", traffic_resets);
+      errors++;
+    end
+    if (item.irq_high != 0 && irq !== 1'b1) begin
+      $error("reset %0d: irq is low", traffic_resets);
+      errors++;
+    end
+  endtask
+
+  task automatic reset_in_traffic(input event_t item, input int chan_base, input int samp_base,
+                                  input int samp_listed);
+    longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
+    int unsigned refused = 0;
+    while (int'(u_chan.accepted) - chan_base < item.chan_at ||
+           int'(u_samp.accepted) - samp_base < item.samp_at) begin
+      @(negedge clk);
+      if (cycle > limit) begin
+        $fatal(1, "line %0d: %0d s_chan and %0d s_samp beats taken, reset waits for %0d and %0d",
+               item.line, int'(u_chan.accepted) - chan_base, int'(u_samp.accepted) - samp_base,
+               item.chan_at, item.samp_at);
+      end
+    end
+
+    // hold m_out until the block is full and refuses s_samp
+    if (item.stall > 0) begin
+      u_out.hold = 1'b1;
+      while (refused < item.stall) begin
+        @(negedge clk);
+        refused = s_samp_tvalid && !s_samp_tready && m_out_tvalid ? refused + 1 : 0;
+        if (cycle > limit) begin
+          $fatal(1, "line %0d: s_samp was not refused for %0d cycles behind the held m_out",
+                 item.line, item.stall);
+        end
+      end
+    end
+
+    traffic_resets++;
+    check_traffic_state(item, chan_base, samp_base, samp_listed);
+    pulse_reset();
+    u_out.hold = 1'b0;
+    u_chan.flush();
+    u_samp.flush();
+    u_out.cut();
+    early_guard = 1'b0;
+    early_samp_guard = 1'b0;
+  endtask
+
   task automatic run_events();
     int chan_count = 0;
     int samp_count = 0;
+    int chan_base = 0;
+    int samp_base = 0;
     int early_index;
+    int early_samp_index;
     logic [APB_DATA_W-1:0] rdata;
     logic slverr;
 
     offer_early(0, early_index);
+    early_samp_index = -1;
     for (int n = 0; n < events.size(); n++) begin
       event_t item = events[n];
       case (item.kind)
@@ -383,8 +532,18 @@ module tb_top #(
           chan_count++;
         end
         "S": begin
-          u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
+          if (n == early_samp_index) early_samp_guard = 1'b0;
+          else u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
           samp_count++;
+        end
+        "Y": begin
+          reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base);
+          chan_count = int'(u_chan.accepted);
+          samp_count = int'(u_samp.accepted);
+          chan_base  = chan_count;
+          samp_base  = samp_count;
+          offer_early(n + 1, early_index);
+          offer_early_samp(n + 1, early_samp_index);
         end
         default: begin
           wait_streams(chan_count, samp_count);
@@ -410,6 +569,7 @@ module tb_top #(
             "X": begin
               pulse_reset();
               offer_early(n + 1, early_index);
+              offer_early_samp(n + 1, early_samp_index);
             end
             default: $fatal(1, "line %0d: unknown event", item.line);
           endcase
@@ -466,6 +626,11 @@ module tb_top #(
     rst_n = 1'b1;
     out_active = 1'b0;
     early_guard = 1'b0;
+    early_samp_guard = 1'b0;
+    out_quiet = 1'b0;
+    irq_quiet = 1'b0;
+    chan_group_end_cycle = 0;
+    traffic_resets = 0;
     errors = 0;
     if (!$value$plusargs("test_dir=%s", test_dir)) $fatal(1, "+test_dir is missing");
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case is missing");
@@ -505,6 +670,10 @@ module tb_top #(
     $display(
         "case %s: %0d s_chan beats, %0d s_samp beats, %0d apb transfers, %0d m_out beats, %0d cycles",
         case_name, u_chan.accepted, u_samp.accepted, u_apb.transfers, u_out.received, cycle);
+    if (traffic_resets != 0) begin
+      $display("%0d resets in traffic, %0d expected m_out beats of the jobs they cut never left",
+               traffic_resets, u_out.cut_beats);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -31,7 +31,11 @@ module tb_top_out_checker #(
   int unsigned mismatches;
   int unsigned errors;
   longint unsigned cycle;
-
+  bit hold;
+  int unsigned phase_end[$];
+  bit phase_job[int];
+  bit after_cut;
+  int unsigned cut_beats;
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
                                input logic last);
@@ -40,6 +44,30 @@ module tb_top_out_checker #(
     beat.user = user;
     beat.last = last;
     expected.push_back(beat);
+  endfunction
+
+  function automatic void mark_cut();
+    phase_end.push_back(expected.size());
+  endfunction
+
+  // a reset in traffic drops the beats of its phase that did not leave, and beats after it must
+  // belong to the jobs of the next phase
+  function automatic void cut();
+    int unsigned next;
+    if (phase_end.size() == 0) begin
+      $error("reset in traffic with no phase mark in the expected file");
+      errors++;
+      return;
+    end
+    if (received < phase_end[0]) begin
+      cut_beats += phase_end[0] - received;
+      received = phase_end[0];
+    end
+    void'(phase_end.pop_front());
+    next = phase_end.size() != 0 ? phase_end[0] : expected.size();
+    phase_job.delete();
+    for (int unsigned n = received; n < next; n++) phase_job[int'(expected[n].user[7:0])] = 1'b1;
+    after_cut = 1'b1;
   endfunction
 
   function automatic string describe(input beat_t want, input beat_t got);
@@ -111,6 +139,9 @@ module tb_top_out_checker #(
     errors = 0;
     cycle = 0;
     stalled = 1'b0;
+    hold = 1'b0;
+    after_cut = 1'b0;
+    cut_beats = 0;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     forever begin
       @(posedge clk);
@@ -130,7 +161,12 @@ module tb_top_out_checker #(
         if (tvalid && !stalled) offer_cycle.push_back(cycle);
 
         if (tvalid && tready) begin
-          if (received >= expected.size()) begin
+          if (after_cut && !phase_job.exists(int'(got.user[7:0]))) begin
+            $error("m_out beat %0d: job id %0d belongs to no job started after the reset",
+                   received, got.user[7:0]);
+            errors++;
+          end
+          if (received >= (phase_end.size() != 0 ? phase_end[0] : expected.size())) begin
             $error("m_out beat %0d: no beat expected (%0d in all), got tuser %04h tlast %0b",
                    received, expected.size(), got.user, got.last);
             errors++;
@@ -154,7 +190,7 @@ module tb_top_out_checker #(
         stalled = 1'b0;
       end
 
-      tready <= $urandom_range(99) < ready_pct;
+      tready <= $urandom_range(99) < ready_pct && !hold;
     end
   end
 

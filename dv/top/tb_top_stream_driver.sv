@@ -35,6 +35,12 @@ module tb_top_stream_driver #(
     if (without_gap) present_next = 1'b1;
   endfunction
 
+  // beats listed ahead of a reset in traffic that the block never took
+  function automatic void flush();
+    beats.delete();
+    present_next = 1'b0;
+  endfunction
+
   // a beat that is offered when reset hits goes back to the queue head
   initial begin
     beat_t beat;

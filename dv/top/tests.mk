@@ -310,3 +310,37 @@ top_frame_chan_drop_slot_change.seed     := 140
 top_frame_chan_drop_slot_change.dut      := anp_top
 top_frame_chan_drop_slot_change.plusargs := +case=frame_chan_drop_slot_change +gap_pct=30 +ready_pct=60
 top_frame_chan_drop_slot_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_drop_slot_change
+
+# reset in traffic
+TESTS += top_reset_chan
+top_reset_chan.f        := dv/top/tb_top.f
+top_reset_chan.top      := tb_top
+top_reset_chan.seed     := 141
+top_reset_chan.dut      := anp_top
+top_reset_chan.plusargs := +case=reset_chan +gap_pct=20 +ready_pct=70
+top_reset_chan.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_chan
+
+TESTS += top_reset_samp
+top_reset_samp.f        := dv/top/tb_top.f
+top_reset_samp.top      := tb_top
+top_reset_samp.seed     := 142
+top_reset_samp.dut      := anp_top
+top_reset_samp.plusargs := +case=reset_samp +gap_pct=10 +ready_pct=80
+top_reset_samp.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_samp
+
+TESTS += top_reset_stats
+top_reset_stats.f        := dv/top/tb_top.f
+top_reset_stats.top      := tb_top
+top_reset_stats.seed     := 143
+top_reset_stats.dut      := anp_top
+top_reset_stats.plusargs := +case=reset_stats +gap_pct=30 +ready_pct=60
+top_reset_stats.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_stats
+
+TESTS += top_reset_samp_one_lane
+top_reset_samp_one_lane.f        := dv/top/tb_top.f
+top_reset_samp_one_lane.top      := tb_top
+top_reset_samp_one_lane.seed     := 205
+top_reset_samp_one_lane.dut      := anp_top
+top_reset_samp_one_lane.params   := NUM_LANES=1
+top_reset_samp_one_lane.plusargs := +case=reset_samp +gap_pct=10 +ready_pct=80
+top_reset_samp_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_samp --build NUM_LANES=1
