@@ -28,8 +28,14 @@ not yet run, with its reason.
      - Verilator starts every variable at zero, so the random start state of the simulation runs is not part of the coverage figures
    * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's
      - ``top_ml_k32`` checks the RTL bit for bit against the model on 2x2 QPSK and 16-QAM at K=32, and ``model_independent`` checks the model against exhaustive ML on 14,000 other vectors. The top-level case's own vectors are not searched exhaustively
-   * - Top-level resets are applied with no vector inside the block
-     - The model cannot say which beats in flight leave before a reset, so the top-level cases drain the block before they reset it, with a sample job still open on the input. Reset with data in flight is tested in the unit tests of the register file, the QR unit, the rotation unit, the ingest and the matrix store
+   * - Output of the jobs cut by a top-level reset is checked as a prefix only
+     - The model cannot say which beats in flight leave before a reset, so the ``top_reset_*`` cases check the beats that leave before it against the model's stream for that traffic and do not require the rest. The statistics of the cut jobs are never read. Every job started after the reset is checked bit for bit
+   * - The state inside the block at a top-level reset is inferred from the ports
+     - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. The testbench does not look inside the block, so a change of latency or buffering could move those states without a failure
+   * - No APB transfer is in progress when a top-level reset is asserted
+     - The first access after every reset is started in the first cycle after it, so the access and the reset do not overlap. An access cut by reset is covered by the unit test of the register file only
+   * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
+     - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - Mutant m05 survives and is marked open
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number

@@ -49,11 +49,61 @@ Top-level tests
 ``dv/model/gen_top.py`` writes for one named case. It drives APB, ``s_chan``
 and ``s_samp`` with random gaps, applies random ``m_out`` backpressure, and
 checks every output beat, register read and statistics entry in order. The
-DUT starts from a random state. An APB access and a stream beat are offered in
-the first cycle after reset, and a cycle watchdog fails a hung test. The cases
-cover the corner cases of the requirements and every framing row of the
+DUT starts from a random state, and a cycle watchdog fails a hung test. The
+cases cover the corner cases of the requirements and every framing row of the
 interface specification, and they run on the default build, on one lane, on
 the hard-output build and without 256-QAM.
+
+Every reset is checked against the Reset section of the interface
+specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
+``pready`` and ``irq`` must be low one time step after ``rst_n`` falls, at
+every clock edge while it is low and at the first two edges after it rises.
+After the reset, ``irq`` must stay low until IRQ_ENABLE is written, and
+``m_out_tvalid`` until an ``s_samp`` beat has been taken. In the first cycle
+after every reset an APB access is started and a beat is offered on
+``s_chan`` and on ``s_samp``, where the following events allow it.
+
+Resets in traffic
+~~~~~~~~~~~~~~~~~
+
+The ``top_reset_*`` cases assert ``rst_n`` with jobs inside the block. The
+case writer runs the model over the traffic ahead of the reset to its end,
+restarts it as a fresh block and marks the reset in both files. The
+testbench waits for the state that the case names and fails the test if the
+state is not met when ``rst_n`` falls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - State when ``rst_n`` falls
+   * - ``top_reset_chan``
+     - ``s_chan`` 12 beats into group 1 of a job, and the previous group's last
+       beat taken within the last 32 cycles, so the QR unit holds a group. The
+       previous job's channel is complete and its samples are offered
+   * - ``top_reset_samp``
+     - ``s_samp`` in the middle of a 240-RE job at K=32. ``m_out`` is held low
+       from the job's 60th RE until ``s_samp`` has been refused for 32 cycles
+       with a beat waiting on ``m_out``, so the block is full. Run on two lanes
+       and on one (``top_reset_samp_one_lane``)
+   * - ``top_reset_stats``
+     - Three entries in the statistics FIFO, ``irq`` high from ``JOB_DONE``,
+       a 96-RE job after its 80th RE, and the next job's channel
+
+Before the reset, ``m_out`` beats must follow the model's stream for that
+traffic. At the reset, the testbench drops the stimulus beats not yet taken
+and the expected beats that did not leave. After it, every ``m_out`` beat
+must carry the job id of a job started after the reset and match the model
+bit for bit, and register reads check that the control registers, the
+configuration sets, JOB_INFO and the statistics FIFO are back at their reset
+values. The sources then carry on where they stopped. Samples of the old
+jobs are dropped by the slot rule, and in ``top_reset_chan`` the interrupted
+channel group is taken as the first group of a new job and realigned by
+``tlast``.
+
+Each of these checks was seen to fail once against a deliberately wrong
+expectation in the testbench or the case writer.
 
 Proofs
 ------
