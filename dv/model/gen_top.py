@@ -742,7 +742,7 @@ def write_case(name, folder, seed):
             exp.insert(result, 'X')
     (folder / (name + '.stim')).write_text('\n'.join(stim) + '\n')
     (folder / (name + '.exp')).write_text('\n'.join(exp) + '\n')
-    return len(exp)
+    return len(sc.run.block.out)
 
 
 def main():
