@@ -24,8 +24,10 @@ module anp_qr_step
   localparam int unsigned LAST_ROW = NUM_ROWS - 1;
   localparam int unsigned SQUARE_W = 2 * A_W - 1;
   localparam int unsigned RAM_W = $bits(row_t);
-  localparam int unsigned RAM_DEPTH = 2 * NUM_ROWS;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned ANT_RAM_DEPTH = 2 * NUM_ANT;
+  localparam int unsigned ANT_ADDR_W = $clog2(ANT_RAM_DEPTH);
+  localparam int unsigned NOISE_RAM_DEPTH = 2 * NUM_LAYERS;
+  localparam int unsigned NOISE_ADDR_W = $clog2(NOISE_RAM_DEPTH);
   localparam int unsigned QPROD_W = A_W + Y_W + 1;
   localparam int unsigned PROD_W = QH_W + A_W;
   localparam int unsigned ACC_W = 40;
@@ -55,18 +57,42 @@ module anp_qr_step
   endfunction
 
   // rows in, two banks by group parity
+  // antenna and noise rows are kept in separate rams of 2^n words, so that no row
+  // number can address past the end of a ram
   logic wr_bank_q;
-  logic [RAM_ADDR_W-1:0] ram_write_addr;
+  logic write_noise;
+  logic ant_write_en;
+  logic [ANT_ADDR_W-1:0] ant_write_addr;
+  logic noise_write_en;
+  logic [NOISE_ADDR_W-1:0] noise_write_addr;
   logic ram_read_en;
-  logic [RAM_ADDR_W-1:0] ram_read_addr;
+  logic read_noise;
+  logic read_noise_q;
+  logic ant_read_en;
+  logic [ANT_ADDR_W-1:0] ant_read_addr;
+  logic noise_read_en;
+  logic [NOISE_ADDR_W-1:0] noise_read_addr;
+  row_t ant_read_data;
+  row_t noise_read_data;
   row_t ram_read_data;
   logic rd_bank_q;
   logic [ROW_W-1:0] rd_row;
+  logic [NOISE_ADDR_W-2:0] rd_noise_row;
+  logic [NOISE_ADDR_W-2:0] wr_noise_row;
 
-  assign ram_write_addr = wr_bank_q ? RAM_ADDR_W'(prev_step_row) + RAM_ADDR_W'(NUM_ROWS)
-                                    : RAM_ADDR_W'(prev_step_row);
-  assign ram_read_addr = rd_bank_q ? RAM_ADDR_W'(rd_row) + RAM_ADDR_W'(NUM_ROWS)
-                                   : RAM_ADDR_W'(rd_row);
+  assign write_noise = (prev_step_row >= ROW_W'(NUM_ANT));
+  assign wr_noise_row = (NOISE_ADDR_W - 1)'(prev_step_row - ROW_W'(NUM_ANT));
+  assign ant_write_en = prev_step_valid && !write_noise;
+  assign noise_write_en = prev_step_valid && write_noise;
+  assign ant_write_addr = {wr_bank_q, prev_step_row[ANT_ADDR_W-2:0]};
+  assign noise_write_addr = {wr_bank_q, wr_noise_row};
+
+  assign read_noise = (rd_row >= ROW_W'(NUM_ANT));
+  assign rd_noise_row = (NOISE_ADDR_W - 1)'(rd_row - ROW_W'(NUM_ANT));
+  assign ant_read_en = ram_read_en && !read_noise;
+  assign noise_read_en = ram_read_en && read_noise;
+  assign ant_read_addr = {rd_bank_q, rd_row[ANT_ADDR_W-2:0]};
+  assign noise_read_addr = {rd_bank_q, rd_noise_row};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,18 +102,39 @@ module anp_qr_step
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ram_read_en) begin
+      read_noise_q <= read_noise;
+    end
+  end
+
   anp_ram_1r1w #(
       .WIDTH(RAM_W),
-      .DEPTH(RAM_DEPTH)
-  ) u_ram (
+      .DEPTH(ANT_RAM_DEPTH)
+  ) u_ant_ram (
       .clk       (clk),
-      .write_en  (prev_step_valid),
-      .write_addr(ram_write_addr),
+      .write_en  (ant_write_en),
+      .write_addr(ant_write_addr),
       .write_data(prev_step_data),
-      .read_en   (ram_read_en),
-      .read_addr (ram_read_addr),
-      .read_data (ram_read_data)
+      .read_en   (ant_read_en),
+      .read_addr (ant_read_addr),
+      .read_data (ant_read_data)
   );
+
+  anp_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(NOISE_RAM_DEPTH)
+  ) u_noise_ram (
+      .clk       (clk),
+      .write_en  (noise_write_en),
+      .write_addr(noise_write_addr),
+      .write_data(prev_step_data),
+      .read_en   (noise_read_en),
+      .read_addr (noise_read_addr),
+      .read_data (noise_read_data)
+  );
+
+  assign ram_read_data = read_noise_q ? noise_read_data : ant_read_data;
 
   // group state in
   logic group_first;
