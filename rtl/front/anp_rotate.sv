@@ -30,6 +30,11 @@ module anp_rotate
   localparam int FIFO_DEPTH = 6;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
 
+  // layer and pair indices are cut to the width of their arrays, so that no read can
+  // pass the end even for a layer count that a commit would refuse
+  localparam int OFFDIAG_INDEX_W = $clog2(NUM_OFFDIAG);
+  localparam int OFFDIAG_LIST_W = (2 ** OFFDIAG_INDEX_W) * CPLX_W;
+
   typedef struct packed {
     logic  bank;
     vctx_t ctx;
@@ -296,15 +301,24 @@ module anp_rotate
   // context in detection order
   always_comb begin
     logic [LAYERS_W-1:0] layers;
+    // only the low bits of step index the arrays
+    /* verilator lint_off UNUSEDSIGNAL */
     int step;
+    /* verilator lint_on UNUSEDSIGNAL */
     int row;
     int col;
     int level[NUM_OFFDIAG];
     int other[NUM_OFFDIAG];
+    logic [PERM_W-1:0] step_index;
+    logic [OFFDIAG_INDEX_W-1:0] pair_index;
+    cplx16_t [2**OFFDIAG_INDEX_W-1:0] r_off_list;
 
     step = 0;
     row = 0;
     col = 0;
+    step_index = '0;
+    pair_index = '0;
+    r_off_list = OFFDIAG_LIST_W'(entry_s1.r_off);
     level = '{1, 2, 2, 3, 3, 3};
     other = '{0, 0, 1, 0, 1, 2};
     layers = job_s1.layers;
@@ -324,11 +338,12 @@ module anp_rotate
     for (int index = 0; index < NUM_LAYERS; index++) begin
       if (LAYERS_W'(index) < layers) begin
         step = int'(layers) - 1 - index;
-        ctx_s1.r_diag[index] = entry_s1.r_diag[step];
-        ctx_s1.beta[index] = entry_s1.beta[step];
-        ctx_s1.rho[index] = entry_s1.rho[step];
-        ctx_s1.perm[index] = entry_s1.perm[step];
-        ctx_s1.modulation[index] = job_s1.modulation[entry_s1.perm[step]];
+        step_index = PERM_W'(step);
+        ctx_s1.r_diag[index] = entry_s1.r_diag[step_index];
+        ctx_s1.beta[index] = entry_s1.beta[step_index];
+        ctx_s1.rho[index] = entry_s1.rho[step_index];
+        ctx_s1.perm[index] = entry_s1.perm[step_index];
+        ctx_s1.modulation[index] = job_s1.modulation[entry_s1.perm[step_index]];
       end
     end
 
@@ -336,7 +351,8 @@ module anp_rotate
       if (LAYERS_W'(level[index]) < layers) begin
         row = int'(layers) - 1 - level[index];
         col = int'(layers) - 1 - other[index];
-        ctx_s1.r_off[index] = entry_s1.r_off[offdiag_index(row, col)];
+        pair_index = OFFDIAG_INDEX_W'(offdiag_index(row, col));
+        ctx_s1.r_off[index] = r_off_list[pair_index];
       end
     end
 
@@ -408,11 +424,13 @@ module anp_rotate
 
   // detection order, z[j] is step layers-1-j
   always_comb begin
+    logic [PERM_W-1:0] z_index;
     rot_disp_vec.ctx = ctx_pop.ctx;
     rot_disp_vec.z   = '0;
     for (int index = 0; index < NUM_LAYERS; index++) begin
+      z_index = PERM_W'(int'(ctx_pop.ctx.layers) - 1 - index);
       if (LAYERS_W'(index) < ctx_pop.ctx.layers) begin
-        rot_disp_vec.z[index] = z_pop[int'(ctx_pop.ctx.layers)-1-index];
+        rot_disp_vec.z[index] = z_pop[z_index];
       end
     end
   end
