@@ -45,6 +45,20 @@ common_skid_wide.seed   := 32
 common_skid_wide.params := WIDTH=100
 common_skid_wide.dut    := anp_skid
 
+# input stages with a registered ready, under backpressure and resets in traffic
+TESTS += common_input_stage
+common_input_stage.f    := dv/common/anp_common_tb.f
+common_input_stage.top  := anp_input_stage_tb
+common_input_stage.seed := 33
+common_input_stage.dut  := anp_input_stage
+
+TESTS += common_input_stage_single
+common_input_stage_single.f      := dv/common/anp_common_tb.f
+common_input_stage_single.top    := anp_input_stage_tb
+common_input_stage_single.seed   := 34
+common_input_stage_single.params := DEPTH=1 WIDTH=265
+common_input_stage_single.dut    := anp_input_stage
+
 # rams in flops
 TESTS += common_ram_sp
 common_ram_sp.f    := dv/common/anp_common_tb.f

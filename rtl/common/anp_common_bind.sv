@@ -58,3 +58,20 @@ bind anp_skid anp_skid_chk #(
     .out_ready(out_ready),
     .out_data (out_data)
 );
+
+bind anp_input_stage anp_input_stage_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_input_stage_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (enable),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_data   (in_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .count     (count),
+    .count_next(count_next)
+);
