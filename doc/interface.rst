@@ -65,6 +65,80 @@ All three streams follow AXI4-Stream rules: a beat transfers in a cycle with
 ``tvalid`` is high and ``tready`` is low. ``OUT_DATA_W`` is ``32*LLR_W + 32``
 in soft-output builds and 32 in the hard-only build.
 
+Input stages
+~~~~~~~~~~~~
+
+Each input stream enters through an input stage, a small queue whose
+``tready`` is driven by a flop. No input port has a combinational path to
+``s_chan_tready`` or ``s_samp_tready``, and neither depends on the beat
+offered. A beat that the port accepts waits in the stage until the channel
+ingest or the rotation unit takes it. Every rule on this page that concerns an
+accepted beat (slot numbers, framing, job start and the configuration a job
+takes) applies in the cycle in which the beat leaves the stage.
+
+``tready`` is high in cycle t+1 exactly when the port's conditions held in
+cycle t and the stage has room after the transfers of cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Port
+     - Depth
+     - Conditions in cycle t
+   * - ``s_chan``
+     - 2 beats
+     - ENABLE and CONFIGURED are 1, the ingest is not padding a group, and a
+       job is open on the channel side or the next bank is FREE
+   * - ``s_samp``
+     - 1 beat
+     - ENABLE is 1, a job is open on the sample side or the next bank is
+       READY, and the rotation unit's output queue of 6 vectors has room for
+       two more, counting a vector issued in cycle t-1
+
+The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
+most one beat every 2 cycles, which is the rate of the rotation unit. A beat
+waits in the stage for longer than one cycle only while its unit cannot take
+it: on ``s_chan`` when its slot number closes the open job (while the pad
+beats that follow are sent), and on ``s_samp`` while the rotation unit starts
+a job, discards a bank or closes a job with a pad RE.
+
+Because ``tready`` follows its conditions one cycle late, a port can accept
+one more beat in the cycle after a condition fails, and none after that. When
+an access that clears ENABLE completes in cycle t, ENABLE reads 0 from cycle
+t+1, each port accepts at most one beat in cycle t+1, and both ``tready``
+signals are low from cycle t+2 until ENABLE is set again. Beats held in the
+stages wait there until ENABLE is set. ``s_chan_tready`` rises at the earliest
+in the second cycle after the access that sets the last of ENABLE and
+CONFIGURED completes.
+
+Combinational paths
+~~~~~~~~~~~~~~~~~~~
+
+Only the APB completer outputs depend combinationally on input ports. The
+register file completes every transfer in its access phase with zero wait
+states, so these outputs are decoded from the access in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Output
+     - Inputs it depends on in the same cycle
+     - Reason
+   * - ``pready``
+     - ``psel``, ``penable``
+     - Zero-wait-state completion
+   * - ``pslverr``
+     - ``psel``, ``penable``, ``paddr``
+     - Address decode of the access
+   * - ``prdata``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``
+     - Read multiplexer of the access
+   * - ``s_chan_tready``, ``s_samp_tready``, ``m_out_*``, ``irq``
+     - none
+     - Driven from flops, or from gates on flops only (``irq``)
+
 Build parameters
 ----------------
 
@@ -343,8 +417,8 @@ LAYERS) are not checked. The group limit is checked as ``SUBCARRIERS <=
 GROUP_SIZE * GROUPS_PER_BANK``. A later shadow write never changes a pending
 or active set.
 
-A job starts when the first beat of a new job is accepted on ``s_chan``. In
-that cycle, if ARMED is set, the pending set becomes the active set, ARMED is
+A job starts when the first beat of a new job leaves the ``s_chan`` input
+stage. In that cycle, if ARMED is set, the pending set becomes the active set, ARMED is
 cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set. The
 job gets the next job id (0 for the first job after reset, then incrementing
 modulo 256), and its descriptor (active set, job id and slot number) is
@@ -352,11 +426,13 @@ written to the bank that the job fills. Nothing after the channel ingest reads
 a configuration register. Every later unit takes the job's settings from the
 bank descriptor or from the vector context.
 
-``s_chan_tready`` is low while ENABLE is 0, while CONFIGURED is 0 (after reset
-until the first accepted commit), and while a new job would start and the next
-bank is not FREE. ``s_samp_tready`` is low while ENABLE is 0 and while no job is
-open and the next bank is not READY. Clearing ENABLE stops both inputs at a
-beat boundary and lets the work already accepted finish.
+The input stages hold ``s_chan`` while ENABLE or CONFIGURED is 0 (after reset
+until the first accepted commit) and while a new job would start and the next
+bank is not FREE, and hold ``s_samp`` while ENABLE is 0 and while no job is open
+and the next bank is not READY, as set out under Input stages. Clearing ENABLE
+stops both inputs at a beat boundary. The ingest and the rotation unit finish
+the work they have taken, and beats held in the input stages wait until ENABLE
+is set again.
 
 Matrix store and bank ownership
 -------------------------------
@@ -392,7 +468,8 @@ Framing and slot numbers
 
 The ingest frames groups by beat count and ``tlast``, and jobs by group count,
 the last-group flag and the slot number. The rotation unit frames jobs by RE
-count, ``tlast`` and the slot number. Every framing error sets a sticky status
+count, ``tlast`` and the slot number. Both see a beat as it leaves its input
+stage. Every framing error sets a sticky status
 bit and the stream realigns without software action.
 
 .. list-table::
@@ -454,6 +531,8 @@ returns both banks to FREE, the shadow, pending and active sets to zero and
 CONFIGURED and ARMED to 0, and empties the statistics FIFO. While reset is
 asserted and in the cycle it is released, ``s_chan_tready`` and
 ``s_samp_tready`` are low, ``m_out_tvalid`` is low and ``pready`` is low.
+Reset empties the input stages, and both ``tready`` signals stay low until
+ENABLE is set.
 After reset, the first beat accepted on each input is taken as the first beat
 of a group on ``s_chan`` and of a job on ``s_samp``, and ``tlast`` realigns a
 stream that resumes in mid-packet. The first job after reset gets job id 0 and

@@ -45,6 +45,30 @@ module anp_top
 
   logic rst_sync_n;
 
+  // input stages
+  typedef struct packed {
+    logic last;
+    logic [CHAN_USER_W-1:0] user;
+    logic [CHAN_DATA_W-1:0] data;
+  } chan_beat_t;
+
+  typedef struct packed {
+    logic last;
+    logic [SAMP_USER_W-1:0] user;
+    logic [SAMP_DATA_W-1:0] data;
+  } samp_beat_t;
+
+  chan_beat_t chan_stage_beat;
+  chan_beat_t chan_ingest_beat;
+  logic chan_ingest_valid;
+  logic ingest_chan_ready;
+  logic ingest_chan_enable;
+  samp_beat_t samp_stage_beat;
+  samp_beat_t samp_rot_beat;
+  logic samp_rot_valid;
+  logic rot_samp_ready;
+  logic rot_samp_enable;
+
   // job control
   logic regs_ingest_enable;
   logic regs_rot_enable;
@@ -160,15 +184,34 @@ module anp_top
       .irq                  (irq)
   );
 
+  // two beats keep s_chan at full rate with a registered ready
+  assign chan_stage_beat = '{last: s_chan_tlast, user: s_chan_tuser, data: s_chan_tdata};
+
+  anp_input_stage #(
+      .WIDTH($bits(chan_beat_t)),
+      .DEPTH(2)
+  ) u_chan_stage (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .enable   (ingest_chan_enable),
+      .in_valid (s_chan_tvalid),
+      .in_ready (s_chan_tready),
+      .in_data  (chan_stage_beat),
+      .out_valid(chan_ingest_valid),
+      .out_ready(ingest_chan_ready),
+      .out_data (chan_ingest_beat)
+  );
+
   anp_chan_ingest u_chan_ingest (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .s_chan_tdata           (s_chan_tdata),
-      .s_chan_tuser           (s_chan_tuser),
-      .s_chan_tlast           (s_chan_tlast),
-      .s_chan_tvalid          (s_chan_tvalid),
-      .s_chan_tready          (s_chan_tready),
+      .s_chan_tdata           (chan_ingest_beat.data),
+      .s_chan_tuser           (chan_ingest_beat.user),
+      .s_chan_tlast           (chan_ingest_beat.last),
+      .s_chan_tvalid          (chan_ingest_valid),
+      .s_chan_tready          (ingest_chan_ready),
       .regs_ingest_enable     (regs_ingest_enable),
+      .ingest_chan_enable     (ingest_chan_enable),
       .regs_ingest_cfg        (regs_ingest_cfg),
       .regs_ingest_job_id     (regs_ingest_job_id),
       .ingest_regs_job_start  (ingest_regs_job_start),
@@ -233,31 +276,51 @@ module anp_top
       .store_bank_count       (store_bank_count)
   );
 
+  // the rotation unit takes at most one RE every 2 cycles, so one beat is enough, and a
+  // second would only add waiting time when the search queue is full
+  assign samp_stage_beat = '{last: s_samp_tlast, user: s_samp_tuser, data: s_samp_tdata};
+
+  anp_input_stage #(
+      .WIDTH($bits(samp_beat_t)),
+      .DEPTH(1)
+  ) u_samp_stage (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .enable   (rot_samp_enable),
+      .in_valid (s_samp_tvalid),
+      .in_ready (s_samp_tready),
+      .in_data  (samp_stage_beat),
+      .out_valid(samp_rot_valid),
+      .out_ready(rot_samp_ready),
+      .out_data (samp_rot_beat)
+  );
+
   anp_rotate u_rotate (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .s_samp_tdata      (s_samp_tdata),
-      .s_samp_tuser      (s_samp_tuser),
-      .s_samp_tlast      (s_samp_tlast),
-      .s_samp_tvalid     (s_samp_tvalid),
-      .s_samp_tready     (s_samp_tready),
-      .regs_rot_enable   (regs_rot_enable),
-      .rot_regs_frame_err(rot_regs_frame_err),
-      .rot_regs_job_skip (rot_regs_job_skip),
-      .store_bank_state  (store_bank_state),
-      .store_bank_desc   (store_bank_desc),
-      .store_bank_count  (store_bank_count),
-      .rot_store_rd_valid(rot_store_rd_valid),
-      .rot_store_rd_bank (rot_store_rd_bank),
-      .rot_store_rd_group(rot_store_rd_group),
-      .store_rot_rd_entry(store_rot_rd_entry),
-      .rot_store_start   (rot_store_start),
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .s_samp_tdata        (samp_rot_beat.data),
+      .s_samp_tuser        (samp_rot_beat.user),
+      .s_samp_tlast        (samp_rot_beat.last),
+      .s_samp_tvalid       (samp_rot_valid),
+      .s_samp_tready       (rot_samp_ready),
+      .regs_rot_enable     (regs_rot_enable),
+      .rot_samp_enable     (rot_samp_enable),
+      .rot_regs_frame_err  (rot_regs_frame_err),
+      .rot_regs_job_skip   (rot_regs_job_skip),
+      .store_bank_state    (store_bank_state),
+      .store_bank_desc     (store_bank_desc),
+      .store_bank_count    (store_bank_count),
+      .rot_store_rd_valid  (rot_store_rd_valid),
+      .rot_store_rd_bank   (rot_store_rd_bank),
+      .rot_store_rd_group  (rot_store_rd_group),
+      .store_rot_rd_entry  (store_rot_rd_entry),
+      .rot_store_start     (rot_store_start),
       .rot_store_start_bank(rot_store_start_bank),
-      .rot_store_free    (rot_store_free),
-      .rot_store_free_bank(rot_store_free_bank),
-      .rot_disp_valid    (rot_disp_valid),
-      .disp_rot_ready    (disp_rot_ready),
-      .rot_disp_vec      (rot_disp_vec)
+      .rot_store_free      (rot_store_free),
+      .rot_store_free_bank (rot_store_free_bank),
+      .rot_disp_valid      (rot_disp_valid),
+      .disp_rot_ready      (disp_rot_ready),
+      .rot_disp_vec        (rot_disp_vec)
   );
 
   anp_dispatch #(

@@ -9,6 +9,7 @@ module anp_chan_ingest
     input  logic                          s_chan_tvalid,
     output logic                          s_chan_tready,
     input  logic                          regs_ingest_enable,
+    output logic                          ingest_chan_enable,
     input  cfg_t                          regs_ingest_cfg,
     input  logic        [   JOB_ID_W-1:0] regs_ingest_job_id,
     output logic                          ingest_regs_job_start,
@@ -115,6 +116,10 @@ module anp_chan_ingest
       end
     end
   end
+
+  // the input stage takes a beat only when a job is open or can start, so that the
+  // first beat of a job waits at the source for a free bank
+  assign ingest_chan_enable = regs_ingest_enable && !pad_q && (job_open_q || next_free);
 
   assign beat_fire = s_chan_tvalid && s_chan_tready;
   assign stale_beat = beat_fire && !job_open_q && closed_match;

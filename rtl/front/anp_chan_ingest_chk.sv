@@ -9,6 +9,7 @@ module anp_chan_ingest_chk
     input logic                          s_chan_tvalid,
     input logic                          s_chan_tready,
     input logic                          regs_ingest_enable,
+    input logic                          ingest_chan_enable,
     input cfg_t                          regs_ingest_cfg,
     input logic        [   JOB_ID_W-1:0] regs_ingest_job_id,
     input logic                          ingest_regs_job_start,
@@ -26,7 +27,10 @@ module anp_chan_ingest_chk
     input cplx16_t                       ingest_qr_data,
     input logic        [            4:0] ingest_qr_beat,
     input logic        [    NOISE_W-1:0] ingest_qr_noise,
-    input mtag_t                         ingest_qr_tag
+    input mtag_t                         ingest_qr_tag,
+    input logic                          job_open_q,
+    input logic                          slot_match,
+    input logic                          out_room
 );
 
   logic [4:0] expected_beat_q;
@@ -93,6 +97,14 @@ module anp_chan_ingest_chk
   // job start and close
   a_ready_needs_enable :
   assert property (!regs_ingest_enable |-> !s_chan_tready);
+
+  a_stage_needs_enable :
+  assert property (ingest_chan_enable |-> regs_ingest_enable);
+
+  // with the stage enabled, a beat waits only for room toward the qr unit or for a slot change
+  a_stage_enable_takes :
+  assert property (ingest_chan_enable && s_chan_tvalid && !s_chan_tready |-> !out_room ||
+      (job_open_q && !slot_match));
 
   a_start_with_beat :
   assert property (ingest_regs_job_start |-> s_chan_tvalid && s_chan_tready);

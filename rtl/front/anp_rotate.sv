@@ -9,6 +9,7 @@ module anp_rotate
     input  logic                                        s_samp_tvalid,
     output logic                                        s_samp_tready,
     input  logic                                        regs_rot_enable,
+    output logic                                        rot_samp_enable,
     output logic                                        rot_regs_frame_err,
     output logic                                        rot_regs_job_skip,
     input  bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
@@ -180,6 +181,11 @@ module anp_rotate
       end
     end
   end
+
+  // the input stage takes a beat only when it can be used or dropped here soon, so
+  // that samples offered ahead of their matrices or of queue room wait at the source
+  assign rot_samp_enable = regs_rot_enable && (job_open_q || next_ready) &&
+      (ctx_count + COUNT_W'(issued_q) < COUNT_W'(FIFO_DEPTH - 1));
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;
   assign issue_re = beat_fire && job_open_q;

@@ -9,6 +9,7 @@ module anp_rotate_chk
     input logic                                        s_samp_tvalid,
     input logic                                        s_samp_tready,
     input logic                                        regs_rot_enable,
+    input logic                                        rot_samp_enable,
     input logic                                        rot_regs_frame_err,
     input logic                                        rot_regs_job_skip,
     input bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
@@ -24,7 +25,10 @@ module anp_rotate_chk
     input grp_entry_t                                  store_rot_rd_entry,
     input logic                                        rot_disp_valid,
     input logic                                        disp_rot_ready,
-    input vec_t                                        rot_disp_vec
+    input vec_t                                        rot_disp_vec,
+    input logic                                        job_open_q,
+    input logic                                        job_slot_match,
+    input logic                                        issued_q
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +72,14 @@ module anp_rotate_chk
   // store use
   a_ready_needs_enable :
   assert property (!regs_rot_enable |-> !s_samp_tready);
+
+  a_stage_needs_enable :
+  assert property (rot_samp_enable |-> regs_rot_enable);
+
+  // with the stage enabled, a beat of the open job waits only behind the previous issue
+  a_stage_enable_takes :
+  assert property (rot_samp_enable && job_open_q && s_samp_tvalid && job_slot_match && !issued_q
+      |-> s_samp_tready);
 
   a_read_spacing :
   assert property (rot_store_rd_valid |=> !rot_store_rd_valid);
