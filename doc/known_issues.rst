@@ -29,8 +29,8 @@ not yet run, with its reason.
    * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's
      - ``top_ml_k32`` checks the RTL bit for bit against the model on 2x2 QPSK and 16-QAM at K=32, and ``model_independent`` checks the model against exhaustive ML on 14,000 other vectors. The top-level case's own vectors are not searched exhaustively
    * - Top-level resets are applied with no vector inside the block
-     - The model cannot say which beats in flight leave before a reset, so the top-level cases drain the block before they reset it, with a sample job still open on the input. Reset with data in flight is tested in the unit tests of the register file, the QR unit, the rotation unit, the ingest and the matrix store
+     - The model cannot say which beats in flight leave before a reset, so the top-level cases drain the block before they reset it, with a sample job still open on the input. Reset with data in flight is tested in the unit tests of the register file, the QR unit, the rotation unit, the ingest, the matrix store and the input stage
    * - Mutant m05 survives and is marked open
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
-   * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
-     - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
+   * - The synthesis figures of the README predate the input stages and the split QR row RAMs
+     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units, which meet 2.5 ns with 2 ps and 1 ps to spare and report no read past the end of an array
