@@ -74,6 +74,16 @@ groups as were sent. The QR unit reads the modulation, layers and antennas
 from ``store_bank_desc[tag.bank]`` and writes a ``grp_entry_t`` with
 ``qr_store_valid``, bank and group. It is never stalled by the store.
 
+Each column step of the QR unit keeps the working matrix of two groups in two
+RAMs, one of 16 words for the antenna rows and one of 8 words for the noise
+rows, so that every row address stays inside its RAM.
+
+The QR and rotation units are the same in every build, because none of their
+widths exists only for 256-QAM: the largest normalization constant (46341, for
+QPSK) sets the scaling product and the column powers, and the smallest nonzero
+inputs of any modulation reach the top of the exponent range, which sets the
+shift ranges, so 256-QAM adds only the constant 5026 to the constant select.
+
 Rotation and store
 ------------------
 
