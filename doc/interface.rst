@@ -99,9 +99,14 @@ cycle t and the stage has room after the transfers of cycle t.
 The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
 most one beat every 2 cycles, which is the rate of the rotation unit. A beat
 waits in the stage for longer than one cycle only while its unit cannot take
-it: on ``s_chan`` when its slot number closes the open job (while the pad
-beats that follow are sent), and on ``s_samp`` while the rotation unit starts
-a job, discards a bank or closes a job with a pad RE.
+it. On ``s_chan`` this happens to beats taken behind a group or job that ends
+early (``tlast`` before beat 31 or a slot change) while the pad beats are
+sent, and to the first beats of a job, at most two, taken while the previous
+job was still open, which wait until the next bank is FREE. On ``s_samp`` it
+happens while the rotation unit starts a job, discards a bank or closes a job
+with a pad RE. Because a job starts only when its first beat leaves the stage,
+software learns of the start from ``CFG_TAKEN`` or JOB_INFO, not from the
+``s_chan`` handshake.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When
@@ -418,8 +423,8 @@ GROUP_SIZE * GROUPS_PER_BANK``. A later shadow write never changes a pending
 or active set.
 
 A job starts when the first beat of a new job leaves the ``s_chan`` input
-stage. In that cycle, if ARMED is set, the pending set becomes the active set, ARMED is
-cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set. The
+stage. In that cycle, if ARMED is set, the pending set becomes the active set,
+ARMED is cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set. The
 job gets the next job id (0 for the first job after reset, then incrementing
 modulo 256), and its descriptor (active set, job id and slot number) is
 written to the bank that the job fills. Nothing after the channel ingest reads

@@ -33,14 +33,13 @@ Input stages
 on ``s_chan`` (an ``anp_fifo``) and one beat on ``s_samp`` (a register). Its
 ``tready`` is a flop, loaded with the unit's enable and with the room the
 stage will have after the cycle's transfers. The units derive the enable from
-their own registers: ``ingest_chan_enable`` from ENABLE, CONFIGURED, the pad
-state, the open job and the next bank's state, and ``rot_samp_enable`` from
-ENABLE, the open job, the next bank's state and the occupancy of the output
-queue. The unit's own ready toward the stage still compares the slot number of
-the beat at the stage output, so the slot and framing logic is unchanged. One
-beat is enough on ``s_samp`` because the rotation unit takes at most one RE
-every 2 cycles, and a second would only hold samples longer while the search
-lanes are busy.
+their own registers. ``ingest_chan_enable`` depends on ENABLE, CONFIGURED, the
+pad state, the open job and the next bank's state. ``rot_samp_enable`` depends on ENABLE, the open job, the next bank's
+state and the occupancy of the output queue. The unit's own ready toward the
+stage still compares the slot number of the beat at the stage output, so the
+slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
+the rotation unit takes at most one RE every 2 cycles, and a second would only
+hold samples longer while the search lanes are busy.
 
 Register file and ingest
 ------------------------
