@@ -26,6 +26,21 @@ The port-level behaviour is in the interface specification.
                                                     | result_t       |
                                                anp_out_pack ---------+--> m_out
 
+Input stages
+------------
+
+``anp_input_stage`` sits between each input port and its unit, two beats deep
+on ``s_chan`` (an ``anp_fifo``) and one beat on ``s_samp`` (a register). Its
+``tready`` is a flop, loaded with the unit's enable and with the room the
+stage will have after the cycle's transfers. The units derive the enable from
+their own registers. ``ingest_chan_enable`` depends on ENABLE, CONFIGURED, the
+pad state, the open job and the next bank's state. ``rot_samp_enable`` depends on ENABLE, the open job, the next bank's
+state and the occupancy of the output queue. The unit's own ready toward the
+stage still compares the slot number of the beat at the stage output, so the
+slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
+the rotation unit takes at most one RE every 2 cycles, and a second would only
+hold samples longer while the search lanes are busy.
+
 Register file and ingest
 ------------------------
 
@@ -57,6 +72,16 @@ from FILL to READY once it is closed and the QR unit has written as many
 groups as were sent. The QR unit reads the modulation, layers and antennas
 from ``store_bank_desc[tag.bank]`` and writes a ``grp_entry_t`` with
 ``qr_store_valid``, bank and group. It is never stalled by the store.
+
+Each column step of the QR unit keeps the working matrix of two groups in two
+RAMs, one of 16 words for the antenna rows and one of 8 words for the noise
+rows, so that every row address stays inside its RAM.
+
+The QR and rotation units are the same in every build, because none of their
+widths exists only for 256-QAM: the largest normalization constant (46341, for
+QPSK) sets the scaling product and the column powers, and the smallest nonzero
+inputs of any modulation reach the top of the exponent range, which sets the
+shift ranges, so 256-QAM adds only the constant 5026 to the constant select.
 
 Rotation and store
 ------------------
