@@ -564,6 +564,114 @@ def case_stats_overflow(sc):
     sc.check()
 
 
+def llr_clip_max(sc):
+    return (1 << (sc.run.block.build['llr_w'] - 1)) - 1
+
+
+def overlapped_jobs(sc, cfgs, first_slot, snrs):
+    # commit each job and send its channel ahead of the previous job's samples
+    held = None
+    sc.commit(cfgs[0])
+    for n, (cfg, snr_db) in enumerate(zip(cfgs, snrs)):
+        slot = (first_slot + n) % 256
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(snr_db))
+        if n + 1 < len(cfgs):
+            sc.commit(cfgs[n + 1])
+        if held:
+            sc.send_samp(*held)
+        held = (cfg, slot, channels, snr_db)
+    sc.send_samp(*held)
+
+
+# qpsk, 16-qam and 64-qam only, with 256-qam on unused layers, which a commit does not check
+MIXED_PLANS = (
+    dict(layers=4, antennas=8, modulation=[0, 1, 2, 1], group_size=3, subcarriers=6, symbols=2),
+    dict(layers=3, antennas=4, modulation=[2, 0, 1, 3], group_size=4, subcarriers=8, symbols=1,
+         bit_order=1),
+    dict(layers=2, antennas=2, modulation=[1, 1, 3, 3], group_size=2, subcarriers=4, symbols=2),
+    dict(layers=1, antennas=1, modulation=[2, 3, 3, 3], group_size=1, subcarriers=3, symbols=2),
+    dict(layers=4, antennas=4, modulation=[2, 2, 0, 1], group_size=5, subcarriers=5, symbols=2,
+         bit_order=1),
+    dict(layers=2, antennas=6, modulation=[0, 2, 0, 0], group_size=12, subcarriers=12, symbols=1),
+    dict(layers=2, antennas=2, modulation=[0, 0, 3, 3], group_size=2, subcarriers=4, symbols=1),
+)
+MIXED_SNR = (24, 26, 18, 24, 20, 22, 10)
+
+
+def mixed_jobs(sc, k, first_slot):
+    clip = llr_clip_max(sc)
+    cfgs = [cfg_of(k=k, llr_scale=2 + 5 * n, llr_clip=clip - n % 3, **plan)
+            for n, plan in enumerate(MIXED_PLANS)]
+    overlapped_jobs(sc, cfgs, first_slot, MIXED_SNR)
+
+
+def case_mixed_k32(sc):
+    sc.start()
+    mixed_jobs(sc, 32, 100)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+    sc.job(cfg_of(k=32, modulation=[2, 1, 0, 2], subcarriers=4, llr_clip=llr_clip_max(sc)), slot=120,
+           snr_db=16)
+    sc.check()
+
+
+def case_mixed_k1(sc):
+    sc.start()
+    mixed_jobs(sc, 1, 250)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# every modulation with the clip at and one below its largest value, and one clip above it
+def case_mixed_llr_clip(sc):
+    sc.start()
+    clip = llr_clip_max(sc)
+    if clip < 127:
+        sc.commit(cfg_of(llr_clip=clip + 1))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+    plans = (dict(k=16, modulation=[0, 1, 2, 3], llr_scale=4),
+             dict(k=8, layers=2, antennas=4, modulation=[3, 1, 0, 0], llr_scale=200, bit_order=1),
+             dict(k=32, layers=3, antennas=3, modulation=[1, 2, 0, 0], llr_scale=1),
+             dict(k=4, layers=4, modulation=[3, 3, 2, 2], llr_scale=60))
+    cfgs = [cfg_of(group_size=2, subcarriers=4, symbols=2, llr_clip=clip - n % 2, **plan)
+            for n, plan in enumerate(plans)]
+    overlapped_jobs(sc, cfgs, 30, (30, 20, 14, 34))
+    sc.check(irq_enable=m.IRQ_JOB_DONE | m.IRQ_COMMIT_ERR)
+
+
+# refused 256-qam commits leave the pending set, its arm and the active set as they were
+def case_commit_qam256(sc):
+    sc.start()
+    sc.read(m.REG_STATUS)
+    sc.commit(cfg_of(layers=2, antennas=2, modulation=[1, 3, 0, 0], subcarriers=4, symbols=1))
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_IRQ_STATUS)
+
+    good = cfg_of(k=16, modulation=[2, 0, 1, 2], subcarriers=4, symbols=2)
+    sc.commit(good)
+    sc.read(m.REG_STATUS)
+    sc.commit(cfg_of(k=16, modulation=[2, 0, 1, 3], subcarriers=4, symbols=2))
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_CFG0)
+    sc.job(good, slot=1, snr_db=26, commit=False)
+    sc.check(irq_enable=m.IRQ_COMMIT_ERR)
+
+    sc.commit(cfg_of(k=0, modulation=[3] * 4, subcarriers=4, symbols=2))
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    sc.job(good, slot=2, snr_db=26, commit=False)
+    sc.check()
+
+    unused = cfg_of(k=8, layers=2, antennas=4, modulation=[1, 2, 3, 3], subcarriers=4, symbols=2)
+    sc.commit(unused)
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    sc.job(unused, slot=3, snr_db=24, commit=False)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

@@ -310,3 +310,66 @@ top_frame_chan_drop_slot_change.seed     := 140
 top_frame_chan_drop_slot_change.dut      := anp_top
 top_frame_chan_drop_slot_change.plusargs := +case=frame_chan_drop_slot_change +gap_pct=30 +ready_pct=60
 top_frame_chan_drop_slot_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chan_drop_slot_change
+
+# builds without 256-QAM, with 4-bit LLRs and with hard output only
+TESTS += top_mixed_k32_no_qam256
+top_mixed_k32_no_qam256.f        := dv/top/tb_top.f
+top_mixed_k32_no_qam256.top      := tb_top
+top_mixed_k32_no_qam256.seed     := 301
+top_mixed_k32_no_qam256.dut      := anp_top
+top_mixed_k32_no_qam256.params   := QAM256=0
+top_mixed_k32_no_qam256.plusargs := +case=mixed_k32 +gap_pct=20 +ready_pct=70
+top_mixed_k32_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_k32 --build QAM256=0
+
+TESTS += top_mixed_k1_no_qam256
+top_mixed_k1_no_qam256.f        := dv/top/tb_top.f
+top_mixed_k1_no_qam256.top      := tb_top
+top_mixed_k1_no_qam256.seed     := 302
+top_mixed_k1_no_qam256.dut      := anp_top
+top_mixed_k1_no_qam256.params   := QAM256=0
+top_mixed_k1_no_qam256.plusargs := +case=mixed_k1 +gap_pct=30 +ready_pct=60
+top_mixed_k1_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_k1 --build QAM256=0
+
+TESTS += top_commit_qam256_no_qam256
+top_commit_qam256_no_qam256.f        := dv/top/tb_top.f
+top_commit_qam256_no_qam256.top      := tb_top
+top_commit_qam256_no_qam256.seed     := 303
+top_commit_qam256_no_qam256.dut      := anp_top
+top_commit_qam256_no_qam256.params   := QAM256=0
+top_commit_qam256_no_qam256.plusargs := +case=commit_qam256 +gap_pct=10 +ready_pct=90
+top_commit_qam256_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_qam256 --build QAM256=0
+
+TESTS += top_mixed_llr_w4
+top_mixed_llr_w4.f        := dv/top/tb_top.f
+top_mixed_llr_w4.top      := tb_top
+top_mixed_llr_w4.seed     := 304
+top_mixed_llr_w4.dut      := anp_top
+top_mixed_llr_w4.params   := LLR_W=4
+top_mixed_llr_w4.plusargs := +case=mixed_llr_clip +gap_pct=20 +ready_pct=70
+top_mixed_llr_w4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_llr_clip --build LLR_W=4
+
+TESTS += top_mixed_llr_clip
+top_mixed_llr_clip.f        := dv/top/tb_top.f
+top_mixed_llr_clip.top      := tb_top
+top_mixed_llr_clip.seed     := 305
+top_mixed_llr_clip.dut      := anp_top
+top_mixed_llr_clip.plusargs := +case=mixed_llr_clip +gap_pct=0 +ready_pct=100
+top_mixed_llr_clip.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_llr_clip
+
+TESTS += top_back_to_back_hard
+top_back_to_back_hard.f        := dv/top/tb_top.f
+top_back_to_back_hard.top      := tb_top
+top_back_to_back_hard.seed     := 306
+top_back_to_back_hard.dut      := anp_top
+top_back_to_back_hard.params   := SOFT_OUTPUT=0
+top_back_to_back_hard.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
+top_back_to_back_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back --build SOFT_OUTPUT=0
+
+TESTS += top_frame_commit_hard
+top_frame_commit_hard.f        := dv/top/tb_top.f
+top_frame_commit_hard.top      := tb_top
+top_frame_commit_hard.seed     := 307
+top_frame_commit_hard.dut      := anp_top
+top_frame_commit_hard.params   := SOFT_OUTPUT=0
+top_frame_commit_hard.plusargs := +case=frame_commit +gap_pct=10 +ready_pct=90
+top_frame_commit_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_commit --build SOFT_OUTPUT=0
