@@ -230,6 +230,29 @@ module tb_top #(
     end
   end
 
+  // ready outputs move only in the time step of a rising edge
+  bit ready_check;
+  time edge_time;
+  int unsigned ready_changes;
+
+  always @(posedge clk) edge_time = $time;
+
+  // the drivers change every input one or more time units after the edge, and a fall of rst_n
+  // clears the ready flops asynchronously, which is the only change allowed between edges
+  always @(s_chan_tready or s_samp_tready) begin
+    if (ready_check && rst_n && $time != edge_time) begin
+      ready_changes++;
+      errors++;
+      if (ready_changes <= 8) begin
+        $error("s_chan_tready %b s_samp_tready %b changed %0t after the edge of cycle %0d %s",
+               s_chan_tready, s_samp_tready, $time - edge_time, cycle,
+               $sformatf(
+                   "(s_chan tvalid %b tuser %07h, s_samp tvalid %b tuser %02h, m_out_tready %b)",
+                   s_chan_tvalid, s_chan_tuser, s_samp_tvalid, s_samp_tuser, m_out_tready));
+      end
+    end
+  end
+
   // stimulus and expected files
   task automatic load_files();
     string path;
@@ -472,6 +495,9 @@ module tb_top #(
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
+    ready_check = 1'b1;
+    void'($value$plusargs("ready_check=%d", ready_check));
+    if (!ready_check) $display("ready check off");
     load_files();
 
     // a random start can hold the synchronized reset low from time zero, so the units see no
@@ -497,6 +523,8 @@ module tb_top #(
     repeat (200) @(negedge clk);
 
     if (measure) report_measures();
+    if (ready_changes > 0)
+      $display("s_chan_tready or s_samp_tready changed between edges %0d times", ready_changes);
     errors += u_out.errors;
     if (u_out.received != u_out.expected.size()) begin
       $error("%0d m_out beats arrived, %0d expected", u_out.received, u_out.expected.size());

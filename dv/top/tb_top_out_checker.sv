@@ -154,7 +154,7 @@ module tb_top_out_checker #(
         stalled = 1'b0;
       end
 
-      tready <= $urandom_range(99) < ready_pct;
+      #1 tready <= $urandom_range(99) < ready_pct;
     end
   end
 

@@ -1,7 +1,8 @@
 module tb_top_stream_driver #(
     parameter int DATA_W = 32,
     parameter int USER_W = 8,
-    parameter string PERIOD_ARG = "period=%d"
+    parameter string PERIOD_ARG = "period=%d",
+    parameter int DRIVE_DELAY = 1
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -24,6 +25,7 @@ module tb_top_stream_driver #(
   int unsigned since_accept;
   int unsigned accepted;
   bit present_next;
+  bit taken;
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
                                input logic last, input bit without_gap = 1'b0);
@@ -33,6 +35,12 @@ module tb_top_stream_driver #(
     beat.last = last;
     beats.push_back(beat);
     if (without_gap) present_next = 1'b1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] data = '0;
+    for (int n = 0; n < DATA_W; n += 32) data = (data << 32) | DATA_W'($urandom);
+    return data;
   endfunction
 
   // a beat that is offered when reset hits goes back to the queue head
@@ -60,13 +68,17 @@ module tb_top_stream_driver #(
         end
         tvalid <= 1'b0;
       end else begin
-        if (tvalid && tready) begin
+        taken = tvalid && tready;
+        if (taken) begin
           accepted++;
           since_accept = 0;
         end else if (since_accept < period) begin
           since_accept++;
         end
-        if (!tvalid || tready) begin
+
+        // drive after the edge, so that a ready with a path from these inputs moves mid-cycle
+        #(DRIVE_DELAY);
+        if (!tvalid || taken) begin
           // a paced source offers its next beat period cycles after the last one was taken
           if (beats.size() != 0 && since_accept + 1 >= period && (present_next || $urandom_range(
                   99
@@ -78,6 +90,9 @@ module tb_top_stream_driver #(
             tvalid <= 1'b1;
             present_next = 1'b0;
           end else begin
+            tdata  <= random_data();
+            tuser  <= USER_W'($urandom);
+            tlast  <= 1'($urandom);
             tvalid <= 1'b0;
           end
         end
