@@ -34,3 +34,5 @@ not yet run, with its reason.
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
      - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
+   * - Most top-level cases fail the ready check
+     - tready depends combinationally on tuser; fixed by the registered input stage. The cases are listed in ``dv/known_failing.txt``. With ``+ready_check=0`` every top-level case passes bit for bit on the current design, so the list hides any other failure of these cases until the fix is merged

@@ -53,7 +53,23 @@ DUT starts from a random state. An APB access and a stream beat are offered in
 the first cycle after reset, and a cycle watchdog fails a hung test. The cases
 cover the corner cases of the requirements and every framing row of the
 interface specification, and they run on the default build, on one lane, on
-the hard-output build and without 256-QAM.
+the hard-output build, with 4-bit LLRs and without 256-QAM.
+
+The cases of the build without 256-QAM mix QPSK, 16-QAM and 64-QAM across the
+layers of one vector at K=32 and at K=1, with 1 to 4 layers, 256-QAM on unused
+layers and jobs that overlap. Their expected LLR slots and hard bits 6 and 7 of
+every layer are zero. One case commits 256-QAM on a used layer and checks that
+the commit is refused with COMMIT_ERR bit 3 and that the following jobs run
+with the configuration committed before it. The 4-bit LLR case also checks
+that an LLR_CLIP above 7 is refused, and the hard-output cases check that the
+clipped flag and STAT_CLIP stay zero and that LLR_CLIP is not checked.
+
+The stream drivers and ``m_out_tready`` change one time unit after the rising
+edge, and the APB signals at the falling edge. A stream with ``tvalid`` low
+carries random ``tdata``, ``tuser`` and ``tlast``. Every case fails when
+``s_chan_tready`` or ``s_samp_tready`` changes while ``rst_n`` is high at a
+time other than that of a rising edge, which can only come from a
+combinational path from an input port. ``+ready_check=0`` turns this check off.
 
 Proofs
 ------
