@@ -237,6 +237,15 @@ module tb_top #(
 
   always @(posedge clk) edge_time = $time;
 
+  function automatic string inputs_changed_now();
+    string names = "";
+    if (u_chan.changed_at == $time) names = {names, " s_chan"};
+    if (u_samp.changed_at == $time) names = {names, " s_samp"};
+    if (u_out.changed_at == $time) names = {names, " m_out_tready"};
+    if (u_apb.changed_at == $time) names = {names, " apb"};
+    return names == "" ? " none" : names;
+  endfunction
+
   // the drivers change every input one or more time units after the edge, and a fall of rst_n
   // clears the ready flops asynchronously, which is the only change allowed between edges
   always @(s_chan_tready or s_samp_tready) begin
@@ -244,11 +253,11 @@ module tb_top #(
       ready_changes++;
       errors++;
       if (ready_changes <= 8) begin
-        $error("s_chan_tready %b s_samp_tready %b changed %0t after the edge of cycle %0d %s",
-               s_chan_tready, s_samp_tready, $time - edge_time, cycle,
-               $sformatf(
-                   "(s_chan tvalid %b tuser %07h, s_samp tvalid %b tuser %02h, m_out_tready %b)",
-                   s_chan_tvalid, s_chan_tuser, s_samp_tvalid, s_samp_tuser, m_out_tready));
+        $error("%s changed %0t after the edge of cycle %0d, inputs changed then:%s (%s)",
+               $sformatf("s_chan_tready %b s_samp_tready %b", s_chan_tready, s_samp_tready),
+               $time - edge_time, cycle, inputs_changed_now(),
+               $sformatf("s_chan tvalid %b tuser %07h, s_samp tvalid %b tuser %02h", s_chan_tvalid,
+                         s_chan_tuser, s_samp_tvalid, s_samp_tuser));
       end
     end
   end

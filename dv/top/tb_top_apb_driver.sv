@@ -17,6 +17,7 @@ module tb_top_apb_driver #(
 
   int unsigned wait_cycles;
   int unsigned transfers = 0;
+  time changed_at;
 
   initial begin
     paddr   = '0;
@@ -31,6 +32,7 @@ module tb_top_apb_driver #(
   task automatic access (input logic write, input logic [ADDR_W-1:0] addr,
                          input logic [DATA_W-1:0] data, input logic [DATA_W/8-1:0] strb,
                          output logic [DATA_W-1:0] rdata, output logic slverr);
+    changed_at = $time;
     paddr = addr;
     pwrite = write;
     pwdata = write ? data : '0;
@@ -38,6 +40,7 @@ module tb_top_apb_driver #(
     psel = 1'b1;
     penable = 1'b0;
     @(negedge clk);
+    changed_at = $time;
     penable = 1'b1;
     wait_cycles = 0;
     forever begin
@@ -53,6 +56,7 @@ module tb_top_apb_driver #(
     slverr = pslverr;
     transfers++;
     @(negedge clk);
+    changed_at = $time;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

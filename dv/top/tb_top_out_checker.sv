@@ -31,6 +31,7 @@ module tb_top_out_checker #(
   int unsigned mismatches;
   int unsigned errors;
   longint unsigned cycle;
+  time changed_at;
 
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
@@ -104,6 +105,7 @@ module tb_top_out_checker #(
     beat_t want;
     beat_t held;
     bit stalled;
+    bit next_ready;
     tready = 1'b0;
     ready_pct = 100;
     received = 0;
@@ -154,7 +156,9 @@ module tb_top_out_checker #(
         stalled = 1'b0;
       end
 
-      #1 tready <= $urandom_range(99) < ready_pct;
+      #1 next_ready = $urandom_range(99) < ready_pct;
+      if (next_ready != tready) changed_at = $time;
+      tready <= next_ready;
     end
   end
 

@@ -26,6 +26,7 @@ module tb_top_stream_driver #(
   int unsigned accepted;
   bit present_next;
   bit taken;
+  time changed_at;
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
                                input logic last, input bit without_gap = 1'b0);
@@ -79,6 +80,7 @@ module tb_top_stream_driver #(
         // drive after the edge, so that a ready with a path from these inputs moves mid-cycle
         #(DRIVE_DELAY);
         if (!tvalid || taken) begin
+          changed_at = $time;
           // a paced source offers its next beat period cycles after the last one was taken
           if (beats.size() != 0 && since_accept + 1 >= period && (present_next || $urandom_range(
                   99
