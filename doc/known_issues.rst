@@ -35,4 +35,4 @@ not yet run, with its reason.
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
      - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
    * - Most top-level cases fail the ready check
-     - tready depends combinationally on tuser; fixed by the registered input stage. The cases are listed in ``dv/known_failing.txt``. With ``+ready_check=0`` every top-level case passes bit for bit on the current design, so the list hides any other failure of these cases until the fix is merged
+     - tready depends combinationally on tuser; fixed by the registered input stage. The cases are listed in ``dv/known_failing.txt``. With ``+ready_check=0`` every top-level case passes bit for bit on the current design, so the list hides any other failure of these cases until the fix is merged. The coverage run does not read the list and fails on these cases in the same way
