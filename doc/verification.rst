@@ -57,8 +57,8 @@ the hard-output build, with 4-bit LLRs and without 256-QAM.
 
 The cases of the build without 256-QAM mix QPSK, 16-QAM and 64-QAM across the
 layers of one vector at K=32 and at K=1, with 1 to 4 layers, 256-QAM on unused
-layers and jobs that overlap. Their expected LLR slots and hard bits 6 and 7 of
-every layer are zero. One case commits 256-QAM on a used layer and checks that
+layers and jobs that overlap. The expected LLR slots and hard bits 8l+6 and
+8l+7 of every layer l are zero in that build. One case commits 256-QAM on a used layer and checks that
 the commit is refused with COMMIT_ERR bit 3 and that the following jobs run
 with the configuration committed before it. The 4-bit LLR case also checks
 that an LLR_CLIP above 7 is refused, and the hard-output cases check that the
