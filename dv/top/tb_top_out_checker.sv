@@ -36,6 +36,8 @@ module tb_top_out_checker #(
   bit phase_job[int];
   bit after_cut;
   int unsigned cut_beats;
+  time changed_at;
+
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
                                input logic last);
@@ -132,6 +134,7 @@ module tb_top_out_checker #(
     beat_t want;
     beat_t held;
     bit stalled;
+    bit next_ready;
     tready = 1'b0;
     ready_pct = 100;
     received = 0;
@@ -190,7 +193,9 @@ module tb_top_out_checker #(
         stalled = 1'b0;
       end
 
-      tready <= $urandom_range(99) < ready_pct && !hold;
+      #1 next_ready = $urandom_range(99) < ready_pct && !hold;
+      if (next_ready != tready) changed_at = $time;
+      tready <= next_ready;
     end
   end
 
