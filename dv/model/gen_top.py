@@ -808,6 +808,124 @@ def case_commit_qam256(sc):
     sc.check()
 
 
+
+# a two-beat job waits in the s_chan stage for bank 0 while its beats have all been taken
+def case_commit_held_job(sc):
+    sc.start()
+    first = cfg_of(subcarriers=4, symbols=2)
+    second = cfg_of(k=4, layers=2, antennas=4, modulation=[0, 1, 0, 0], subcarriers=4, symbols=2)
+    third = cfg_of(k=16, layers=3, antennas=6, modulation=[2, 2, 2, 0], subcarriers=4, symbols=2,
+                   bit_order=1)
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise_field(20))
+    sc.commit(second)
+    filled = sc.job_channels(second)
+    sc.send_chan(second, 2, filled, noise_field(20))
+    sc.send_samp(first, 1, running, 20)
+    short = sc.job_channels(second)
+    sc.chan_group(sc.h_ints(short[0]), noise_field(20), 3, 1, beats=2, tlast_at=1)
+    sc.read(m.REG_JOB_INFO)
+    sc.commit(third)
+    sc.send_samp(second, 2, filled, 20)
+    sc.send_samp(second, 3, short, 20)
+    later = sc.job_channels(third)
+    sc.send_chan(third, 4, later, noise_field(20))
+    sc.send_samp(third, 4, later, 20)
+    sc.check()
+
+
+# a repeat of the last closed slot's group while the next bank still holds an earlier job
+def case_chan_old_slot_held(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.read(m.REG_IRQ_STATUS)
+    sc.send_samp(cfg, 1, first, 20)
+    sc.send_samp(cfg, 2, second, 20)
+    sc.check()
+    clean_job(sc, 3)
+    sc.check()
+
+
+
+# samples of slot 3 discard both filled banks, and slot 3's channel waits in the stage for bank 0
+def case_skip_held(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    skipped = [sc.job_channels(cfg) for _ in range(2)]
+    for slot, channels in zip((1, 2), skipped):
+        sc.send_chan(cfg, slot, channels, noise_field(20))
+    later = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, later, noise_field(20))
+    sc.send_samp(cfg, 3, later, 20)
+    sc.check()
+    clean_job(sc, 4)
+    sc.check()
+
+
+# a pad RE closes slot 1, which frees the bank that slot 3's channel waits for in the stage
+def case_pad_held(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    jobs = [sc.job_channels(cfg) for _ in range(3)]
+    for slot, channels in zip((1, 2, 3), jobs):
+        sc.send_chan(cfg, slot, channels, noise_field(20))
+    sc.send_samp(cfg, 1, jobs[0], 20, count=3)
+    sc.send_samp(cfg, 2, jobs[1], 20)
+    sc.send_samp(cfg, 3, jobs[2], 20)
+    sc.check()
+
+
+# resets while beats wait in the input stages, after which the stages must be empty
+def case_reset_held(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    sc.send_samp(cfg, 1, first, 20)
+    short = sc.job_channels(cfg)
+    sc.chan_group(sc.h_ints(short[0]), noise_field(20), 3, 1, beats=2, tlast_at=1)
+    # both beats of slot 3 are in the s_chan stage, waiting for bank 0
+    reset_in_traffic(sc, start, chan=66)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    sc.commit(cfg)
+    fresh = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, fresh, noise_field(20))
+    sc.send_samp(cfg, 4, fresh, 20)
+    sc.check()
+
+    long_cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
+    sc.commit(long_cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(long_cfg)
+    sc.send_chan(long_cfg, 5, running, noise_field(20))
+    sc.send_samp(long_cfg, 5, running, 20)
+    # m_out is held until s_samp is refused, so the last sample taken waits in the s_samp stage
+    reset_in_traffic(sc, start, samp=60, stall=32)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    sc.commit(cfg)
+    fresh = sc.job_channels(cfg)
+    sc.send_chan(cfg, 6, fresh, noise_field(20))
+    sc.send_samp(cfg, 6, fresh, 20)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

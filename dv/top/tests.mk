@@ -407,3 +407,51 @@ top_frame_commit_hard.dut      := anp_top
 top_frame_commit_hard.params   := SOFT_OUTPUT=0
 top_frame_commit_hard.plusargs := +case=frame_commit +gap_pct=10 +ready_pct=90
 top_frame_commit_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_commit --build SOFT_OUTPUT=0
+
+TESTS += top_commit_held_job
+top_commit_held_job.f        := dv/top/tb_top.f
+top_commit_held_job.top      := tb_top
+top_commit_held_job.seed     := 160
+top_commit_held_job.dut      := anp_top
+top_commit_held_job.plusargs := +case=commit_held_job +gap_pct=0 +ready_pct=100
+top_commit_held_job.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_held_job
+
+TESTS += top_chan_old_slot_held
+top_chan_old_slot_held.f        := dv/top/tb_top.f
+top_chan_old_slot_held.top      := tb_top
+top_chan_old_slot_held.seed     := 162
+top_chan_old_slot_held.dut      := anp_top
+top_chan_old_slot_held.plusargs := +case=chan_old_slot_held +gap_pct=0 +ready_pct=100
+top_chan_old_slot_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case chan_old_slot_held
+
+TESTS += top_skip_held
+top_skip_held.f        := dv/top/tb_top.f
+top_skip_held.top      := tb_top
+top_skip_held.seed     := 163
+top_skip_held.dut      := anp_top
+top_skip_held.plusargs := +case=skip_held +gap_pct=0 +ready_pct=100
+top_skip_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case skip_held
+
+TESTS += top_pad_held
+top_pad_held.f        := dv/top/tb_top.f
+top_pad_held.top      := tb_top
+top_pad_held.seed     := 164
+top_pad_held.dut      := anp_top
+top_pad_held.plusargs := +case=pad_held +gap_pct=0 +ready_pct=100
+top_pad_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case pad_held
+
+TESTS += top_reset_held
+top_reset_held.f        := dv/top/tb_top.f
+top_reset_held.top      := tb_top
+top_reset_held.seed     := 165
+top_reset_held.dut      := anp_top
+top_reset_held.plusargs := +case=reset_held +gap_pct=0 +ready_pct=100
+top_reset_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_held
+
+TESTS += top_throughput_backpressure
+top_throughput_backpressure.f        := dv/top/tb_top.f
+top_throughput_backpressure.top      := tb_top
+top_throughput_backpressure.seed     := 166
+top_throughput_backpressure.dut      := anp_top
+top_throughput_backpressure.plusargs := +case=throughput +gap_pct=0 +ready_pct=4
+top_throughput_backpressure.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
