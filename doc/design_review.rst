@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-cases 14 and 15. Each row gives the failing case, its severity, the fix now in
+cases 14 and 15. A review of the registered input stages added cases 16
+to 18, of which 16 and 17 have no fix yet. Each row gives the failing case, its severity, the fix now in
 the design and the test or run that covers it. A covering test named here is
 declared in the test lists and runs in ``make test`` unless the known-issues
 list says otherwise.
@@ -92,3 +93,18 @@ list says otherwise.
      - high
      - With 2 layers and K at least twice the top layer's points, level 2 takes only the 2 nearest children a parent, so every top-layer symbol survives with its nearest real child
      - Adversarial case in ``model_independent``, ``search_pe_l2``, ``top_ml_k32``
+   * - 16
+     - A two-beat job (``tlast`` at beat 1 with the last-group flag) sent behind an open job is taken whole into the ``s_chan`` stage and waits there for its bank. A JOB_INFO read after both beats were taken still names the previous job (0x00020101, where the model gives 0x00030102), and a commit made then arms the waiting job, which runs with the following job's configuration (3 layers of 64-QAM at K=16 instead of 2 layers at K=4). The job that a commit arms no longer follows from the order of events at the ports, which the model and the testbench rely on
+     - medium
+     - None yet. Each ``s_chan`` beat could carry a flag, set at the port, that a commit completed since the previous beat, and the register file could keep the set that was pending before that commit, so that a job takes the set that was pending when its first beat was taken at the port. Otherwise the specification has to place the commit barrier at the stage output and the testbench has to wait for JOB_INFO before each access
+     - ``top_commit_held_job`` (known failing)
+   * - 17
+     - A repeat of the last closed slot's group while the next bank holds an earlier job that waits for its samples. The framing rules drop these beats, but the ``s_chan`` ready needs an open job or a FREE bank, so the port takes the two beats that fit in the stage and then refuses the group until the earlier job's samples have freed the bank (66 beats taken, then no transfer for 20,000 cycles). A source that finishes its channel transfer before it sends the earlier job's samples hangs. Beats dropped after beat 31 without ``tlast`` in a job's last group meet the same condition
+     - low
+     - None yet. The bank term can be removed from the ``s_chan`` ready condition, because the stage depth already limits the beats of a new job that wait for a bank to two, and dropped beats would then pass at one a cycle
+     - ``top_chan_old_slot_held`` (known failing)
+   * - 18
+     - A sample offered in the cycle after its job's last RE left the ``s_samp`` stage is taken, because the job was still open in the cycle before, and then waits in the stage until the next bank is READY, which can last for the QR time of all that job's groups. The interface specification lists only a job start, a discard and a pad RE as reasons for a sample to wait, and says that ``s_samp`` is held while no job is open and the next bank is not READY
+     - low
+     - The specification should name this wait. The block's behaviour follows the one-cycle-late rule of the ready and needs no change
+     - No test. The ports show the wait only in the timing of the handshake, which the testbench does not check

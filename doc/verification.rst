@@ -106,6 +106,11 @@ state is not met when ``rst_n`` falls.
    * - ``top_reset_stats``
      - Three entries in the statistics FIFO, ``irq`` high from ``JOB_DONE``,
        a 96-RE job after its 80th RE, and the next job's channel
+   * - ``top_reset_held``
+     - Two beats of a two-beat job taken on ``s_chan`` while the previous
+       job was open, before any sample, so both wait in the input stage for
+       their bank. Then, in a second phase, ``s_samp`` held as in
+       ``top_reset_samp``, so a sample waits in its input stage
 
 Before the reset, ``m_out`` beats must follow the model's stream for that
 traffic. At the reset, the testbench drops the stimulus beats not yet taken
