@@ -926,6 +926,24 @@ def case_reset_held(sc):
     sc.check()
 
 
+
+# the next job's first sample is offered as the previous job ends, while its channel is still
+# in the QR unit
+def case_latency_late_channel(sc):
+    sc.start()
+    first = cfg_of(k=16, modulation=[3] * 4, group_size=4, subcarriers=4, symbols=1)
+    second = cfg_of(k=16, modulation=[3] * 4, group_size=12, subcarriers=96, symbols=1)
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise_field(30))
+    sc.commit(second)
+    later = sc.job_channels(second)
+    sc.send_chan(second, 2, later, noise_field(30))
+    sc.send_samp(first, 1, running, 30)
+    sc.send_samp(second, 2, later, 30)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

@@ -87,6 +87,7 @@ module tb_top #(
   longint unsigned chan_group_end_cycle;
   int unsigned traffic_resets;
   bit measure = 1'b0;
+  longint unsigned latency_limit = 0;
 
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
@@ -651,6 +652,10 @@ module tb_top #(
       latency_sum += real'(latency);
     end
     $display("MEASURE latency_k16_cycles=%0d", latency_max);
+    if (latency_limit != 0 && latency_max > latency_limit) begin
+      $error("latency of %0d cycles exceeds the limit of %0d", latency_max, latency_limit);
+      errors++;
+    end
     $display("MEASURE latency_k16_mean_cycles=%0.1f", latency_sum / real'(total));
   endtask
 
@@ -669,6 +674,7 @@ module tb_top #(
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
+    void'($value$plusargs("latency_limit=%d", latency_limit));
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
     if (!ready_check) $display("ready check off");

@@ -244,7 +244,7 @@ top_throughput.f        := dv/top/tb_top.f
 top_throughput.top      := tb_top
 top_throughput.seed     := 131
 top_throughput.dut      := anp_top
-top_throughput.plusargs := +case=throughput +gap_pct=0 +ready_pct=100 +measure
+top_throughput.plusargs := +case=throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
 
 TESTS += top_zero_channel
@@ -300,7 +300,7 @@ top_throughput_paced.f        := dv/top/tb_top.f
 top_throughput_paced.top      := tb_top
 top_throughput_paced.seed     := 139
 top_throughput_paced.dut      := anp_top
-top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure
+top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200
 top_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
 
 TESTS += top_frame_chan_drop_slot_change
@@ -455,3 +455,11 @@ top_throughput_backpressure.seed     := 166
 top_throughput_backpressure.dut      := anp_top
 top_throughput_backpressure.plusargs := +case=throughput +gap_pct=0 +ready_pct=4
 top_throughput_backpressure.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
+
+TESTS += top_latency_late_channel
+top_latency_late_channel.f        := dv/top/tb_top.f
+top_latency_late_channel.top      := tb_top
+top_latency_late_channel.seed     := 167
+top_latency_late_channel.dut      := anp_top
+top_latency_late_channel.plusargs := +case=latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_late_channel
