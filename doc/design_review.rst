@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
 cases 14 and 15. A review of the registered input stages added cases 16
-to 18, of which 16 and 17 have no fix yet. Each row gives the failing case, its severity, the fix now in
+to 18, which have no fix yet. Each row gives the failing case, its severity, the fix now in
 the design and the test or run that covers it. A covering test named here is
 declared in the test lists and runs in ``make test`` unless the known-issues
 list says otherwise.
@@ -104,7 +104,7 @@ list says otherwise.
      - None yet. The bank term can be removed from the ``s_chan`` ready condition, because the stage depth already limits the beats of a new job that wait for a bank to two, and dropped beats would then pass at one a cycle
      - ``top_chan_old_slot_held`` (known failing)
    * - 18
-     - A sample offered in the cycle after its job's last RE left the ``s_samp`` stage is taken, because the job was still open in the cycle before, and then waits in the stage until the next bank is READY, which can last for the QR time of all that job's groups. The interface specification lists only a job start, a discard and a pad RE as reasons for a sample to wait, and says that ``s_samp`` is held while no job is open and the next bank is not READY
-     - low
-     - The specification should name this wait. The block's behaviour follows the one-cycle-late rule of the ready and needs no change
-     - No test. The ports show the wait only in the timing of the handshake, which the testbench does not check
+     - With 4 layers on 8 antennas, 256-QAM and K=16, a 4-RE job is followed by a job of 8 groups whose channel is still in the QR unit, and ``s_samp`` is offered every cycle. The next job's first sample is taken in the cycle after the last RE of the 4-RE job leaves the stage, because that job was open in the cycle before, and it then waits in the stage until its bank is READY. Its output leaves 437 cycles after its sample was taken, against the 200 cycles required at K=16. The interface specification says that ``s_samp`` is held while no job is open and the next bank is not READY, and does not list this wait among those of the input stage
+     - medium
+     - None yet. The ``s_samp`` ready flop can be loaded with the job state after the cycle's transfers, so that it falls in the cycle in which the RE that ends a job (by count or by ``tlast``) leaves the stage unless the next bank is READY. The count and the staged beat are registers, so the ready keeps no path from the ports. A sample that closes a job by its slot number still waits in the stage
+     - ``top_latency_late_channel`` (known failing)

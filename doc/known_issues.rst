@@ -18,7 +18,7 @@ not yet run, with its reason.
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
    * - Four properties of the configuration proof are bounded
      - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
-   * - Latency is measured in the throughput cases only
+   * - Latency is measured in the throughput cases and ``top_latency_late_channel`` only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
      - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
@@ -44,4 +44,5 @@ not yet run, with its reason.
      - A two-beat job waits in the ``s_chan`` input stage for its bank after both its beats were taken, so the JOB_INFO read and the commit that the case places after it see the job as not started. The commit then arms that job instead of the next one. The block follows the interface specification, which starts a job when its first beat leaves the stage, but the model and the testbench order a commit by the port handshake. Case 16 of the design review
    * - ``top_chan_old_slot_held`` fails
      - ``s_chan`` refuses a repeated group of the last closed slot until the next bank is FREE, as the ready condition of the interface specification says, while the model drops the group at once. The bank is freed only by samples that the case lists after a register read, so the testbench stops on its watchdog. Case 17 of the design review
-
+   * - ``top_latency_late_channel`` fails
+     - The first sample of a job whose channel is still in the QR unit is taken in the cycle after the previous job's last RE left the ``s_samp`` stage and waits there for its bank, so its output leaves 437 cycles after the sample was taken, where at most 200 are required at K=16. The block follows the one-cycle-late ready rule of the interface specification. Case 18 of the design review

@@ -70,6 +70,10 @@ carries random ``tdata``, ``tuser`` and ``tlast``. Every case fails when
 time other than that of a rising edge, which can only come from a
 combinational path from an input port. ``+ready_check=0`` turns this check off.
 
+With ``+measure`` the testbench prints the issue interval, the ``s_samp``
+stall cycles and the latency from each sample's handshake to its output beat.
+``+latency_limit=N`` also fails the test when a latency exceeds N cycles.
+
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
 ``pready`` and ``irq`` must be low one time step after ``rst_n`` falls, at
