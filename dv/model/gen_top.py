@@ -944,6 +944,20 @@ def case_latency_late_channel(sc):
     sc.check()
 
 
+
+# two jobs at the issue rate, the second one's channel sent ahead of the first one's samples
+def case_throughput_two_jobs(sc):
+    sc.start()
+    cfg = cfg_of(k=16, modulation=[3] * 4, group_size=12, subcarriers=96, symbols=2)
+    sc.commit(cfg)
+    jobs = [sc.job_channels(cfg) for _ in range(2)]
+    for slot, channels in zip((1, 2), jobs):
+        sc.send_chan(cfg, slot, channels, noise_field(30))
+    for slot, channels in zip((1, 2), jobs):
+        sc.send_samp(cfg, slot, channels, 30)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

@@ -88,6 +88,7 @@ module tb_top #(
   int unsigned traffic_resets;
   bit measure = 1'b0;
   longint unsigned latency_limit = 0;
+  bit stall_free = 1'b0;
 
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
@@ -640,6 +641,10 @@ module tb_top #(
     $display("MEASURE issue_gap_histogram=%s", histogram.substr(1, histogram.len() - 1));
     $display("MEASURE samp_stall_steady_cycles=%0d",
              samp_stalls_before[total-1] - samp_stalls_before[first]);
+    if (stall_free && samp_stalls_before[total-1] != samp_stalls_before[first]) begin
+      $error("s_samp stalled in steady state");
+      errors++;
+    end
     $display("MEASURE samp_stall_startup_cycles=%0d", samp_stalls_before[first]);
     if (u_out.offer_cycle.size() != total) begin
       $display("MEASURE latency skipped: %0d vectors, %0d output beats", total,
@@ -675,6 +680,7 @@ module tb_top #(
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
     void'($value$plusargs("latency_limit=%d", latency_limit));
+    stall_free = $test$plusargs("stall_free");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
     if (!ready_check) $display("ready check off");

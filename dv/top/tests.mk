@@ -300,7 +300,7 @@ top_throughput_paced.f        := dv/top/tb_top.f
 top_throughput_paced.top      := tb_top
 top_throughput_paced.seed     := 139
 top_throughput_paced.dut      := anp_top
-top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200
+top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
 top_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
 
 TESTS += top_frame_chan_drop_slot_change
@@ -463,3 +463,11 @@ top_latency_late_channel.seed     := 167
 top_latency_late_channel.dut      := anp_top
 top_latency_late_channel.plusargs := +case=latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_late_channel
+
+TESTS += top_throughput_two_jobs
+top_throughput_two_jobs.f        := dv/top/tb_top.f
+top_throughput_two_jobs.top      := tb_top
+top_throughput_two_jobs.seed     := 168
+top_throughput_two_jobs.dut      := anp_top
+top_throughput_two_jobs.plusargs := +case=throughput_two_jobs +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
+top_throughput_two_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput_two_jobs
