@@ -72,7 +72,8 @@ combinational path from an input port. ``+ready_check=0`` turns this check off.
 
 With ``+measure`` the testbench prints the issue interval, the ``s_samp``
 stall cycles and the latency from each sample's handshake to its output beat.
-``+latency_limit=N`` also fails the test when a latency exceeds N cycles.
+``+latency_limit=N`` also fails the test when a latency exceeds N cycles, and
+``+stall_free`` when ``s_samp`` is refused after the first eighth of its beats.
 
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
