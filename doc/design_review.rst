@@ -3,11 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-cases 14 and 15. A review of the registered input stages added cases 16
-to 18, which have no fix yet. Each row gives the failing case, its severity, the fix now in
-the design and the test or run that covers it. A covering test named here is
-declared in the test lists and runs in ``make test`` unless the known-issues
-list says otherwise.
+cases 14 and 15. A review of the registered input stages added cases 16 to 18,
+which have no fix yet. Each row gives the failing case, its severity, the fix
+now in the design or the fix proposed, and the test or run that covers it. A
+covering test named here is declared in the test lists and runs in ``make
+test`` unless the known-issues list says otherwise.
 
 .. list-table::
    :header-rows: 1
