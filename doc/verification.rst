@@ -70,6 +70,11 @@ carries random ``tdata``, ``tuser`` and ``tlast``. Every case fails when
 time other than that of a rising edge, which can only come from a
 combinational path from an input port. ``+ready_check=0`` turns this check off.
 
+With ``+measure`` the testbench prints the issue interval, the ``s_samp``
+stall cycles and the latency from each sample's handshake to its output beat.
+``+latency_limit=N`` also fails the test when a latency exceeds N cycles, and
+``+stall_free`` when ``s_samp`` is refused after the first eighth of its beats.
+
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
 ``pready`` and ``irq`` must be low one time step after ``rst_n`` falls, at
@@ -106,6 +111,11 @@ state is not met when ``rst_n`` falls.
    * - ``top_reset_stats``
      - Three entries in the statistics FIFO, ``irq`` high from ``JOB_DONE``,
        a 96-RE job after its 80th RE, and the next job's channel
+   * - ``top_reset_held``
+     - Two beats of a two-beat job taken on ``s_chan`` while the previous
+       job was open, before any sample, so both wait in the input stage for
+       their bank. Then, in a second phase, ``s_samp`` held as in
+       ``top_reset_samp``, so a sample waits in its input stage
 
 Before the reset, ``m_out`` beats must follow the model's stream for that
 traffic. At the reset, the testbench drops the stimulus beats not yet taken

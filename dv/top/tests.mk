@@ -244,7 +244,7 @@ top_throughput.f        := dv/top/tb_top.f
 top_throughput.top      := tb_top
 top_throughput.seed     := 131
 top_throughput.dut      := anp_top
-top_throughput.plusargs := +case=throughput +gap_pct=0 +ready_pct=100 +measure
+top_throughput.plusargs := +case=throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
 
 TESTS += top_zero_channel
@@ -300,7 +300,7 @@ top_throughput_paced.f        := dv/top/tb_top.f
 top_throughput_paced.top      := tb_top
 top_throughput_paced.seed     := 139
 top_throughput_paced.dut      := anp_top
-top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure
+top_throughput_paced.plusargs := +case=throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
 top_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
 
 TESTS += top_frame_chan_drop_slot_change
@@ -407,3 +407,67 @@ top_frame_commit_hard.dut      := anp_top
 top_frame_commit_hard.params   := SOFT_OUTPUT=0
 top_frame_commit_hard.plusargs := +case=frame_commit +gap_pct=10 +ready_pct=90
 top_frame_commit_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_commit --build SOFT_OUTPUT=0
+
+TESTS += top_commit_held_job
+top_commit_held_job.f        := dv/top/tb_top.f
+top_commit_held_job.top      := tb_top
+top_commit_held_job.seed     := 160
+top_commit_held_job.dut      := anp_top
+top_commit_held_job.plusargs := +case=commit_held_job +gap_pct=0 +ready_pct=100
+top_commit_held_job.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_held_job
+
+TESTS += top_chan_old_slot_held
+top_chan_old_slot_held.f        := dv/top/tb_top.f
+top_chan_old_slot_held.top      := tb_top
+top_chan_old_slot_held.seed     := 162
+top_chan_old_slot_held.dut      := anp_top
+top_chan_old_slot_held.plusargs := +case=chan_old_slot_held +gap_pct=0 +ready_pct=100
+top_chan_old_slot_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case chan_old_slot_held
+
+TESTS += top_skip_held
+top_skip_held.f        := dv/top/tb_top.f
+top_skip_held.top      := tb_top
+top_skip_held.seed     := 163
+top_skip_held.dut      := anp_top
+top_skip_held.plusargs := +case=skip_held +gap_pct=0 +ready_pct=100
+top_skip_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case skip_held
+
+TESTS += top_pad_held
+top_pad_held.f        := dv/top/tb_top.f
+top_pad_held.top      := tb_top
+top_pad_held.seed     := 164
+top_pad_held.dut      := anp_top
+top_pad_held.plusargs := +case=pad_held +gap_pct=0 +ready_pct=100
+top_pad_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case pad_held
+
+TESTS += top_reset_held
+top_reset_held.f        := dv/top/tb_top.f
+top_reset_held.top      := tb_top
+top_reset_held.seed     := 165
+top_reset_held.dut      := anp_top
+top_reset_held.plusargs := +case=reset_held +gap_pct=0 +ready_pct=100
+top_reset_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_held
+
+TESTS += top_throughput_backpressure
+top_throughput_backpressure.f        := dv/top/tb_top.f
+top_throughput_backpressure.top      := tb_top
+top_throughput_backpressure.seed     := 166
+top_throughput_backpressure.dut      := anp_top
+top_throughput_backpressure.plusargs := +case=throughput +gap_pct=0 +ready_pct=4
+top_throughput_backpressure.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput
+
+TESTS += top_latency_late_channel
+top_latency_late_channel.f        := dv/top/tb_top.f
+top_latency_late_channel.top      := tb_top
+top_latency_late_channel.seed     := 167
+top_latency_late_channel.dut      := anp_top
+top_latency_late_channel.plusargs := +case=latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_late_channel
+
+TESTS += top_throughput_two_jobs
+top_throughput_two_jobs.f        := dv/top/tb_top.f
+top_throughput_two_jobs.top      := tb_top
+top_throughput_two_jobs.seed     := 168
+top_throughput_two_jobs.dut      := anp_top
+top_throughput_two_jobs.plusargs := +case=throughput_two_jobs +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
+top_throughput_two_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput_two_jobs
