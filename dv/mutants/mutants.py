@@ -7,9 +7,11 @@ run: applies each mutant of a unit marked for CI to a copy of the tree and runs
 the unit's test there. A failing simulation kills the mutant. A build error, a
 missing line or a wall-clock time-out is not a kill.
 apply: writes one row's mutated copy of the tree to a folder.
-equiv: runs the eqy proof of every row marked equivalent against its mutated
-copy under build/mutants_equiv/. A proof that fails, is undecided or cannot
-run fails the command.
+equiv: runs the proof of every row marked equivalent against its mutated copy
+under build/mutants_equiv/, an eqy run where dv/mutants/equiv/<id> holds
+<id>.eqy, else a SymbiYosys miter (<id>.sby) that reads the mutated file with
+its module renamed to <module>_mutant. A proof that fails, is undecided or
+cannot run fails the command.
 """
 
 import argparse
@@ -208,7 +210,7 @@ def apply(row, tree):
 def copy_tree(tree):
     if tree.exists():
         shutil.rmtree(tree)
-    ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
+    ignore = shutil.ignore_patterns("build", "build_*", ".git", "__pycache__")
     shutil.copytree(ROOT, tree, ignore=ignore)
 
 
@@ -277,31 +279,53 @@ def apply_copy(args):
     return 0
 
 
+def write_renamed(row, folder):
+    source = folder / "tree" / row["file"]
+    module = source.stem
+    text = source.read_text()
+    renamed, count = re.subn(rf"^module {module}\b", f"module {module}_mutant", text, flags=re.M)
+    if count != 1:
+        return False
+    (folder / "mutant").mkdir(parents=True, exist_ok=True)
+    (folder / "mutant" / f"{module}_mutant.sv").write_text(renamed)
+    return True
+
+
 def prove_one(row):
-    config = ROOT / "dv/mutants/equiv" / row["id"] / f"{row['id']}.eqy"
-    if not config.exists():
-        return row, "no proof", f"{config.relative_to(ROOT)} missing", 0.0
+    base = ROOT / "dv/mutants/equiv" / row["id"] / row["id"]
+    eqy_config = base.with_suffix(".eqy")
+    sby_config = base.with_suffix(".sby")
+    if not eqy_config.exists() and not sby_config.exists():
+        return row, "no proof", f"{base.relative_to(ROOT)}.eqy or .sby missing", 0.0
     folder = ROOT / "build/mutants_equiv" / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     copy_tree(folder / "tree")
     if not apply(row, folder / "tree"):
         return row, "no proof", "line not found", 0.0
+    work = str((folder / "work").relative_to(ROOT))
+    shutil.rmtree(folder / "work", ignore_errors=True)
+    if eqy_config.exists():
+        tool = "eqy"
+        command = ["eqy", "-j", str(EQY_JOBS), "-f", "-d", work, str(eqy_config.relative_to(ROOT))]
+    else:
+        if not write_renamed(row, folder):
+            return row, "no proof", "module of the mutated file not found", 0.0
+        tool = "sby"
+        command = ["sby", "-f", "--prefix", work, str(sby_config.relative_to(ROOT))]
+    for old in folder.glob("work_*"):
+        shutil.rmtree(old)
     start = time.monotonic()
-    command = ["eqy", "-j", str(EQY_JOBS), "-f", "-d", str((folder / "work").relative_to(ROOT))]
-    with open(folder / "eqy.log", "w") as log:
+    with open(folder / f"{tool}.log", "w") as log:
         try:
-            result = subprocess.run(
-                command + [str(config.relative_to(ROOT))],
-                cwd=ROOT,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-            )
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
         except FileNotFoundError:
-            return row, "no proof", "eqy not found", 0.0
+            return row, "no proof", f"{tool} not found", 0.0
     seconds = time.monotonic() - start
-    if result.returncode == 0 and (folder / "work/PASS").exists():
+    # every sby task leaves its own work_<task>, an eqy run and an sby file without tasks work
+    runs = sorted(folder.glob("work_*")) or [folder / "work"]
+    if result.returncode == 0 and runs and all((path / "PASS").exists() for path in runs):
         return row, "proved", "", seconds
-    return row, "not proved", f"see {(folder / 'eqy.log').relative_to(ROOT)}", seconds
+    return row, "not proved", f"see {(folder / f'{tool}.log').relative_to(ROOT)}", seconds
 
 
 def equiv(args):
