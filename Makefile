@@ -71,7 +71,7 @@ clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f
 
 # proofs, one make target per task so that they run in parallel
-FORMAL_TASKS := sorter.prove sorter.prove_c4 reorder.prove config.prove config.bmc
+FORMAL_TASKS := sorter.prove sorter.prove_c4 reorder.prove config.prove config.prove_read config.prove_fill config.bmc
 FORMAL_COVER_TASKS := sorter.cover reorder.cover config.cover
 
 define formal_rules

@@ -4,7 +4,8 @@ module anp_config_formal
     parameter int GROUPS_PER_BANK = 2,
     parameter int GSIZE_LIMIT = 2,
     parameter int SYMBOLS_LIMIT = 2,
-    parameter int QR_QUEUE = 2
+    parameter int QR_QUEUE = 2,
+    parameter int PROOF = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -68,6 +69,15 @@ module anp_config_formal
   logic                                        rot_disp_valid;
   vec_t                                        rot_disp_vec;
 
+  // property sets: every one, those across both sides, the read side with a
+  // free ingest, and the fill side with a free rotation unit
+  localparam int PROOF_ALL = 0;
+  localparam int PROOF_BOTH = 1;
+  localparam int PROOF_READ = 2;
+  localparam int PROOF_FILL = 3;
+  localparam bit FREE_INGEST = PROOF == PROOF_READ;
+  localparam bit FREE_ROTATION = PROOF == PROOF_FILL;
+
   anp_chan_ingest u_ingest (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -97,28 +107,70 @@ module anp_config_formal
       .ingest_qr_tag          (ingest_qr_tag)
   );
 
+  // store inputs, from the units or left undriven for the solver. The store
+  // only takes a start on a free bank, a close or a write on a filling bank and
+  // a rotation start on a ready one, so a free side still holds to that.
+  desc_t                free_desc;
+  logic  [GCOUNT_W-1:0] free_groups;
+  logic  [ GROUP_W-1:0] free_group;
+  logic  [         5:0] free_strobe;
+  logic  [         5:0] free_bank;
+  logic                 env_ingest_start;
+  logic                 env_ingest_start_bank;
+  desc_t                env_ingest_desc;
+  logic                 env_ingest_close;
+  logic                 env_ingest_close_bank;
+  logic  [GCOUNT_W-1:0] env_ingest_groups;
+  logic                 env_qr_valid;
+  logic                 env_qr_bank;
+  logic  [ GROUP_W-1:0] env_qr_group;
+  logic                 env_rot_start;
+  logic                 env_rot_start_bank;
+  logic                 env_rot_free;
+  logic                 env_rot_free_bank;
+  logic                 env_rot_rd_valid;
+  logic                 env_rot_rd_bank;
+  logic  [ GROUP_W-1:0] env_rot_rd_group;
+
+  assign env_ingest_start      = FREE_INGEST ? free_strobe[0] : ingest_store_start;
+  assign env_ingest_start_bank = FREE_INGEST ? free_bank[0] : ingest_store_start_bank;
+  assign env_ingest_desc       = FREE_INGEST ? free_desc : ingest_store_desc;
+  assign env_ingest_close      = FREE_INGEST ? free_strobe[1] : ingest_store_close;
+  assign env_ingest_close_bank = FREE_INGEST ? free_bank[1] : ingest_store_close_bank;
+  assign env_ingest_groups     = FREE_INGEST ? free_groups : ingest_store_groups;
+  assign env_qr_valid          = FREE_INGEST ? free_strobe[2] : qr_store_valid;
+  assign env_qr_bank           = FREE_INGEST ? free_bank[2] : qr_store_bank;
+  assign env_qr_group          = FREE_INGEST ? free_group : qr_store_group;
+  assign env_rot_start         = FREE_ROTATION ? free_strobe[3] : rot_store_start;
+  assign env_rot_start_bank    = FREE_ROTATION ? free_bank[3] : rot_store_start_bank;
+  assign env_rot_free          = FREE_ROTATION ? free_strobe[4] : rot_store_free;
+  assign env_rot_free_bank     = FREE_ROTATION ? free_bank[4] : rot_store_free_bank;
+  assign env_rot_rd_valid      = FREE_ROTATION ? free_strobe[5] : rot_store_rd_valid;
+  assign env_rot_rd_bank       = FREE_ROTATION ? free_bank[5] : rot_store_rd_bank;
+  assign env_rot_rd_group      = FREE_ROTATION ? free_group : rot_store_rd_group;
+
   anp_matrix_store #(
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
   ) u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ingest_store_start     (ingest_store_start),
-      .ingest_store_start_bank(ingest_store_start_bank),
-      .ingest_store_desc      (ingest_store_desc),
-      .ingest_store_close     (ingest_store_close),
-      .ingest_store_close_bank(ingest_store_close_bank),
-      .ingest_store_groups    (ingest_store_groups),
-      .qr_store_valid         (qr_store_valid),
-      .qr_store_bank          (qr_store_bank),
-      .qr_store_group         (qr_store_group),
+      .ingest_store_start     (env_ingest_start),
+      .ingest_store_start_bank(env_ingest_start_bank),
+      .ingest_store_desc      (env_ingest_desc),
+      .ingest_store_close     (env_ingest_close),
+      .ingest_store_close_bank(env_ingest_close_bank),
+      .ingest_store_groups    (env_ingest_groups),
+      .qr_store_valid         (env_qr_valid),
+      .qr_store_bank          (env_qr_bank),
+      .qr_store_group         (env_qr_group),
       .qr_store_entry         (qr_store_entry),
-      .rot_store_start        (rot_store_start),
-      .rot_store_start_bank   (rot_store_start_bank),
-      .rot_store_free         (rot_store_free),
-      .rot_store_free_bank    (rot_store_free_bank),
-      .rot_store_rd_valid     (rot_store_rd_valid),
-      .rot_store_rd_bank      (rot_store_rd_bank),
-      .rot_store_rd_group     (rot_store_rd_group),
+      .rot_store_start        (env_rot_start),
+      .rot_store_start_bank   (env_rot_start_bank),
+      .rot_store_free         (env_rot_free),
+      .rot_store_free_bank    (env_rot_free_bank),
+      .rot_store_rd_valid     (env_rot_rd_valid),
+      .rot_store_rd_bank      (env_rot_rd_bank),
+      .rot_store_rd_group     (env_rot_rd_group),
       .store_rot_rd_entry     (store_rot_rd_entry),
       .store_bank_state       (store_bank_state),
       .store_bank_desc        (store_bank_desc),
@@ -267,61 +319,231 @@ module anp_config_formal
     end
   end
 
+  // groups of each bank taken by the qr unit since its job start, and those
+  // still in the qr queue
+  logic [NUM_BANKS-1:0][GCOUNT_W-1:0] taken_q;
+  logic [NUM_BANKS-1:0][ QUEUE_W-1:0] queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (ingest_store_start && ingest_store_start_bank == bank[0]) begin
+          taken_q[bank] <= '0;
+        end else if (qr_group_done && ingest_qr_tag.bank == bank[0]) begin
+          taken_q[bank] <= taken_q[bank] + GCOUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      queued[bank] = '0;
+      for (int slot = 0; slot < QR_QUEUE; slot++) begin
+        queued[bank] += QUEUE_W'(QUEUE_W'(slot) < qr_count_q && qr_tag_q[slot].bank == bank[0]);
+      end
+    end
+  end
+
+  // rotation jobs that have ended and still hold their bank
+  logic                 rot_open_past_q;
+  logic [NUM_BANKS-1:0] rot_done_q;
+  logic [NUM_BANKS-1:0] rot_done;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      rot_done[bank] = rot_done_q[bank]
+          || rot_open_past_q && !u_rot.job_open_q && u_rot.job_bank_q == bank[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_open_past_q <= 1'b0;
+      rot_done_q <= '0;
+    end else begin
+      rot_open_past_q <= u_rot.job_open_q;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        rot_done_q[bank] <= rot_done[bank] && !(rot_store_free && rot_store_free_bank == bank[0]);
+      end
+    end
+  end
+
+  // store state behind the bank state
+  logic [NUM_BANKS-1:0]               bank_closed;
+  logic [NUM_BANKS-1:0][GCOUNT_W-1:0] bank_groups;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_store_view
+    assign bank_closed[bank] = u_store.g_bank[bank].closed_q;
+    assign bank_groups[bank] = u_store.g_bank[bank].groups_q;
+  end
+
+  // group ends of each bank in the ingest output skid. The counts are compared
+  // modulo the group index width, in which the ingest counts as well, so that
+  // the proof needs no bound on the group index.
+  localparam int TAG_W = $bits(mtag_t);
+
+  logic [NUM_BANKS-1:0][1:0] skid_ends;
+  logic [NUM_BANKS-1:0][GROUP_W-1:0] groups_sent;
+  logic [4:0] skid_beat;
+  logic skid_bank;
+
+  assign skid_beat = u_ingest.u_out_skid.skid_data_q[TAG_W+NOISE_W+:5];
+  assign skid_bank = u_ingest.u_out_skid.skid_data_q[TAG_W-1];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      skid_ends[bank] = 2'(ingest_qr_valid && ingest_qr_beat == 5'd31
+          && ingest_qr_tag.bank == bank[0])
+          + 2'(u_ingest.u_out_skid.skid_valid_q && skid_beat == 5'd31 && skid_bank == bank[0]);
+      if (u_ingest.job_open_q && u_ingest.job_bank_q == bank[0]) begin
+        groups_sent[bank] = u_ingest.group_q;
+      end else if (ingest_store_close && ingest_store_close_bank == bank[0]) begin
+        groups_sent[bank] = GROUP_W'(ingest_store_groups);
+      end else begin
+        groups_sent[bank] = GROUP_W'(bank_groups[bank]);
+      end
+    end
+  end
+
+  // owner of each bank on the fill and the read side
+  logic [NUM_BANKS-1:0] fill_owned;
+  logic [NUM_BANKS-1:0] tags_owned;
+  logic [NUM_BANKS-1:0] read_owned;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic ingest_here;
+      logic close_here;
+      logic rot_here;
+      ingest_here = u_ingest.job_open_q && u_ingest.job_bank_q == bank[0];
+      close_here = ingest_store_close && ingest_store_close_bank == bank[0];
+      rot_here = u_rot.job_open_q && u_rot.job_bank_q == bank[0];
+
+      // a filling bank is owned by the open job or by its pending close
+      if (store_bank_state[bank] == BANK_FILL && !bank_closed[bank]) begin
+        fill_owned[bank] = ingest_here != close_here;
+      end else begin
+        fill_owned[bank] = !ingest_here && !close_here;
+      end
+
+      // every taken group of a filling bank is written or queued
+      if (store_bank_state[bank] == BANK_FILL) begin
+        tags_owned[bank] = GROUP_W'(store_bank_count[bank] + GCOUNT_W'(queued[bank]))
+            == GROUP_W'(taken_q[bank]);
+      end else begin
+        tags_owned[bank] = queued[bank] == '0;
+      end
+
+      // a bank being read is owned by the open job or by its last vector
+      if (store_bank_state[bank] == BANK_READ) begin
+        read_owned[bank] = rot_here != rot_done[bank];
+      end else begin
+        read_owned[bank] = !rot_here && !rot_done[bank];
+      end
+    end
+  end
+
   // properties
-  a_start_on_free :
-  assert property (@(posedge clk) !rst_n || !ingest_store_start
-      || store_bank_state[ingest_store_start_bank] == BANK_FREE);
+  if (PROOF == PROOF_ALL || PROOF == PROOF_BOTH) begin : g_both
+    a_start_on_free :
+    assert property (@(posedge clk) !rst_n || !ingest_store_start
+        || store_bank_state[ingest_store_start_bank] == BANK_FREE);
 
-  a_start_alternates :
-  assert property (@(posedge clk) !rst_n || !ingest_store_start
-      || ingest_store_start_bank == fill_bank_q);
+    a_start_alternates :
+    assert property (@(posedge clk) !rst_n || !ingest_store_start
+        || ingest_store_start_bank == fill_bank_q);
 
-  a_desc_held :
-  assert property (@(posedge clk) !rst_n || desc_held == '1);
+    a_desc_held :
+    assert property (@(posedge clk) !rst_n || desc_held == '1);
 
-`ifndef UNBOUNDED_SET
-  // these four are checked by the bounded task only, the induction does not close
-  a_write_on_fill :
-  assert property (@(posedge clk) !rst_n || !qr_store_valid
-      || store_bank_state[qr_store_bank] == BANK_FILL);
-`endif
+    a_close_on_fill :
+    assert property (@(posedge clk) !rst_n || !ingest_store_close
+        || store_bank_state[ingest_store_close_bank] == BANK_FILL);
 
-  a_close_on_fill :
-  assert property (@(posedge clk) !rst_n || !ingest_store_close
-      || store_bank_state[ingest_store_close_bank] == BANK_FILL);
+    a_rot_start_on_ready :
+    assert property (@(posedge clk) !rst_n || !rot_store_start
+        || store_bank_state[rot_store_start_bank] == BANK_READY);
 
-`ifndef UNBOUNDED_SET
-  a_read_on_read :
-  assert property (@(posedge clk) !rst_n || !rot_store_rd_valid
-      || store_bank_state[rot_store_rd_bank] == BANK_READ);
-`endif
+    a_rot_start_desc :
+    assert property (@(posedge clk) !rst_n || !rot_store_start
+        || store_bank_desc[rot_store_start_bank] == start_desc_q[rot_store_start_bank]);
 
-  a_rot_start_on_ready :
-  assert property (@(posedge clk) !rst_n || !rot_store_start
-      || store_bank_state[rot_store_start_bank] == BANK_READY);
+    a_rot_job_desc :
+    assert property (@(posedge clk) !rst_n || !rot_started_q
+        || u_rot.job_desc_q == start_desc_q[rot_started_bank_q]);
 
-`ifndef UNBOUNDED_SET
-  a_rot_start_alternates :
-  assert property (@(posedge clk) !rst_n || !(rot_store_start || skip_free)
-      || (rot_store_start ? rot_store_start_bank : rot_store_free_bank) == read_bank_q);
-`endif
+    a_step_legal :
+    assert property (@(posedge clk) !rst_n || step_legal == '1);
+  end
 
-  a_rot_start_desc :
-  assert property (@(posedge clk) !rst_n || !rot_store_start
-      || store_bank_desc[rot_store_start_bank] == start_desc_q[rot_store_start_bank]);
+  if (PROOF == PROOF_ALL || PROOF == PROOF_FILL) begin : g_fill
+    a_write_on_fill :
+    assert property (@(posedge clk) !rst_n || !qr_store_valid
+        || store_bank_state[qr_store_bank] == BANK_FILL);
 
-  a_rot_job_desc :
-  assert property (@(posedge clk) !rst_n || !rot_started_q
-      || u_rot.job_desc_q == start_desc_q[rot_started_bank_q]);
+    a_fill_bank_next :
+    assert property (@(posedge clk) !rst_n || fill_bank_q == u_ingest.next_bank_q);
 
-`ifndef UNBOUNDED_SET
-  a_free_owned :
-  assert property (@(posedge clk) !rst_n || !rot_store_free
-      || store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
-`endif
+    a_fill_owned :
+    assert property (@(posedge clk) !rst_n || fill_owned == '1);
 
-  a_step_legal :
-  assert property (@(posedge clk) !rst_n || step_legal == '1);
+    a_tags_owned :
+    assert property (@(posedge clk) !rst_n || tags_owned == '1);
+
+    a_groups_sent :
+    assert property (@(posedge clk) !rst_n || (store_bank_state[0] == BANK_FILL
+        ? GROUP_W'(taken_q[0] + GCOUNT_W'(skid_ends[0])) == groups_sent[0] : skid_ends[0] == '0)
+        && (store_bank_state[1] == BANK_FILL
+        ? GROUP_W'(taken_q[1] + GCOUNT_W'(skid_ends[1])) == groups_sent[1] : skid_ends[1] == '0));
+
+    a_qr_queue :
+    assert property (@(posedge clk) !rst_n || 32'(qr_count_q) <= QR_QUEUE);
+
+    a_skid_order :
+    assert property (@(posedge clk) !rst_n || !u_ingest.u_out_skid.skid_valid_q
+        || u_ingest.u_out_skid.out_valid_q);
+
+    a_ingest_idle :
+    assert property (@(posedge clk) !rst_n || u_ingest.job_open_q
+        || u_ingest.beat_q == '0 && u_ingest.group_q == '0 && !u_ingest.drop_q);
+
+    a_ingest_pad :
+    assert property (@(posedge clk) !rst_n || !u_ingest.pad_q
+        || u_ingest.job_open_q && u_ingest.beat_q != '0 && !u_ingest.drop_q);
+
+    a_ingest_switch :
+    assert property (@(posedge clk) !rst_n || !u_ingest.switch_q || u_ingest.pad_q);
+
+    a_ingest_drop :
+    assert property (@(posedge clk) !rst_n || !u_ingest.drop_q || u_ingest.beat_q == '0);
+  end
+
+  if (PROOF == PROOF_ALL || PROOF == PROOF_READ) begin : g_read
+    a_read_on_read :
+    assert property (@(posedge clk) !rst_n || !rot_store_rd_valid
+        || store_bank_state[rot_store_rd_bank] == BANK_READ);
+
+    a_rot_start_alternates :
+    assert property (@(posedge clk) !rst_n || !(rot_store_start || skip_free)
+        || (rot_store_start ? rot_store_start_bank : rot_store_free_bank) == read_bank_q);
+
+    a_free_owned :
+    assert property (@(posedge clk) !rst_n || !rot_store_free
+        || store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
+
+    a_read_bank_next :
+    assert property (@(posedge clk) !rst_n || read_bank_q == u_rot.next_bank_q);
+
+    a_read_owned :
+    assert property (@(posedge clk) !rst_n || read_owned == '1);
+
+    a_free_done :
+    assert property (@(posedge clk) !rst_n || !rot_store_free
+        || store_bank_state[rot_store_free_bank] == BANK_READY || rot_done[rot_store_free_bank]);
+  end
 
   // reachability
   c_second_round :

@@ -1,10 +1,15 @@
 [tasks]
 prove
+prove_read
+prove_fill
 bmc
 cover
 
 [options]
 prove: mode prove
+prove_read: mode prove
+prove_fill: mode prove
+prove_fill: depth 4
 bmc: mode bmc
 bmc: depth 48
 cover: mode cover
@@ -12,12 +17,17 @@ cover: depth 72
 
 [engines]
 prove: abc pdr
+prove_read: abc orpos; pdr
+prove_fill: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -D UNBOUNDED_SET --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
-~prove: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=1 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove_read: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=2 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove_fill: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=3 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+bmc: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+cover: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
 prep -top anp_config_formal
 
 [files]
