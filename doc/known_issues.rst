@@ -16,8 +16,8 @@ not yet run, with its reason.
      - ``make pnr`` and the netlist checks are release steps that are not built yet. Only ``make synth`` has been run, on the full-size design
    * - Synthesis meets 2.5 ns with no margin
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
-   * - Four properties of the configuration proof are bounded
-     - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
+   * - The fill-side configuration proof names internal registers of the ingest
+     - Its invariants relate the ingest's group and beat counters, padding and drop state and the beat and bank fields of its output skid to the bank counts, so a change to the ingest's job state or output register can need new invariants before ``config.prove_fill`` closes again
    * - Latency is measured in the throughput cases only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
@@ -30,7 +30,5 @@ not yet run, with its reason.
      - ``top_ml_k32`` checks the RTL bit for bit against the model on 2x2 QPSK and 16-QAM at K=32, and ``model_independent`` checks the model against exhaustive ML on 14,000 other vectors. The top-level case's own vectors are not searched exhaustively
    * - Top-level resets are applied with no vector inside the block
      - The model cannot say which beats in flight leave before a reset, so the top-level cases drain the block before they reset it, with a sample job still open on the input. Reset with data in flight is tested in the unit tests of the register file, the QR unit, the rotation unit, the ingest and the matrix store
-   * - Mutant m05 survives and is marked open
-     - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
      - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet

@@ -28,7 +28,7 @@ order and ends with the test count.
    * - ``coverage``
      - Every test that builds in Verilator runs there with line, branch and cover-point counting. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv`` (eqy), which takes about an hour and a half and is not part of the per-landing run
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which takes about an hour and a half and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
      - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
@@ -75,7 +75,71 @@ second time as concurrent SVA and runs in simulation.
      - Results leave in input order, nothing is lost or duplicated, and each leaves within 18 cycles of acceptance (2 lanes, result FIFOs of 2, lane latency up to 3, output ready at least every 2 cycles)
      - Proved by k-induction, depth 24
    * - ``config``
-     - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified (ingest, matrix store and rotation unit, 2 groups a bank)
-     - 8 properties proved by PDR without a depth limit. Four more (QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, alternating rotation starts) are checked to depth 48 only
+     - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified. The QR unit writes only into a FILL bank, the rotation unit reads only a READ bank and frees only a READY or READ bank, and its starts and skips alternate between the banks (ingest, matrix store and rotation unit, 2 groups a bank)
+     - All 12 proved without a depth limit. 8 by PDR, the 3 of the read side by PDR with a free ingest, the write property by k-induction, depth 4, with a free rotation unit
+
+The configuration proof runs in three tasks. The eight properties that involve
+both sides of the matrix store are proved by PDR on the whole harness
+(``config.prove``). The three properties of the read side are proved by PDR
+with the ingest replaced by free inputs (``config.prove_read``), and the write
+property by k-induction at depth 4 with the rotation unit replaced by free
+inputs (``config.prove_fill``). A free side covers every behaviour of its
+unit, because the store takes a start only on a FREE bank, a close or a write
+only on a FILL bank, and a rotation start or a free only on a READY or READ
+bank, so a property of the other side that holds with free inputs also holds
+with the real unit. ``config.bmc`` checks all properties and invariants on the
+whole harness to depth 48. The four tasks took 3.0, 0.3, 1.4 and 2.6 minutes
+of processor time.
+
+The split proofs also prove the invariants below, each as an assertion of its
+own. The read side closes with the free ingest alone, and the write property
+closes only with the fill-side invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Invariant
+     - Statement
+   * - ``a_fill_bank_next``, ``a_read_bank_next``
+     - The next bank of the ingest is the other bank from its last start, and that of the rotation unit the other bank from its last start or skip
+   * - ``a_fill_owned``
+     - A FILL bank that is not closed belongs either to the open ingest job or to its pending close, and no other bank has either
+   * - ``a_tags_owned``
+     - In a FILL bank the written count plus the tags in the QR queue equals the groups the QR unit has taken since the job start, and no other bank has a queued tag
+   * - ``a_groups_sent``
+     - Those taken groups plus the group ends in the ingest output skid equal the groups the job has sent (the open job's group count, the pending close's count or the closed count), modulo 2^10 as the ingest counts
+   * - ``a_qr_queue``, ``a_skid_order``
+     - The harness's queue in place of the QR unit holds at most its depth, and the skid holds its second entry only behind a valid first
+   * - ``a_ingest_idle``, ``a_ingest_pad``, ``a_ingest_switch``, ``a_ingest_drop``
+     - Without an open job the ingest is at beat 0 of group 0 and not dropping. Padding runs only inside an open group, a slot change pads, and dropping waits at beat 0
+   * - ``a_read_owned``
+     - A READ bank belongs either to the open rotation job or to a job that has ended and whose last vector has not left, and no other bank has either
+   * - ``a_free_done``
+     - A READ bank is freed only after its job has ended
+
+The invariants name these signals besides the ports: the job state of the
+ingest (``job_open_q``, ``job_bank_q``, ``next_bank_q``, ``group_q``,
+``beat_q``, ``pad_q``, ``switch_q``, ``drop_q``) and its output skid
+(``out_valid_q``, ``skid_valid_q``, the beat and bank fields of
+``skid_data_q``), ``closed_q`` and ``groups_q`` of each store bank, and the
+job state of the rotation unit (``job_open_q``, ``job_bank_q``,
+``next_bank_q``). ``formal_sim_config`` runs the properties and the invariants
+as concurrent SVA under random traffic.
+
+Mutant ``m05`` is proved by a SymbiYosys miter of the original and the mutated
+level element instead of eqy, one task each for levels 2, 4 and 6. The mutant
+copies the stage parameters also on non-first beats and while an idle stage
+holds a first flag, and these copies differ from the original only when a
+vector opens without a first beat. The lane never sends one, because the root
+counter and every sorter output are reset with the element and start each
+vector with a first beat, so the miter applies that framing to its inputs. PDR
+proves that the axis stage reads equal parameters in both whenever a valid beat
+reads them, and the mutated line writes no other state. An earlier eqy run had
+reported a difference on ``mul_w`` after a reset with beats in flight. It had
+matched the cancel unit's copy of the first flag, which cut the framing off the
+partition, so the solver could send a non-first beat straight after the reset.
+Without the cut, PDR had not settled the multiplier partitions after 15
+minutes.
 
 Measured results are in the README, each with the target that measured it.
