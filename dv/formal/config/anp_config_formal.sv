@@ -107,9 +107,11 @@ module anp_config_formal
       .ingest_qr_tag          (ingest_qr_tag)
   );
 
-  // store inputs, from the units or left undriven for the solver. The store
-  // only takes a start on a free bank, a close or a write on a filling bank and
-  // a rotation start on a ready one, so a free side still holds to that.
+  // store inputs, from the units or, in the proof of one side, left undriven
+  // for the solver. The store ignores a start on a bank that is not free, a
+  // close or a write on one that is not filling, and a rotation start or free
+  // on one that is not ready or being read, so a free side cannot reach the
+  // banks that the other side holds.
   desc_t                free_desc;
   logic  [GCOUNT_W-1:0] free_groups;
   logic  [ GROUP_W-1:0] free_group;
