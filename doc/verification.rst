@@ -88,8 +88,9 @@ unit, because the store takes a start only on a FREE bank, a close or a write
 only on a FILL bank, and a rotation start or a free only on a READY or READ
 bank, so a property of the other side that holds with free inputs also holds
 with the real unit. ``config.bmc`` checks all properties and invariants on the
-whole harness to depth 48. The four tasks took 3.0, 0.3, 1.4 and 2.6 minutes
-of processor time.
+whole harness to depth 48. On the shared build machine the four tasks took
+1.8, 1.0, 0.3 and 4.0 minutes, and no task used more than 3 minutes of
+processor time in any run.
 
 The split proofs also prove the invariants below, each as an assertion of its
 own. The read side closes with the free ingest alone, and the write property
