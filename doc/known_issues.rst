@@ -16,8 +16,8 @@ not yet run, with its reason.
      - ``make pnr`` and the netlist checks are release steps that are not built yet. Only ``make synth`` has been run, on the full-size design
    * - Synthesis meets 2.5 ns with no margin
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
-   * - Four properties of the configuration proof are bounded
-     - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
+   * - The fill-side configuration proof names internal registers of the ingest
+     - Its invariants relate the ingest's group and beat counters, padding and drop state and the beat and bank fields of its output skid to the bank counts, so a change to the ingest's job state or output register can need new invariants before ``config.prove_fill`` closes again
    * - Latency is measured in the throughput cases and ``top_latency_late_channel`` only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
@@ -36,8 +36,6 @@ not yet run, with its reason.
      - The first access after every reset is started in the first cycle after it, so the access and the reset do not overlap. An access cut by reset is covered by the unit test of the register file only
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - Mutant m05 survives and is marked open
-     - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - The synthesis figures of the README predate the input stages and the split QR row RAMs
      - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints
    * - ``top_commit_held_job`` fails
