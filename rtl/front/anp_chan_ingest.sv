@@ -117,9 +117,9 @@ module anp_chan_ingest
     end
   end
 
-  // the input stage takes a beat only when a job is open or can start, so that the
-  // first beat of a job waits at the source for a free bank
-  assign ingest_chan_enable = regs_ingest_enable && !pad_q && (job_open_q || next_free);
+  // no bank term here, so that beats the framing rules drop never wait for a bank, and
+  // the stage depth alone limits a new job's beats that wait for one
+  assign ingest_chan_enable = regs_ingest_enable && !pad_q;
 
   assign beat_fire = s_chan_tvalid && s_chan_tready;
   assign stale_beat = beat_fire && !job_open_q && closed_match;

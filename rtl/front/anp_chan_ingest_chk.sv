@@ -30,6 +30,8 @@ module anp_chan_ingest_chk
     input mtag_t                         ingest_qr_tag,
     input logic                          job_open_q,
     input logic                          slot_match,
+    input logic                          closed_match,
+    input logic                          next_free,
     input logic                          out_room
 );
 
@@ -101,10 +103,16 @@ module anp_chan_ingest_chk
   a_stage_needs_enable :
   assert property (ingest_chan_enable |-> regs_ingest_enable);
 
-  // with the stage enabled, a beat waits only for room toward the qr unit or for a slot change
+  // with the stage enabled, a beat waits only for room toward the qr unit, a slot change
+  // or the bank of a new job
   a_stage_enable_takes :
   assert property (ingest_chan_enable && s_chan_tvalid && !s_chan_tready |-> !out_room ||
-      (job_open_q && !slot_match));
+      (job_open_q && !slot_match) || (!job_open_q && !closed_match && !next_free));
+
+  // a beat that the framing rules drop is taken whatever the bank states
+  a_drop_without_bank :
+  assert property (ingest_chan_enable && s_chan_tvalid && !job_open_q && closed_match |->
+      s_chan_tready);
 
   a_start_with_beat :
   assert property (ingest_regs_job_start |-> s_chan_tvalid && s_chan_tready);
