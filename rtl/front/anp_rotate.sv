@@ -95,6 +95,9 @@ module anp_rotate
   logic frame_err;
   logic pop;
   logic free_last;
+  logic job_open_next;
+  logic bank_after;
+  logic ready_after;
 
   // first pipeline stage
   logic issued_q;
@@ -183,8 +186,13 @@ module anp_rotate
   end
 
   // the input stage takes a beat only when it can be used or dropped here soon, so
-  // that samples offered ahead of their matrices or of queue room wait at the source
-  assign rot_samp_enable = regs_rot_enable && (job_open_q || next_ready) &&
+  // that samples offered ahead of their matrices or of queue room wait at the source.
+  // The job state after this cycle's transfers is used, so that the ready falls as the
+  // RE that ends a job leaves the stage unless the next bank is READY.
+  assign job_open_next = job_start || (job_open_q && !job_end);
+  assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
+  assign ready_after = (store_bank_state[bank_after] == BANK_READY);
+  assign rot_samp_enable = regs_rot_enable && (job_open_next || ready_after) &&
       (ctx_count + COUNT_W'(issued_q) < COUNT_W'(FIFO_DEPTH - 1));
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;

@@ -28,7 +28,9 @@ module anp_rotate_chk
     input vec_t                                        rot_disp_vec,
     input logic                                        job_open_q,
     input logic                                        job_slot_match,
-    input logic                                        issued_q
+    input logic                                        issued_q,
+    input logic                                        job_end,
+    input logic                                        next_bank_q
 );
 
   default clocking cb @(posedge clk);
@@ -80,6 +82,10 @@ module anp_rotate_chk
   a_stage_enable_takes :
   assert property (rot_samp_enable && job_open_q && s_samp_tvalid && job_slot_match && !issued_q
       |-> s_samp_tready);
+
+  // the RE that ends a job lowers the stage's ready unless the next bank is READY
+  a_end_holds_stage :
+  assert property (job_end && (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
 
   a_read_spacing :
   assert property (rot_store_rd_valid |=> !rot_store_rd_valid);
