@@ -72,10 +72,15 @@ module anp_top
   // job control
   logic regs_ingest_enable;
   logic regs_rot_enable;
-  cfg_t regs_ingest_cfg;
-  logic [JOB_ID_W-1:0] regs_ingest_job_id;
-  logic ingest_regs_job_start;
-  logic [SLOT_W-1:0] ingest_regs_slot;
+  logic chan_frame_valid;
+  cfg_t regs_frame_cfg;
+  logic [JOB_ID_W-1:0] regs_frame_job_id;
+  logic frame_regs_job_start;
+  logic [SLOT_W-1:0] frame_regs_slot;
+  cfg_t frame_ingest_cfg;
+  logic [JOB_ID_W-1:0] frame_ingest_job_id;
+  logic ingest_frame_job_start;
+  logic [SLOT_W-1:0] ingest_frame_slot;
   logic ingest_regs_frame_err;
   logic rot_regs_frame_err;
   logic rot_regs_job_skip;
@@ -169,10 +174,10 @@ module anp_top
       .pslverr              (pslverr),
       .regs_ingest_enable   (regs_ingest_enable),
       .regs_rot_enable      (regs_rot_enable),
-      .regs_ingest_cfg      (regs_ingest_cfg),
-      .regs_ingest_job_id   (regs_ingest_job_id),
-      .ingest_regs_job_start(ingest_regs_job_start),
-      .ingest_regs_slot     (ingest_regs_slot),
+      .regs_ingest_cfg      (regs_frame_cfg),
+      .regs_ingest_job_id   (regs_frame_job_id),
+      .ingest_regs_job_start(frame_regs_job_start),
+      .ingest_regs_slot     (frame_regs_slot),
       .ingest_regs_frame_err(ingest_regs_frame_err),
       .rot_regs_frame_err   (rot_regs_frame_err),
       .rot_regs_job_skip    (rot_regs_job_skip),
@@ -202,6 +207,26 @@ module anp_top
       .out_data (chan_ingest_beat)
   );
 
+  // jobs start as their first beat is accepted at the port, and the ingest takes each
+  // job's configuration from this queue when that beat leaves the stage
+  assign chan_frame_valid = s_chan_tvalid && s_chan_tready;
+
+  anp_chan_ingest_frame u_chan_ingest_frame (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .port_frame_valid      (chan_frame_valid),
+      .port_frame_user       (s_chan_tuser),
+      .port_frame_last       (s_chan_tlast),
+      .regs_frame_cfg        (regs_frame_cfg),
+      .regs_frame_job_id     (regs_frame_job_id),
+      .frame_regs_job_start  (frame_regs_job_start),
+      .frame_regs_slot       (frame_regs_slot),
+      .ingest_frame_job_start(ingest_frame_job_start),
+      .ingest_frame_slot     (ingest_frame_slot),
+      .frame_ingest_cfg      (frame_ingest_cfg),
+      .frame_ingest_job_id   (frame_ingest_job_id)
+  );
+
   anp_chan_ingest u_chan_ingest (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -212,10 +237,10 @@ module anp_top
       .s_chan_tready          (ingest_chan_ready),
       .regs_ingest_enable     (regs_ingest_enable),
       .ingest_chan_enable     (ingest_chan_enable),
-      .regs_ingest_cfg        (regs_ingest_cfg),
-      .regs_ingest_job_id     (regs_ingest_job_id),
-      .ingest_regs_job_start  (ingest_regs_job_start),
-      .ingest_regs_slot       (ingest_regs_slot),
+      .regs_ingest_cfg        (frame_ingest_cfg),
+      .regs_ingest_job_id     (frame_ingest_job_id),
+      .ingest_regs_job_start  (ingest_frame_job_start),
+      .ingest_regs_slot       (ingest_frame_slot),
       .ingest_regs_frame_err  (ingest_regs_frame_err),
       .store_bank_state       (store_bank_state),
       .ingest_store_start     (ingest_store_start),
