@@ -3,11 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-cases 14 and 15. A review of the registered input stages added cases 16 to 18,
-which have no fix yet. Each row gives the failing case, its severity, the fix
-now in the design or the fix proposed, and the test or run that covers it. A
-covering test named here is declared in the test lists and runs in ``make
-test`` unless the known-issues list says otherwise.
+cases 14 and 15, and a review of the registered input stages added cases 16 to
+18. Each row gives the failing case, its severity, the fix now in the design,
+and the test or run that covers it. A covering test named here is declared in
+the test lists and runs in ``make test`` unless the known-issues list says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -96,15 +96,15 @@ test`` unless the known-issues list says otherwise.
    * - 16
      - A two-beat job (``tlast`` at beat 1 with the last-group flag) sent behind an open job is taken whole into the ``s_chan`` stage and waits there for its bank. A JOB_INFO read after both beats were taken still names the previous job (0x00020101, where the model gives 0x00030102), and a commit made then arms the waiting job, which runs with the following job's configuration (3 layers of 64-QAM at K=16 instead of 2 layers at K=4). The job that a commit arms no longer follows from the order of events at the ports, which the model and the testbench rely on
      - medium
-     - None yet. Each ``s_chan`` beat could carry a flag, set at the port, that a commit completed since the previous beat, and the register file could keep the set that was pending before that commit, so that a job takes the set that was pending when its first beat was taken at the port. Otherwise the specification has to place the commit barrier at the stage output and the testbench has to wait for JOB_INFO before each access
-     - ``top_commit_held_job`` (known failing)
+     - Jobs start at the port. A framing unit beside the ingest applies the ingest's job framing to each ``s_chan`` beat as the port accepts it and pulses the job start to the register file then, so the arm, the job id, ``CFG_TAKEN`` and JOB_INFO follow the handshake. The configuration and job id wait in a two-entry queue, one entry per staged beat, and the ingest takes them when the first beat leaves the stage. A commit after the acceptance arms the following job
+     - ``top_commit_held_job``
    * - 17
      - A repeat of the last closed slot's group while the next bank holds an earlier job that waits for its samples. The framing rules drop these beats, but the ``s_chan`` ready needs an open job or a FREE bank, so the port takes the two beats that fit in the stage and then refuses the group until the earlier job's samples have freed the bank (66 beats taken, then no transfer for 20,000 cycles). A source that finishes its channel transfer before it sends the earlier job's samples hangs. Beats dropped after beat 31 without ``tlast`` in a job's last group meet the same condition
      - low
-     - None yet. The bank term can be removed from the ``s_chan`` ready condition, because the stage depth already limits the beats of a new job that wait for a bank to two, and dropped beats would then pass at one a cycle
-     - ``top_chan_old_slot_held`` (known failing)
+     - The bank term was removed from the ``s_chan`` ready condition. The ingest takes and drops droppable beats from the stage at one a cycle, and the stage depth limits a new job's waiting beats to two
+     - ``top_chan_old_slot_held``
    * - 18
      - With 4 layers on 8 antennas, 256-QAM and K=16, a 4-RE job is followed by a job of 8 groups whose channel is still in the QR unit, and ``s_samp`` is offered every cycle. The next job's first sample is taken in the cycle after the last RE of the 4-RE job leaves the stage, because that job was open in the cycle before, and it then waits in the stage until its bank is READY. Its output leaves 437 cycles after its sample was taken, against the 200 cycles required at K=16. The interface specification says that ``s_samp`` is held while no job is open and the next bank is not READY, and does not list this wait among those of the input stage
      - medium
-     - None yet. The ``s_samp`` ready flop can be loaded with the job state after the cycle's transfers, so that it falls in the cycle in which the RE that ends a job (by count or by ``tlast``) leaves the stage unless the next bank is READY. The count and the staged beat are registers, so the ready keeps no path from the ports. A sample that closes a job by its slot number still waits in the stage
-     - ``top_latency_late_channel`` (known failing)
+     - The ``s_samp`` ready flop is loaded from the rotation unit's job state after the cycle's transfers (open job, or the READY state of the bank next after a start or skip), so it falls as the RE that ends a job by count or ``tlast`` leaves the stage. A sample that ends a job by its slot number still waits in the stage
+     - ``top_latency_late_channel`` (194 cycles at K=16)

@@ -72,12 +72,16 @@ Each input stream enters through an input stage, a small queue whose
 ``tready`` is driven by a flop. No input port has a combinational path to
 ``s_chan_tready`` or ``s_samp_tready``, and neither depends on the beat
 offered. A beat that the port accepts waits in the stage until the channel
-ingest or the rotation unit takes it. Every rule on this page that concerns an
-accepted beat (slot numbers, framing, job start and the configuration a job
-takes) applies in the cycle in which the beat leaves the stage.
+ingest or the rotation unit takes it. A job starts, takes its configuration and
+its job id in the cycle in which the port accepts its first ``s_chan`` beat,
+as set out under Jobs and configuration. Every other rule on this page that
+concerns an accepted beat (slot numbers, framing errors and the pairing of
+samples with banks) applies in the cycle in which the beat leaves the stage.
 
 ``tready`` is high in cycle t+1 exactly when the port's conditions held in
-cycle t and the stage has room after the transfers of cycle t.
+cycle t and the stage has room after the transfers of cycle t. The
+conditions are taken from registers and from the beat at the stage output, so
+neither ``tready`` depends on an input port.
 
 .. list-table::
    :header-rows: 1
@@ -88,25 +92,28 @@ cycle t and the stage has room after the transfers of cycle t.
      - Conditions in cycle t
    * - ``s_chan``
      - 2 beats
-     - ENABLE and CONFIGURED are 1, the ingest is not padding a group, and a
-       job is open on the channel side or the next bank is FREE
+     - ENABLE and CONFIGURED are 1 and the ingest is not padding a group
    * - ``s_samp``
      - 1 beat
-     - ENABLE is 1, a job is open on the sample side or the next bank is
-       READY, and the rotation unit's output queue of 6 vectors has room for
-       two more, counting a vector issued in cycle t-1
+     - ENABLE is 1, a job is open on the sample side after the transfers of
+       cycle t or the bank that is next after them is READY in cycle t, and
+       the rotation unit's output queue of 6 vectors has room for two more,
+       counting a vector issued in cycle t-1
 
 The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
 most one beat every 2 cycles, which is the rate of the rotation unit. A beat
 waits in the stage for longer than one cycle only while its unit cannot take
 it. On ``s_chan`` this happens to beats taken behind a group or job that ends
 early (``tlast`` before beat 31 or a slot change) while the pad beats are
-sent, and to the first beats of a job, at most two, taken while the previous
-job was still open, which wait until the next bank is FREE. On ``s_samp`` it
-happens while the rotation unit starts a job, discards a bank or closes a job
-with a pad RE. Because a job starts only when its first beat leaves the stage,
-software learns of the start from ``CFG_TAKEN`` or JOB_INFO, not from the
-``s_chan`` handshake.
+sent, and to the first beats of a new job, at most two, which wait until the
+next bank is FREE. The full stage then holds ``s_chan``. Beats that the
+framing rules drop leave the stage at one a cycle whatever the bank states.
+On ``s_samp`` a beat waits while the rotation unit starts a job, discards a
+bank or closes a job with a pad RE. The RE that ends a job by count or by
+``tlast`` lowers ``s_samp_tready`` in the next cycle unless the next bank is
+READY, so the first sample of a job whose channel is still in the QR unit
+waits at the source. A sample that ends a job by its slot number waits in the
+stage while the pad RE is issued.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When
@@ -422,19 +429,31 @@ LAYERS) are not checked. The group limit is checked as ``SUBCARRIERS <=
 GROUP_SIZE * GROUPS_PER_BANK``. A later shadow write never changes a pending
 or active set.
 
-A job starts when the first beat of a new job leaves the ``s_chan`` input
-stage. In that cycle, if ARMED is set, the pending set becomes the active set,
-ARMED is cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set. The
-job gets the next job id (0 for the first job after reset, then incrementing
-modulo 256), and its descriptor (active set, job id and slot number) is
-written to the bank that the job fills. Nothing after the channel ingest reads
-a configuration register. Every later unit takes the job's settings from the
-bank descriptor or from the vector context.
+A job starts in the cycle in which the ``s_chan`` port accepts its first
+beat. The framing rules of Framing and slot numbers are applied to the beats
+in the order the port accepts them to find that beat: a beat accepted while
+no job is open that does not carry the slot number of the job that closed
+last, or a beat whose slot number differs from the open job's. In the cycle
+of acceptance, if ARMED is set, the pending set becomes the active set, ARMED
+is cleared and ``CFG_TAKEN`` is set. Otherwise the job reuses the active set.
+The job gets the next job id (0 for the first job after reset, then
+incrementing modulo 256). ARMED, ``CFG_TAKEN`` and JOB_INFO show the start
+from the cycle after the handshake, so a read that completes after the beat
+was accepted sees it even while the beat waits in the stage. A commit that
+completes in the cycle of the handshake or later arms the following job.
+
+The job's configuration and job id wait with its beat and are written with
+the slot number into the descriptor of the bank that the job fills when the
+beat leaves the stage, which is later when the job waits for a FREE bank.
+Nothing after the channel ingest reads a configuration register. Every later
+unit takes the job's settings from the bank descriptor or from the vector
+context.
 
 The input stages hold ``s_chan`` while ENABLE or CONFIGURED is 0 (after reset
-until the first accepted commit) and while a new job would start and the next
-bank is not FREE, and hold ``s_samp`` while ENABLE is 0 and while no job is open
-and the next bank is not READY, as set out under Input stages. Clearing ENABLE
+until the first accepted commit) and while the stage is full, which it is
+when the first two beats of a new job wait for a FREE bank. They hold
+``s_samp`` while ENABLE is 0 and while no job is open and the next bank is not
+READY, as set out under Input stages. Clearing ENABLE
 stops both inputs at a beat boundary. The ingest and the rotation unit finish
 the work they have taken, and beats held in the input stages wait until ENABLE
 is set again.
@@ -560,7 +579,7 @@ Requests that meet
      - The bit stays set
    * - Statistics push and pop
      - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted
-   * - Job start on a bank and the rotation unit freeing it
+   * - A new job's first beat leaving the ``s_chan`` stage and the rotation unit freeing its bank
      - The ingest sees the bank FREE one cycle after the rotation unit frees it
    * - QR write and rotation read of the store
      - Cannot meet on one bank. FILL and READ never overlap on a bank

@@ -40,9 +40,3 @@ not yet run, with its reason.
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - The synthesis figures of the README predate the input stages and the split QR row RAMs
      - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints
-   * - ``top_commit_held_job`` fails
-     - A two-beat job waits in the ``s_chan`` input stage for its bank after both its beats were taken, so the JOB_INFO read and the commit that the case places after it see the job as not started. The commit then arms that job instead of the next one. The block follows the interface specification, which starts a job when its first beat leaves the stage, but the model and the testbench order a commit by the port handshake. Case 16 of the design review
-   * - ``top_chan_old_slot_held`` fails
-     - ``s_chan`` refuses a repeated group of the last closed slot until the next bank is FREE, as the ready condition of the interface specification says, while the model drops the group at once. The bank is freed only by samples that the case lists after a register read, so the testbench stops on its watchdog. Case 17 of the design review
-   * - ``top_latency_late_channel`` fails
-     - The first sample of a job whose channel is still in the QR unit is taken in the cycle after the previous job's last RE left the ``s_samp`` stage and waits there for its bank, so its output leaves 437 cycles after the sample was taken, where at most 200 are required at K=16. The block follows the one-cycle-late ready rule of the interface specification. Case 18 of the design review

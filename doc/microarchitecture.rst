@@ -33,9 +33,14 @@ Input stages
 on ``s_chan`` (an ``anp_fifo``) and one beat on ``s_samp`` (a register). Its
 ``tready`` is a flop, loaded with the unit's enable and with the room the
 stage will have after the cycle's transfers. The units derive the enable from
-their own registers. ``ingest_chan_enable`` depends on ENABLE, CONFIGURED, the
-pad state, the open job and the next bank's state. ``rot_samp_enable`` depends on ENABLE, the open job, the next bank's
-state and the occupancy of the output queue. The unit's own ready toward the
+their own registers and from the beat at the stage output.
+``ingest_chan_enable`` depends on ENABLE, CONFIGURED and the pad state only,
+so beats that the framing rules drop pass without a bank, and the stage depth
+limits a new job's beats that wait for a FREE bank to two.
+``rot_samp_enable`` depends on ENABLE, the occupancy of the output queue and
+the job state after the cycle's transfers: the open job, or the READY state of
+the bank that is next once this cycle's job start or bank skip is counted. The
+RE that ends a job therefore lowers the ready in the same cycle. The unit's own ready toward the
 stage still compares the slot number of the beat at the stage output, so the
 slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
 the rotation unit takes at most one RE every 2 cycles, and a second would only
@@ -45,11 +50,18 @@ Register file and ingest
 ------------------------
 
 ``anp_regs`` offers the configuration that a job starting in the current cycle
-takes (``regs_ingest_cfg``, the pending set when armed, else the active set)
-and its job id (``regs_ingest_job_id``). The ingest pulses
-``ingest_regs_job_start`` in the cycle it accepts a new job's first beat and
-writes the descriptor (``desc_t``) into the bank in the same cycle. The
-register file updates the active set, the arm and the job id on that pulse.
+takes (the pending set when armed, else the active set) and its job id.
+``anp_chan_ingest_frame`` watches the ``s_chan`` port and applies the ingest's
+job framing (slot numbers, beat count, ``tlast``, the last-group flag and the
+group count) to each beat as it is accepted. It pulses the register file's
+job start in the cycle a new job's first beat is accepted, and the register
+file updates the active set, the arm and the job id on that pulse. The same
+pulse pushes the configuration and job id into a queue of two entries, one
+for each beat the stage can hold. The ingest reads the head of this queue as
+``regs_ingest_cfg`` and ``regs_ingest_job_id``, pops it when the job's first
+beat leaves the stage, and writes the descriptor (``desc_t``) into the bank
+in that cycle. A bound checker requires every ingest job start to find an
+entry with its slot number.
 ``regs_ingest_enable`` is ENABLE and CONFIGURED. ``regs_rot_enable`` is
 ENABLE. Framing errors, job skips and statistics arrive as single-cycle
 pulses.
