@@ -79,7 +79,9 @@ module anp_chan_ingest_frame
   assign slot_match = (beat_slot == job_slot_q);
   assign closed_match = closed_valid_q && (beat_slot == closed_slot_q);
 
-  // the same framing rules as the ingest, applied to each beat as the port accepts it
+  // the ingest's framing rules, applied to each beat as the port accepts it. Any change to
+  // the ingest's job framing must be made here too, and the checker's slot match at every
+  // ingest job start catches a difference.
   assign switch_job = port_frame_valid && job_open_q && !slot_match;
   assign job_start = switch_job || (port_frame_valid && !job_open_q && !closed_match);
   assign in_job = port_frame_valid && job_open_q && slot_match;
