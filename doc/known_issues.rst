@@ -39,4 +39,4 @@ not yet run, with its reason.
    * - Mutant m05 survives and is marked open
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - The synthesis figures of the README predate the input stages and the split QR row RAMs
-     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints
+     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
