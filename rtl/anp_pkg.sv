@@ -57,6 +57,7 @@ package anp_pkg;
   localparam int unsigned NSE_W = 6;
   localparam int unsigned PED_W = 16;
   localparam int unsigned SYM_W = 5;
+  localparam int unsigned SYM_W_NO256 = 4;
   localparam int unsigned SLOT_IDX_W = 5;
   localparam int unsigned RANK_W = 3;
   localparam int unsigned PERM_W = 2;
@@ -230,6 +231,16 @@ package anp_pkg;
   } surv_t;
 
   localparam int unsigned SURV_W = $bits(surv_t);
+
+  // bits an axis symbol needs, odd -15..15 with 256-QAM and -7..7 without
+  function automatic int unsigned sym_width(input bit qam256);
+    return qam256 ? SYM_W : SYM_W_NO256;
+  endfunction
+
+  // survivor entry as the levels store it, the surv_t fields with narrowed symbols
+  function automatic int unsigned stored_surv_width(input bit qam256);
+    return SKEY_W + 2 * NUM_LAYERS * sym_width(qam256) + U_W;
+  endfunction
 
   // detection result of one RE
   typedef struct packed {

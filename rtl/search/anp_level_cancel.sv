@@ -1,26 +1,32 @@
 module anp_level_cancel
   import anp_pkg::*;
 #(
-    parameter int LAYER = 1
+    parameter int LAYER = 1,
+    parameter int SYMBOL_W = SYM_W
 ) (
-    input  logic                                    clk,
-    input  logic                                    lane_cancel_valid,
-    input  logic                                    lane_cancel_first,
-    input  cplx16_t     [LAYER-1:0]                 lane_cancel_r_off,
-    input  cplxz_t                                  lane_cancel_z,
-    input  logic                                    stage_valid_in,
-    input  logic                                    stage_first_in,
-    input  sym_t        [      1:0][NUM_LAYERS-1:0] stage_x_in,
-    input  logic                                    stage_valid_prod,
-    input  logic                                    stage_first_prod,
-    input  logic                                    stage_valid_sum,
-    output logic signed [  U_W-1:0]                 cancel_pe_v0     [2],
-    output logic signed [  U_W-1:0]                 cancel_pe_u_im   [2]
+    input  logic                                                    clk,
+    input  logic                                                    lane_cancel_valid,
+    input  logic                                                    lane_cancel_first,
+    input  cplx16_t     [LAYER-1:0]                                 lane_cancel_r_off,
+    input  cplxz_t                                                  lane_cancel_z,
+    input  logic                                                    stage_valid_in,
+    input  logic                                                    stage_first_in,
+    input  logic        [      1:0][NUM_LAYERS-1:0][2*SYMBOL_W-1:0] stage_x_in,
+    input  logic                                                    stage_valid_prod,
+    input  logic                                                    stage_first_prod,
+    input  logic                                                    stage_valid_sum,
+    output logic signed [  U_W-1:0]                                 cancel_pe_v0     [2],
+    output logic signed [  U_W-1:0]                                 cancel_pe_u_im   [2]
 );
 
-  localparam int PRODUCT_W = SAMPLE_W + SYM_W;
+  localparam int PRODUCT_W = SAMPLE_W + SYMBOL_W;
   localparam int PART_W = PRODUCT_W + 1;
   localparam int SUM_W = Z_W + 4;
+
+  typedef struct packed {
+    logic signed [SYMBOL_W-1:0] im;
+    logic signed [SYMBOL_W-1:0] re;
+  } symbol_t;
 
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] re_re;
@@ -39,13 +45,16 @@ module anp_level_cancel
     end
   endfunction
 
-  cplx16_t     [ LAYER-1:0] r_off_in;
-  cplxz_t                   z_in;
-  cplxz_t                   z_prod;
-  cplxz_t                   z_sum;
-  product_t                 prod     [2][LAYER];
-  logic signed [PART_W-1:0] part_re  [2][LAYER];
-  logic signed [PART_W-1:0] part_im  [2][LAYER];
+  symbol_t     [       1:0][NUM_LAYERS-1:0] x_in;
+  cplx16_t     [ LAYER-1:0]                 r_off_in;
+  cplxz_t                                   z_in;
+  cplxz_t                                   z_prod;
+  cplxz_t                                   z_sum;
+  product_t                                 prod     [2][LAYER];
+  logic signed [PART_W-1:0]                 part_re  [2][LAYER];
+  logic signed [PART_W-1:0]                 part_im  [2][LAYER];
+
+  assign x_in = stage_x_in;
 
   // context of the vector at each stage
   always_ff @(posedge clk) begin
@@ -72,10 +81,10 @@ module anp_level_cancel
     if (stage_valid_in) begin
       for (int side = 0; side < 2; side++) begin
         for (int column = 0; column < LAYER; column++) begin
-          prod[side][column].re_re <= r_off_in[column].re * stage_x_in[side][column].re;
-          prod[side][column].im_im <= r_off_in[column].im * stage_x_in[side][column].im;
-          prod[side][column].re_im <= r_off_in[column].re * stage_x_in[side][column].im;
-          prod[side][column].im_re <= r_off_in[column].im * stage_x_in[side][column].re;
+          prod[side][column].re_re <= r_off_in[column].re * x_in[side][column].re;
+          prod[side][column].im_im <= r_off_in[column].im * x_in[side][column].im;
+          prod[side][column].re_im <= r_off_in[column].re * x_in[side][column].im;
+          prod[side][column].im_re <= r_off_in[column].im * x_in[side][column].re;
         end
       end
     end

@@ -3,6 +3,7 @@ module anp_level_pe
 #(
     parameter int LEVEL = 0,
     parameter int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW,
+    parameter bit QAM256 = QAM256_DEF,
     localparam int LAYER = LEVEL / 2,
     localparam bit REAL_AXIS = (LEVEL % 2) == 0,
     localparam bit CANCEL = REAL_AXIS && (LEVEL > 1),
@@ -37,23 +38,40 @@ module anp_level_pe
   // widths
   localparam int PAIR_W = SLOT_IDX_W - 1;
   localparam int W_W = U_W + R_W + 1;
-  localparam int THRESHOLD_W = RHO_W + 4;
-  localparam int STEP_W = R_W + 4;
+  localparam int POINTS = QAM256 ? 16 : 8;
+  localparam int POINT_W = $clog2(POINTS);
+  localparam int COUNT_W = POINT_W + 1;
+  localparam int RANKS_W = RANK_W + 1;
+  localparam int SYMBOL_W = sym_width(QAM256);
+  localparam int THRESHOLD_W = RHO_W + POINT_W;
+  localparam int STEP_W = R_W + POINT_W;
   localparam int E_W = U_W + 1;
   localparam int SQUARE_W = 2 * E_W;
-  localparam int BIAS_W = BETA_W + 8;
+  localparam int BIAS_W = BETA_W + 2 * POINT_W;
   localparam int DELTA_W = SQUARE_W + 1;
-  localparam int POINTS = 16;
   localparam int MAGNITUDES = POINTS / 2;
+  localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
   localparam int GRID = 2 * POINTS - 1;
   localparam int CAP = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
+
+  // symbols are held at the width of the build and widened at the output
+  typedef struct packed {
+    logic signed [SYMBOL_W-1:0] im;
+    logic signed [SYMBOL_W-1:0] re;
+  } symbol_t;
 
   typedef struct packed {
     logic invalid;
     logic [PED_W-1:0] ped;
-    sym_t [NUM_LAYERS-1:0] x;
+    symbol_t [NUM_LAYERS-1:0] x;
     logic signed [U_W-1:0] u_im;
   } parent_t;
+
+  typedef struct packed {
+    skey_t key;
+    symbol_t [NUM_LAYERS-1:0] x;
+    logic signed [U_W-1:0] u_im;
+  } child_t;
 
   typedef struct packed {
     logic used;
@@ -64,18 +82,35 @@ module anp_level_pe
     logic [RHO_W-1:0] rho;
   } params_t;
 
+  function automatic symbol_t [NUM_LAYERS-1:0] narrow_symbols(input sym_t [NUM_LAYERS-1:0] x);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      narrow_symbols[layer].re = SYMBOL_W'(x[layer].re);
+      narrow_symbols[layer].im = SYMBOL_W'(x[layer].im);
+    end
+  endfunction
+
+  function automatic surv_t widen_child(input child_t child);
+    widen_child.key = child.key;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      widen_child.pay.x[layer].re = SYM_W'(child.x[layer].re);
+      widen_child.pay.x[layer].im = SYM_W'(child.x[layer].im);
+    end
+    widen_child.pay.u_im = child.u_im;
+  endfunction
+
   // point index of a child rank in the zigzag order, local to the constellation
-  function automatic logic [3:0] rank_point(input logic [3:0] nearest, input logic up,
-                                            input logic [3:0] top, input int rank);
-    logic [4:0] above_count;
-    logic [4:0] below_count;
-    logic [4:0] first_side;
-    logic [4:0] second_side;
-    logic [4:0] shortest;
-    logic [3:0] magnitude;
-    logic [4:0] rank_value;
-    logic       toward_up;
-    rank_value  = 5'(rank);
+  function automatic logic [POINT_W-1:0] rank_point(input logic [POINT_W-1:0] nearest,
+                                                    input logic up, input logic [POINT_W-1:0] top,
+                                                    input int rank);
+    logic [COUNT_W-1:0] above_count;
+    logic [COUNT_W-1:0] below_count;
+    logic [COUNT_W-1:0] first_side;
+    logic [COUNT_W-1:0] second_side;
+    logic [COUNT_W-1:0] shortest;
+    logic [POINT_W-1:0] magnitude;
+    logic [COUNT_W-1:0] rank_value;
+    logic               toward_up;
+    rank_value  = COUNT_W'(rank);
     above_count = {1'b0, top} - {1'b0, nearest};
     below_count = {1'b0, nearest};
     first_side  = up ? above_count : below_count;
@@ -85,35 +120,46 @@ module anp_level_pe
       magnitude = '0;
       toward_up = up;
     end else if ({1'b0, rank_value} <= {shortest, 1'b0}) begin
-      magnitude = 4'((rank + 1) / 2);
+      magnitude = POINT_W'((rank + 1) / 2);
       toward_up = (rank % 2 == 1) ? up : !up;
     end else if (first_side < second_side) begin
-      magnitude = 4'(rank_value - first_side);
+      magnitude = POINT_W'(rank_value - first_side);
       toward_up = !up;
     end else begin
-      magnitude = 4'(rank_value - second_side);
+      magnitude = POINT_W'(rank_value - second_side);
       toward_up = up;
     end
     rank_point = toward_up ? nearest + magnitude : nearest - magnitude;
   endfunction
 
-  // last point index of the axis, P - 1
-  function automatic logic [3:0] axis_top(input mod_e modulation);
-    axis_top = 4'(axis_points(modulation) - 5'd1);
+  // points per axis on the grid
+  // an 8-point grid takes a 256-QAM layer as 64-QAM, which keeps the indices in range for a
+  // layer that the commit check should have refused
+  function automatic logic [COUNT_W-1:0] grid_points(input mod_e modulation);
+    if (QAM256 || modulation != MOD_QAM256) begin
+      grid_points = COUNT_W'(axis_points(modulation));
+    end else begin
+      grid_points = COUNT_W'(POINTS);
+    end
   endfunction
 
-  // grid index of local point 0, (15 - S) / 2
-  function automatic logic [3:0] axis_offset(input mod_e modulation);
-    axis_offset = 4'((5'd16 - axis_points(modulation)) >> 1);
+  // last point index of the axis, P - 1
+  function automatic logic [POINT_W-1:0] axis_top(input mod_e modulation);
+    axis_top = POINT_W'(grid_points(modulation) - COUNT_W'(1));
+  endfunction
+
+  // grid index of local point 0, (POINTS - P) / 2
+  function automatic logic [POINT_W-1:0] axis_offset(input mod_e modulation);
+    axis_offset = POINT_W'((COUNT_W'(POINTS) - grid_points(modulation)) >> 1);
   endfunction
 
   // valid ranks, min(cap, P)
-  function automatic logic [3:0] rank_count(input mod_e modulation, input logic narrow);
-    logic [4:0] points;
-    logic [4:0] cap;
-    points = axis_points(modulation);
-    cap = (LEVEL == 2 && narrow) ? 5'(CAP_NARROW) : 5'(CAP);
-    rank_count = 4'((points < cap) ? points : cap);
+  function automatic logic [RANKS_W-1:0] rank_count(input mod_e modulation, input logic narrow);
+    logic [COUNT_W-1:0] points;
+    logic [COUNT_W-1:0] cap;
+    points = grid_points(modulation);
+    cap = (LEVEL == 2 && narrow) ? COUNT_W'(CAP_NARROW) : COUNT_W'(CAP);
+    rank_count = RANKS_W'((points < cap) ? points : cap);
   endfunction
 
   // control pipeline
@@ -143,7 +189,7 @@ module anp_level_pe
         stage_parent[0][side] <= '{
             invalid: lane_pe_parent[side].key.invalid,
             ped: lane_pe_parent[side].key.ped,
-            x: lane_pe_parent[side].pay.x,
+            x: narrow_symbols(lane_pe_parent[side].pay.x),
             u_im: lane_pe_parent[side].pay.u_im
         };
       end
@@ -196,13 +242,14 @@ module anp_level_pe
   logic signed [U_W-1:0] axis_u_im[2];
 
   if (CANCEL) begin : g_cancel
-    sym_t [1:0][NUM_LAYERS-1:0] parent_x;
+    symbol_t [1:0][NUM_LAYERS-1:0] parent_x;
 
     assign parent_x[0] = stage_parent[0][0].x;
     assign parent_x[1] = stage_parent[0][1].x;
 
     anp_level_cancel #(
-        .LAYER(LAYER)
+        .LAYER   (LAYER),
+        .SYMBOL_W(SYMBOL_W)
     ) u_cancel (
         .clk              (clk),
         .lane_cancel_valid(lane_pe_valid),
@@ -283,7 +330,7 @@ module anp_level_pe
   mod_e                          grid_modulation;
   logic        [THRESHOLD_W-1:0] grid_threshold  [    POINTS];
 
-  // rho * t for t = 0..15, even t from a shifted odd multiple
+  // rho * t for t = 0..POINTS-1, even t from a shifted odd multiple
   assign grid_threshold[0] = '0;
   for (genvar t = 1; t < POINTS; t++) begin : g_threshold
     localparam int SHIFT = (t % 8 == 0) ? 3 : (t % 4 == 0) ? 2 : (t % 2 == 0) ? 1 : 0;
@@ -328,7 +375,7 @@ module anp_level_pe
         MOD_QPSK:  grid_beta_top <= mul_beta * BIAS_W'(1);
         MOD_QAM16: grid_beta_top <= mul_beta * BIAS_W'(9);
         MOD_QAM64: grid_beta_top <= mul_beta * BIAS_W'(49);
-        default:   grid_beta_top <= mul_beta * BIAS_W'(225);
+        default:   grid_beta_top <= mul_beta * BIAS_W'(TOP_SQUARE);
       endcase
       grid_used       <= mul_used;
       grid_narrow     <= mul_narrow;
@@ -337,54 +384,55 @@ module anp_level_pe
   end
 
   // nearest point, side and child order
-  logic                     select_valid       [         2] [CHILDREN];
-  logic        [       3:0] select_point       [         2] [CHILDREN];
-  logic signed [   E_W-1:0] select_error       [         2] [CHILDREN];
-  logic signed [   U_W-1:0] select_u_im        [         2];
-  logic        [BIAS_W-1:0] select_bias        [MAGNITUDES];
-  logic                     select_used;
-  logic        [POINTS-1:0] grid_boundary_mask;
-  logic        [       3:0] grid_top;
-  logic        [       3:0] grid_offset;
-  logic        [       3:0] grid_ranks;
+  logic                      select_valid       [         2] [CHILDREN];
+  logic        [POINT_W-1:0] select_point       [         2] [CHILDREN];
+  logic signed [    E_W-1:0] select_error       [         2] [CHILDREN];
+  logic signed [    U_W-1:0] select_u_im        [         2];
+  logic        [ BIAS_W-1:0] select_bias        [MAGNITUDES];
+  logic                      select_used;
+  logic        [ POINTS-1:0] grid_boundary_mask;
+  logic        [POINT_W-1:0] grid_top;
+  logic        [        3:0] grid_offset;
+  logic        [RANKS_W-1:0] grid_ranks;
 
+  // the offset keeps 4 bits in every build, the top one is zero on an 8-point grid
   assign grid_top = axis_top(grid_modulation);
-  assign grid_offset = axis_offset(grid_modulation);
+  assign grid_offset = 4'(axis_offset(grid_modulation));
   assign grid_ranks = rank_count(grid_modulation, grid_narrow);
 
-  // boundary b lies between grid points b-1 and b, threshold t = 2b - 16
+  // boundary b lies between grid points b-1 and b, threshold t = 2b - POINTS
   always_comb begin
     grid_boundary_mask = '0;
     for (int boundary = 1; boundary < POINTS; boundary++) begin
       grid_boundary_mask[boundary] = (4'(boundary) > grid_offset)
-          && (5'(boundary) <= {1'b0, grid_offset} + {1'b0, grid_top});
+          && (5'(boundary) <= 5'(grid_offset) + 5'(grid_top));
     end
   end
 
   for (genvar side = 0; side < 2; side++) begin : g_select
-    logic [3:0] nearest;
-    logic [3:0] nearest_point;
-    logic       up;
+    logic [POINT_W-1:0] nearest;
+    logic [POINT_W-1:0] nearest_point;
+    logic               up;
 
     always_comb begin
       nearest = '0;
       for (int boundary = 1; boundary < POINTS; boundary++) begin
-        nearest += 4'(grid_boundary_mask[boundary] && grid_above[side][2*boundary-1]);
+        nearest += POINT_W'(grid_boundary_mask[boundary] && grid_above[side][2*boundary-1]);
       end
     end
 
-    assign nearest_point = grid_offset + nearest;
+    assign nearest_point = POINT_W'(grid_offset) + nearest;
     assign up = grid_above[side][{nearest_point, 1'b0}];
 
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
-      logic [3:0] point;
+      logic [POINT_W-1:0] point;
 
-      assign point = grid_offset + rank_point(nearest, up, grid_top, rank);
+      assign point = POINT_W'(grid_offset) + rank_point(nearest, up, grid_top, rank);
 
       always_ff @(posedge clk) begin
         if (stage_valid[GRID_STAGE]) begin
           select_valid[side][rank] <= !stage_parent[GRID_STAGE][side].invalid
-              && (4'(rank) < grid_ranks);
+              && (RANKS_W'(rank) < grid_ranks);
           select_point[side][rank] <= point;
           select_error[side][rank] <= grid_error[side][point];
         end
@@ -409,7 +457,7 @@ module anp_level_pe
 
   // squared error and bias of each child
   logic                       square_valid[2] [CHILDREN];
-  logic        [         3:0] square_point[2] [CHILDREN];
+  logic        [ POINT_W-1:0] square_point[2] [CHILDREN];
   logic        [SQUARE_W-1:0] square_error[2] [CHILDREN];
   logic        [  BIAS_W-1:0] square_bias [2] [CHILDREN];
   logic signed [     U_W-1:0] square_u_im [2];
@@ -419,12 +467,14 @@ module anp_level_pe
     if (stage_valid[SELECT_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
         for (int rank = 0; rank < CHILDREN; rank++) begin
-          logic [3:0] point;
+          logic [POINT_W-1:0] point;
+          logic [POINT_W-2:0] magnitude;
           point = select_point[side][rank];
+          magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
           square_valid[side][rank] <= select_valid[side][rank];
           square_point[side][rank] <= point;
           square_error[side][rank] <= select_error[side][rank] * select_error[side][rank];
-          square_bias[side][rank]  <= select_bias[point[3]?point[2:0] : ~point[2:0]];
+          square_bias[side][rank]  <= select_bias[magnitude];
         end
         square_u_im[side] <= select_u_im[side];
       end
@@ -438,7 +488,8 @@ module anp_level_pe
   end
 
   // path metric and child entries
-  surv_t [2*CHILDREN-1:0] out_block;
+  child_t [2*CHILDREN-1:0] out_block;
+  child_t [2*CHILDREN-1:0] out_held;
 
   for (genvar side = 0; side < 2; side++) begin : g_out
     parent_t                  parent;
@@ -450,21 +501,23 @@ module anp_level_pe
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
       // the low PED_SHIFT bits of delta fall below the PED unit
       /* verilator lint_off UNUSEDSIGNAL */
-      logic  [   DELTA_W-1:0] delta;
+      logic    [   DELTA_W-1:0] delta;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic  [     PED_W-1:0] increment;
-      logic  [       PED_W:0] sum;
-      logic  [     PED_W-1:0] ped;
-      logic  [     SYM_W-1:0] symbol;
-      sym_t  [NUM_LAYERS-1:0] x;
-      surv_t                  child;
+      logic    [     PED_W-1:0] increment;
+      logic    [       PED_W:0] sum;
+      logic    [     PED_W-1:0] ped;
+      logic    [  SYMBOL_W-1:0] symbol;
+      symbol_t [NUM_LAYERS-1:0] x;
+      child_t                   child;
 
       assign delta = DELTA_W'(square_error[side][rank]) + DELTA_W'(square_bias[side][rank]);
       assign increment = (|delta[DELTA_W-1:PED_SHIFT+PED_W]) ? PED_MAX
           : delta[PED_SHIFT+PED_W-1:PED_SHIFT];
       assign sum = {1'b0, parent.ped} + {1'b0, increment};
       assign ped = sum[PED_W] ? PED_MAX : sum[PED_W-1:0];
-      assign symbol = {~square_point[side][rank][3], square_point[side][rank][2:0], 1'b1};
+      assign symbol = {
+        ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1
+      };
 
       always_comb begin
         x = parent.x;
@@ -482,13 +535,13 @@ module anp_level_pe
         if (!square_used) begin
           child.key.invalid = parent.invalid || (rank != 0);
           child.key.ped     = child.key.invalid ? PED_MAX : parent.ped;
-          child.pay.x       = parent.x;
-          child.pay.u_im    = parent.u_im;
+          child.x           = parent.x;
+          child.u_im        = parent.u_im;
         end else begin
           child.key.invalid = !square_valid[side][rank];
           child.key.ped     = square_valid[side][rank] ? ped : PED_MAX;
-          child.pay.x       = x;
-          child.pay.u_im    = square_u_im[side];
+          child.x           = x;
+          child.u_im        = square_u_im[side];
         end
       end
 
@@ -498,8 +551,12 @@ module anp_level_pe
 
   always_ff @(posedge clk) begin
     if (stage_valid[SQUARE_STAGE]) begin
-      pe_sort_block <= out_block;
+      out_held <= out_block;
     end
+  end
+
+  for (genvar column = 0; column < 2 * CHILDREN; column++) begin : g_widen
+    assign pe_sort_block[column] = widen_child(out_held[column]);
   end
 
   assign pe_sort_valid = stage_valid[OUT_STAGE];

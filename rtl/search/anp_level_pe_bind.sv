@@ -1,10 +1,13 @@
 bind anp_level_pe anp_level_pe_chk #(
     .CHILDREN(CHILDREN),
-    .LATENCY (LATENCY)
+    .LATENCY (LATENCY),
+    .QAM256  (QAM256)
 ) u_level_pe_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .lane_pe_valid (lane_pe_valid),
+    .lane_pe_first (lane_pe_first),
+    .lane_pe_ctx   (lane_pe_ctx),
     .lane_pe_parent(lane_pe_parent),
     .pe_sort_valid (pe_sort_valid),
     .pe_sort_first (pe_sort_first),

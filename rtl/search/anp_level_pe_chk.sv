@@ -2,17 +2,20 @@ module anp_level_pe_chk
   import anp_pkg::*;
 #(
     parameter int CHILDREN = CAP_LOW,
-    parameter int LATENCY  = 6
+    parameter int LATENCY  = 6,
+    parameter bit QAM256   = QAM256_DEF
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   lane_pe_valid,
-    input surv_t [           1:0] lane_pe_parent,
-    input logic                   pe_sort_valid,
-    input logic                   pe_sort_first,
-    input logic                   pe_sort_last,
-    input logic  [       K_W-1:0] pe_sort_k,
-    input surv_t [2*CHILDREN-1:0] pe_sort_block
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      lane_pe_valid,
+    input logic                      lane_pe_first,
+    input lvl_ctx_t                  lane_pe_ctx,
+    input surv_t    [           1:0] lane_pe_parent,
+    input logic                      pe_sort_valid,
+    input logic                      pe_sort_first,
+    input logic                      pe_sort_last,
+    input logic     [       K_W-1:0] pe_sort_k,
+    input surv_t    [2*CHILDREN-1:0] pe_sort_block
 );
 
   // parents delayed to line up with their children
@@ -46,6 +49,14 @@ module anp_level_pe_chk
 
   // disable iff samples the reset as a plain condition, which is intended
   /* verilator lint_off SYNCASYNCNET */
+
+  // the grid of a build without 256-QAM has no room for its points
+  if (!QAM256) begin : g_no_qam256
+    a_no_qam256 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_pe_valid && lane_pe_first && lane_pe_ctx.used
+        |-> lane_pe_ctx.modulation != MOD_QAM256);
+  end
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid));
