@@ -281,7 +281,8 @@ module anp_top
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     anp_search_lane #(
-        .KMAX(KMAX)
+        .KMAX  (KMAX),
+        .QAM256(QAM256)
     ) u_search_lane (
         .clk            (clk),
         .rst_n          (rst_sync_n),

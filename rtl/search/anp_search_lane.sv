@@ -1,7 +1,8 @@
 module anp_search_lane
   import anp_pkg::*;
 #(
-    parameter int KMAX = KMAX_DEF
+    parameter int KMAX   = KMAX_DEF,
+    parameter bit QAM256 = QAM256_DEF
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -18,6 +19,38 @@ module anp_search_lane
 
   localparam int COUNT_W = 7;
   localparam int WAIT_W = K_W;
+  localparam int SYMBOL_W = sym_width(QAM256);
+  localparam int STORED_W = stored_surv_width(QAM256);
+
+  // sorters hold survivors with the symbols of the build
+  typedef struct packed {
+    logic signed [SYMBOL_W-1:0] im;
+    logic signed [SYMBOL_W-1:0] re;
+  } symbol_t;
+
+  typedef struct packed {
+    skey_t key;
+    symbol_t [NUM_LAYERS-1:0] x;
+    logic signed [U_W-1:0] u_im;
+  } stored_t;
+
+  function automatic stored_t narrow_entry(input surv_t entry);
+    narrow_entry.key = entry.key;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      narrow_entry.x[layer].re = SYMBOL_W'(entry.pay.x[layer].re);
+      narrow_entry.x[layer].im = SYMBOL_W'(entry.pay.x[layer].im);
+    end
+    narrow_entry.u_im = entry.pay.u_im;
+  endfunction
+
+  function automatic surv_t widen_entry(input stored_t entry);
+    widen_entry.key = entry.key;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      widen_entry.pay.x[layer].re = SYM_W'(entry.x[layer].re);
+      widen_entry.pay.x[layer].im = SYM_W'(entry.x[layer].im);
+    end
+    widen_entry.pay.u_im = entry.u_im;
+  endfunction
 
   // context record, fields used first in the least significant bits
   typedef struct packed {
@@ -288,13 +321,16 @@ module anp_search_lane
     logic                      pe_sort_last;
     logic     [       K_W-1:0] pe_sort_k;
     surv_t    [2*CHILDREN-1:0] pe_sort_block;
+    stored_t  [2*CHILDREN-1:0] pe_sort_stored;
+    stored_t  [           1:0] sort_lane_stored;
     lvl_ctx_t                  lane_pe_ctx;
 
     assign lane_pe_ctx = level_slice(level_record[level], level / 2);
 
     anp_level_pe #(
         .LEVEL   (level),
-        .CHILDREN(CHILDREN)
+        .CHILDREN(CHILDREN),
+        .QAM256  (QAM256)
     ) u_level_pe (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -311,13 +347,17 @@ module anp_search_lane
         .pe_sort_block (pe_sort_block)
     );
 
+    for (genvar column = 0; column < 2 * CHILDREN; column++) begin : g_narrow
+      assign pe_sort_stored[column] = narrow_entry(pe_sort_block[column]);
+    end
+
     // k rides in the sorter's user field
     anp_survivor_sorter #(
         .CHILDREN(CHILDREN),
         .KMAX    (KMAX),
         .K_W     (K_W),
         .KEY_W   (SKEY_W),
-        .ENTRY_W (SURV_W),
+        .ENTRY_W (STORED_W),
         .USER_W  (K_W)
     ) u_survivor_sorter (
         .clk           (clk),
@@ -327,13 +367,16 @@ module anp_search_lane
         .pe_sort_last  (pe_sort_last),
         .pe_sort_k     (pe_sort_k),
         .pe_sort_user  (pe_sort_k),
-        .pe_sort_block (pe_sort_block),
+        .pe_sort_block (pe_sort_stored),
         .sort_out_valid(level_valid[level+1]),
         .sort_out_first(level_first[level+1]),
         .sort_out_last (level_last[level+1]),
         .sort_out_user (level_k[level+1]),
-        .sort_out_entry(level_parent[level+1])
+        .sort_out_entry(sort_lane_stored)
     );
+
+    assign level_parent[level+1][0] = widen_entry(sort_lane_stored[0]);
+    assign level_parent[level+1][1] = widen_entry(sort_lane_stored[1]);
   end
 
   // final list
