@@ -26,3 +26,10 @@ sorter_kmax4.top      := tb_survivor_sorter
 sorter_kmax4.seed     := 4
 sorter_kmax4.params   := CHILDREN=4 KMAX=4
 sorter_kmax4.plusargs := +seed=4
+
+TESTS += sorter_c4_no_qam256
+sorter_c4_no_qam256.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c4_no_qam256.top      := tb_survivor_sorter
+sorter_c4_no_qam256.seed     := 5
+sorter_c4_no_qam256.params   := CHILDREN=4 KMAX=32 QAM256=0
+sorter_c4_no_qam256.plusargs := +seed=5

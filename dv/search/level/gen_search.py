@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import anp_model as model  # noqa: E402
 
 KMAX = 32
+BUILD_KEYS = {'QAM256': 'qam256'}
 PED_MAX = 0xFFFF
 U_MAX = (1 << 21) - 1
 
@@ -82,6 +83,11 @@ def pack_vec(ctx, z_det):
 
 
 # random contexts
+
+def used_modulation(rng):
+    """A modulation the build accepts at commit, 256-QAM only where it is built."""
+    return rng.randrange(4 if model.DEFAULT_BUILD['qam256'] else 3)
+
 
 def odd(rng, modulation):
     s_max = model.AXIS_POINTS[modulation] - 1
@@ -173,7 +179,7 @@ def pe_vectors(rng, level, count):
         if kind == 0:
             modulation = [0, 0, 0, 0]
         else:
-            modulation = [rng.randrange(4) for _ in range(4)]
+            modulation = [used_modulation(rng) for _ in range(4)]
         if level >= 2 and kind == 7:
             layers = rng.randrange(1, j + 1)
         else:
@@ -268,7 +274,7 @@ def generate_lane(args):
             layers, modulation = 4, [0, 0, 0, 0]
         else:
             layers = rng.choice([1, 2, 3, 4, 4])
-            modulation = [rng.randrange(4) for _ in range(4)]
+            modulation = [used_modulation(rng) for _ in range(4)]
             if index % 5 == 0:
                 modulation = [modulation[0]] * 4
         ctx = make_ctx(rng, layers, k, modulation,
@@ -303,7 +309,14 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--vectors', type=int, default=200)
     parser.add_argument('--out', required=True)
+    parser.add_argument('--build', action='append', default=[], metavar='NAME=VALUE',
+                        help='build parameter as in the testbench')
     args = parser.parse_args()
+    for item in args.build:
+        name, _, value = item.partition('=')
+        if name not in BUILD_KEYS:
+            parser.error('unknown build parameter %s' % name)
+        model.DEFAULT_BUILD[BUILD_KEYS[name]] = int(value)
     if args.unit == 'pe':
         generate_pe(args)
     else:

@@ -1,5 +1,6 @@
 module tb_level_pe #(
-    parameter int LEVEL = 0
+    parameter int LEVEL  = 0,
+    parameter bit QAM256 = 1'b1
 );
   import anp_pkg::*;
 
@@ -24,7 +25,8 @@ module tb_level_pe #(
 
   anp_level_pe #(
       .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN)
+      .CHILDREN(CHILDREN),
+      .QAM256  (QAM256)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,5 +1,6 @@
 module tb_search_lane #(
-    parameter int KMAX = 32
+    parameter int KMAX   = 32,
+    parameter bit QAM256 = 1'b1
 );
   import anp_pkg::*;
 
@@ -19,7 +20,8 @@ module tb_search_lane #(
   lctx_t       lane_llr_ctx;
 
   anp_search_lane #(
-      .KMAX(KMAX)
+      .KMAX  (KMAX),
+      .QAM256(QAM256)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -71,3 +71,33 @@ search_lane_s22.top      := tb_search_lane
 search_lane_s22.seed     := 22
 search_lane_s22.params   := KMAX=32
 search_lane_s22.gen      := python3 dv/search/level/gen_search.py lane --seed 22 --vectors 400 --out $(TEST_DIR)
+
+# the same units in the build without 256-QAM
+
+TESTS += search_pe_l0_no_qam256
+search_pe_l0_no_qam256.f        := dv/search/level/tb_level_pe.f
+search_pe_l0_no_qam256.top      := tb_level_pe
+search_pe_l0_no_qam256.seed     := 31
+search_pe_l0_no_qam256.params   := LEVEL=0 QAM256=0
+search_pe_l0_no_qam256.gen      := python3 dv/search/level/gen_search.py pe --level 0 --seed 31 --vectors 300 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_pe_l2_no_qam256
+search_pe_l2_no_qam256.f        := dv/search/level/tb_level_pe.f
+search_pe_l2_no_qam256.top      := tb_level_pe
+search_pe_l2_no_qam256.seed     := 33
+search_pe_l2_no_qam256.params   := LEVEL=2 QAM256=0
+search_pe_l2_no_qam256.gen      := python3 dv/search/level/gen_search.py pe --level 2 --seed 33 --vectors 300 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_pe_l3_no_qam256
+search_pe_l3_no_qam256.f        := dv/search/level/tb_level_pe.f
+search_pe_l3_no_qam256.top      := tb_level_pe
+search_pe_l3_no_qam256.seed     := 34
+search_pe_l3_no_qam256.params   := LEVEL=3 QAM256=0
+search_pe_l3_no_qam256.gen      := python3 dv/search/level/gen_search.py pe --level 3 --seed 34 --vectors 300 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_lane_no_qam256
+search_lane_no_qam256.f        := dv/search/level/tb_search_lane.f
+search_lane_no_qam256.top      := tb_search_lane
+search_lane_no_qam256.seed     := 35
+search_lane_no_qam256.params   := KMAX=32 QAM256=0
+search_lane_no_qam256.gen      := python3 dv/search/level/gen_search.py lane --seed 35 --vectors 400 --build QAM256=0 --out $(TEST_DIR)
