@@ -86,7 +86,7 @@ Build parameters
    * - ``QAM256``
      - 1
      - 0, 1
-     - 0 refuses 256-QAM at commit
+     - 0 refuses 256-QAM at commit and sizes the search for 64-QAM
    * - ``KMAX``
      - 32
      - 2 to 32, a power of two

@@ -95,6 +95,21 @@ final list. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
 each parent's children sorted by key, with the parent slot and child rank
 filled in. Levels 0 and 1 have 8 children a parent, the others 4.
 
+The build without 256-QAM (``QAM256`` = 0) sizes the search for 64-QAM.
+Symbols are odd values from -7 to 7 and take 4 bits an axis instead of 5.
+The elements, the cancellation products and the sorters hold them at that
+width, and the element and the lane sign-extend them to ``surv_t`` wherever an
+entry leaves a unit, so the types between units are the same in every build.
+The element's axis grid has 8 points instead of 16, with 15 thresholds and 8
+errors a parent instead of 31 and 16, and its threshold, step and bias tables
+hold the odd magnitudes 1 to 7. The sort key keeps its width, because 64-QAM
+still fills the 8 child ranks of levels 0 and 1. A 256-QAM layer is refused at
+commit in that build, and an element that meets one takes it as 64-QAM.
+Synthesized on its own with the libraries and constraints of ``make synth``
+(the parameter given to the synthesis tool by hand, because the target takes
+none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
+against 752,184 and 125,415 in the default build.
+
 LLR generator and packer
 ------------------------
 

@@ -41,6 +41,9 @@ survivor sorter, the hardest units, have their own testbenches. The QR test
 checks 548 groups bit for bit against the model and measures the initiation
 interval. The sorter test runs every K from 1 to KMAX against an independent
 sort in the testbench, with ties at the saturated PED and invalid entries.
+Three level element tests, a search lane test and a sorter test also run on
+the build without 256-QAM, with used layers drawn from the modulations that
+build accepts.
 
 Top-level tests
 ---------------
