@@ -34,3 +34,5 @@ not yet run, with its reason.
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
      - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
+   * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
+     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), and the default lane misses by 7 ps on another path, so the miss is believed to come from the synthesis tool's timing of the whole lane. It is not explained yet, and the full design without 256-QAM has not been synthesized
