@@ -35,4 +35,4 @@ not yet run, with its reason.
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
      - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
-     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), and the default lane misses by 7 ps on another path, so the miss is believed to come from the synthesis tool's timing of the whole lane. It is not explained yet, and the full design without 256-QAM has not been synthesized
+     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet, and the full design without 256-QAM has not been synthesized
