@@ -4,7 +4,7 @@ NPROC := $(shell nproc)
 TOP ?= anp_top
 DESIGN_LIST ?= $(BUILD)/anp.f
 CHECKER_LIST ?= $(BUILD)/anp_chk.f
-LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0
+LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 LLR_W=4
 
 # simulation of one test, see tools/run_test.sh
 run_test = TEST_NAME='$(1)' TEST_DIR='$(BUILD)/test/$(1)' TEST_LIST='$($(1).f)' \
@@ -59,18 +59,25 @@ ASAP7_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
 ASAP7_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_DIR := $(BUILD)/synth
+
+# one build a run, named by its parameter overrides (default, NUM_LANES=1, ...)
+SYNTH_BUILD ?= default
+SYNTH_THREADS ?= $(NPROC)
+synth_space := $(subst ,, )
+SYNTH_NAME := $(if $(filter anp_top,$(TOP)),,$(TOP)-)$(subst =,_,$(subst $(synth_space),-,$(strip $(SYNTH_BUILD))))
+SYNTH_PARAMS := $(if $(filter default,$(SYNTH_BUILD)),,$(addprefix -G ,$(SYNTH_BUILD)))
+SYNTH_DIR := $(BUILD)/synth/$(SYNTH_NAME)
 
 # the standard cells go first, because the first library sets the time unit (ps)
 .PHONY: synth
 synth: $(DESIGN_LIST)
 	@$(need_top)
 	@mkdir -p $(SYNTH_DIR)
-	gatesyn --top $(TOP) \
+	gatesyn --top $(TOP) $(SYNTH_PARAMS) \
 	  $(foreach lib,$(ASAP7_LIBS),--lib $(lib)) \
 	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
 	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
-	  --sdc syn/anp.sdc --same-polarity --threads $(NPROC) -D ANP_SYNTH_MACROS \
+	  --sdc syn/anp.sdc --same-polarity --threads $(SYNTH_THREADS) -D ANP_SYNTH_MACROS \
 	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/cells.txt \
 	  -o $(SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
