@@ -231,18 +231,28 @@ package anp_pkg;
 
   localparam int unsigned SURV_W = $bits(surv_t);
 
-  // detection result of one RE
+  // detection result of one RE, whose llrs travel beside it at the build's LLR_W
+  localparam int unsigned CLIP_COUNT_W = 6;
+
   typedef struct packed {
-    logic [NUM_BITS-1:0][LLR_W_DEF-1:0] llr;
     logic [NUM_BITS-1:0] hard;
     logic [JOB_ID_W-1:0] job_id;
     logic ped_sat;
-    logic [5:0] clip_count;
+    logic [CLIP_COUNT_W-1:0] clip_count;
     logic last;
     logic pad;
   } result_t;
 
   localparam int unsigned RESULT_W = $bits(result_t);
+
+  // slots a build fills, a build without 256-QAM leaves 8l+6 and 8l+7 at zero
+  localparam int unsigned LAYER_SLOTS_NO256 = BITS_PER_LAYER - 2;
+
+  function automatic logic [NUM_BITS-1:0] slot_mask(input bit qam256);
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      slot_mask[slot] = qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256);
+    end
+  endfunction
 
   // points per real axis
   function automatic logic [4:0] axis_points(input mod_e modulation);

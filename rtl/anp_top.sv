@@ -112,11 +112,13 @@ module anp_top
   lctx_t [NUM_LANES-1:0] lane_llr_ctx;
   logic [NUM_LANES-1:0] llr_disp_valid;
   result_t [NUM_LANES-1:0] llr_disp_res;
+  logic [NUM_LANES-1:0][NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr;
 
   // reorder to packer
   logic disp_pack_valid;
   logic pack_disp_ready;
   result_t disp_pack_res;
+  logic [NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr;
 
   anp_reset_sync u_reset_sync (
       .clk       (clk),
@@ -261,7 +263,10 @@ module anp_top
   );
 
   anp_dispatch #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES  (NUM_LANES),
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
+      .LLR_W      (LLR_W)
   ) u_dispatch (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -274,9 +279,11 @@ module anp_top
       .lane_disp_empty(lane_disp_empty),
       .llr_disp_valid (llr_disp_valid),
       .llr_disp_res   (llr_disp_res),
+      .llr_disp_llr   (llr_disp_llr),
       .disp_pack_valid(disp_pack_valid),
       .pack_disp_ready(pack_disp_ready),
-      .disp_pack_res  (disp_pack_res)
+      .disp_pack_res  (disp_pack_res),
+      .disp_pack_llr  (disp_pack_llr)
   );
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -298,6 +305,7 @@ module anp_top
 
     anp_llr_gen #(
         .SOFT_OUTPUT(SOFT_OUTPUT),
+        .QAM256     (QAM256),
         .LLR_W      (LLR_W)
     ) u_llr_gen (
         .clk           (clk),
@@ -308,12 +316,14 @@ module anp_top
         .lane_llr_entry(lane_llr_entry[lane]),
         .lane_llr_ctx  (lane_llr_ctx[lane]),
         .llr_disp_valid(llr_disp_valid[lane]),
-        .llr_disp_res  (llr_disp_res[lane])
+        .llr_disp_res  (llr_disp_res[lane]),
+        .llr_disp_llr  (llr_disp_llr[lane])
     );
   end
 
   anp_out_pack #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
       .LLR_W      (LLR_W)
   ) u_out_pack (
       .clk                  (clk),
@@ -321,6 +331,7 @@ module anp_top
       .disp_pack_valid      (disp_pack_valid),
       .pack_disp_ready      (pack_disp_ready),
       .disp_pack_res        (disp_pack_res),
+      .disp_pack_llr        (disp_pack_llr),
       .m_out_tdata          (m_out_tdata),
       .m_out_tuser          (m_out_tuser),
       .m_out_tlast          (m_out_tlast),

@@ -102,12 +102,15 @@ def expected(ctx, final, soft):
     return anp_model.llr(ctx, final, soft=bool(soft))
 
 
-def cases(rng, llr_w, count):
+def cases(rng, llr_w, count, qam256=1):
     out = []
 
     def add(ctx, k, style, gap=None):
         if gap is None:
             gap = rng.choice([0, 0, 0, 1, 2, rng.randrange(8)])
+        if not qam256:
+            # a build without 256-QAM takes 64-QAM in its place
+            ctx['modulation'] = [min(mod, 2) for mod in ctx['modulation']]
         ctx['k'] = k
         out.append((ctx, make_list(rng, ctx, k, style), gap))
 
@@ -182,13 +185,14 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--llr-w', type=int, default=8)
     parser.add_argument('--soft', type=int, default=1)
+    parser.add_argument('--qam256', type=int, default=1)
     parser.add_argument('--count', type=int, default=600)
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     lines = []
-    vectors = cases(rng, args.llr_w, args.count)
+    vectors = cases(rng, args.llr_w, args.count, args.qam256)
     lines.append(str(len(vectors)))
     for ctx, final, gap in vectors:
         stream = list(final)

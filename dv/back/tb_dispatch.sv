@@ -1,12 +1,18 @@
 module tb_dispatch #(
     parameter int NUM_LANES = 2,
-    parameter int VECTORS   = 3000
+    parameter bit SOFT_OUTPUT = 1'b1,
+    parameter bit QAM256 = 1'b1,
+    parameter int LLR_W = 8,
+    parameter int VECTORS = 3000
 );
 
   import anp_pkg::*;
 
   localparam int WATCHDOG = 400000;
   localparam int SEQ_W = 32;
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+
+  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
 
   logic                    clk;
   logic                    rst_n;
@@ -19,12 +25,17 @@ module tb_dispatch #(
   logic    [NUM_LANES-1:0] lane_disp_empty;
   logic    [NUM_LANES-1:0] llr_disp_valid;
   result_t [NUM_LANES-1:0] llr_disp_res;
+  llr_t    [NUM_LANES-1:0] llr_disp_llr;
   logic                    disp_pack_valid;
   logic                    pack_disp_ready;
   result_t                 disp_pack_res;
+  llr_t                    disp_pack_llr;
 
   anp_dispatch #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES  (NUM_LANES),
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
+      .LLR_W      (LLR_W)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -37,9 +48,11 @@ module tb_dispatch #(
       .lane_disp_empty(lane_disp_empty),
       .llr_disp_valid (llr_disp_valid),
       .llr_disp_res   (llr_disp_res),
+      .llr_disp_llr   (llr_disp_llr),
       .disp_pack_valid(disp_pack_valid),
       .pack_disp_ready(pack_disp_ready),
-      .disp_pack_res  (disp_pack_res)
+      .disp_pack_res  (disp_pack_res),
+      .disp_pack_llr  (disp_pack_llr)
   );
 
   int errors;
@@ -70,8 +83,46 @@ module tb_dispatch #(
     return int'(unsigned'(vec.z[0].re));
   endfunction
 
+  // the sequence number rides in the hard bits of the slots every build keeps
+  function automatic logic [NUM_BITS-1:0] spread_seq(input int unsigned seq);
+    int unsigned kept;
+    kept = 0;
+    spread_seq = '0;
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      if (SLOT_MASK[slot]) begin
+        spread_seq[slot] = seq[kept];
+        kept++;
+      end
+    end
+  endfunction
+
   function automatic int unsigned seq_of_res(input result_t res);
-    return res.hard;
+    int unsigned kept;
+    kept = 0;
+    seq_of_res = 0;
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      if (SLOT_MASK[slot]) begin
+        seq_of_res[kept] = res.hard[slot];
+        kept++;
+      end
+    end
+  endfunction
+
+  // llrs and clip count drawn from the sequence number
+  function automatic llr_t llr_of_seq(input int unsigned seq);
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      llr_of_seq[slot] = LLR_W'(seq * 37 + slot * 11 + (seq >> 3));
+    end
+  endfunction
+
+  function automatic llr_t kept_llr(input llr_t llr);
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      kept_llr[slot] = (SOFT_OUTPUT && SLOT_MASK[slot]) ? llr[slot] : '0;
+    end
+  endfunction
+
+  function automatic logic [CLIP_COUNT_W-1:0] clip_of_seq(input int unsigned seq);
+    return CLIP_COUNT_W'(seq % (NUM_BITS + 1));
   endfunction
 
   function automatic int blocks(input int k);
@@ -88,12 +139,14 @@ module tb_dispatch #(
     logic    empty_q;
     logic    result_valid_q;
     result_t result_q;
+    llr_t    llr_q;
 
     // every output of the model changes only through nonblocking assignments
     assign lane_disp_empty[lane] = empty_q;
     assign lane_disp_ready[lane] = rst_n && (cycle >= next_ready);
     assign llr_disp_valid[lane]  = result_valid_q;
     assign llr_disp_res[lane]    = result_q;
+    assign llr_disp_llr[lane]    = llr_q;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -109,6 +162,7 @@ module tb_dispatch #(
         if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
           void'(due_queue.pop_front());
           result_valid_q <= 1'b1;
+          llr_q          <= llr_of_seq(seq_of_res(result_queue[0]));
           result_q       <= result_queue.pop_front();
         end
         if (disp_lane_valid[lane]) begin
@@ -134,12 +188,12 @@ module tb_dispatch #(
             due = due_last + 1;
           end
           due_last <= due;
-          res        = '0;
-          res.hard   = seq_of_vec(disp_lane_vec);
-          res.job_id = disp_lane_vec.ctx.job_id;
-          res.last   = disp_lane_vec.ctx.last;
-          res.pad    = disp_lane_vec.ctx.pad;
-          res.llr    = $bits(res.llr)'({8{disp_lane_vec.z[1]}});
+          res            = '0;
+          res.hard       = spread_seq(seq_of_vec(disp_lane_vec));
+          res.job_id     = disp_lane_vec.ctx.job_id;
+          res.last       = disp_lane_vec.ctx.last;
+          res.pad        = disp_lane_vec.ctx.pad;
+          res.clip_count = clip_of_seq(seq_of_vec(disp_lane_vec));
           due_queue.push_back(due);
           result_queue.push_back(res);
           lane_vectors[lane]++;
@@ -158,6 +212,18 @@ module tb_dispatch #(
       end
       if (disp_pack_res.job_id != JOB_ID_W'(received * 7)) begin
         $error("result %0d carries job id %0d", received, disp_pack_res.job_id);
+        errors++;
+      end
+      if (disp_pack_res.hard & ~SLOT_MASK) begin
+        $error("result %0d has hard bits in reserved slots", received);
+        errors++;
+      end
+      if (disp_pack_res.clip_count != (SOFT_OUTPUT ? clip_of_seq(received) : '0)) begin
+        $error("result %0d carries clip count %0d", received, disp_pack_res.clip_count);
+        errors++;
+      end
+      if (disp_pack_llr != kept_llr(llr_of_seq(received))) begin
+        $error("result %0d carries llrs %h", received, disp_pack_llr);
         errors++;
       end
       received <= received + 1;

@@ -1,5 +1,6 @@
 module tb_llr_gen #(
     parameter bit SOFT_OUTPUT = 1'b1,
+    parameter bit QAM256 = 1'b1,
     parameter int LLR_W = 8
 );
 
@@ -8,6 +9,13 @@ module tb_llr_gen #(
   localparam int WATCHDOG = 200000;
   localparam int HEAD_FIELDS = 19;
   localparam int ENTRY_FIELDS = 13;
+
+  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
+
+  typedef struct packed {
+    result_t res;
+    llr_t    llr;
+  } expected_t;
 
   logic          clk;
   logic          rst_n;
@@ -18,9 +26,11 @@ module tb_llr_gen #(
   lctx_t         lane_llr_ctx;
   logic          llr_disp_valid;
   result_t       llr_disp_res;
+  llr_t          llr_disp_llr;
 
   anp_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
       .LLR_W      (LLR_W)
   ) u_dut (
       .clk           (clk),
@@ -31,16 +41,17 @@ module tb_llr_gen #(
       .lane_llr_entry(lane_llr_entry),
       .lane_llr_ctx  (lane_llr_ctx),
       .llr_disp_valid(llr_disp_valid),
-      .llr_disp_res  (llr_disp_res)
+      .llr_disp_res  (llr_disp_res),
+      .llr_disp_llr  (llr_disp_llr)
   );
 
-  result_t expected_queue[$];
-  int      errors;
-  int      checked;
-  int      vectors;
-  int      cycle;
-  int      file;
-  string   test_dir;
+  expected_t expected_queue[$];
+  int        errors;
+  int        checked;
+  int        vectors;
+  int        cycle;
+  int        file;
+  string     test_dir;
 
   initial begin
     clk = 1'b0;
@@ -63,7 +74,7 @@ module tb_llr_gen #(
   endfunction
 
   task automatic read_vector(output int gap, output int pairs, output lctx_t ctx,
-                             output surv_t entries[$], output result_t expected);
+                             output surv_t entries[$], output expected_t expected);
     int head[HEAD_FIELDS];
     int field[ENTRY_FIELDS];
     surv_t entry;
@@ -105,16 +116,16 @@ module tb_llr_gen #(
     end
     expected = '0;
     for (int slot = 0; slot < NUM_BITS; slot++) begin
-      expected.llr[slot] = LLR_W_DEF'(read_int());
+      expected.llr[slot] = LLR_W'(read_int());
     end
     for (int slot = 0; slot < NUM_BITS; slot++) begin
-      expected.hard[slot] = read_int() != 0;
+      expected.res.hard[slot] = read_int() != 0;
     end
-    expected.ped_sat    = read_int() != 0;
-    expected.clip_count = 6'(read_int());
-    expected.job_id     = ctx.job_id;
-    expected.last       = ctx.last;
-    expected.pad        = ctx.pad;
+    expected.res.ped_sat    = read_int() != 0;
+    expected.res.clip_count = CLIP_COUNT_W'(read_int());
+    expected.res.job_id     = ctx.job_id;
+    expected.res.last       = ctx.last;
+    expected.res.pad        = ctx.pad;
   endtask
 
   // stimulus changes on the falling edge, the scoreboard samples on the rising edge
@@ -124,25 +135,24 @@ module tb_llr_gen #(
         $error("result without a list");
         errors++;
       end else begin
-        result_t expected;
+        expected_t expected;
         expected = expected_queue.pop_front();
-        if (llr_disp_res !== expected) begin
+        if (llr_disp_res !== expected.res || llr_disp_llr !== expected.llr) begin
           errors++;
           $error("vector %0d mismatch", checked);
-          if (llr_disp_res.llr !== expected.llr) begin
-            for (int slot = 0; slot < NUM_BITS; slot++) begin
-              if (llr_disp_res.llr[slot] !== expected.llr[slot]) begin
-                $display("  llr[%0d] got %0d expected %0d", slot, $signed(llr_disp_res.llr[slot]),
-                         $signed(expected.llr[slot]));
-              end
+          for (int slot = 0; slot < NUM_BITS; slot++) begin
+            if (llr_disp_llr[slot] !== expected.llr[slot]) begin
+              $display("  llr[%0d] got %0d expected %0d", slot, $signed(llr_disp_llr[slot]),
+                       $signed(expected.llr[slot]));
             end
           end
-          $display("  hard got %h expected %h", llr_disp_res.hard, expected.hard);
+          $display("  hard got %h expected %h", llr_disp_res.hard, expected.res.hard);
           $display("  ped_sat got %0d expected %0d, clip_count got %0d expected %0d",
-                   llr_disp_res.ped_sat, expected.ped_sat, llr_disp_res.clip_count,
-                   expected.clip_count);
-          $display("  job %0d/%0d last %0d/%0d pad %0d/%0d", llr_disp_res.job_id, expected.job_id,
-                   llr_disp_res.last, expected.last, llr_disp_res.pad, expected.pad);
+                   llr_disp_res.ped_sat, expected.res.ped_sat, llr_disp_res.clip_count,
+                   expected.res.clip_count);
+          $display("  job %0d/%0d last %0d/%0d pad %0d/%0d", llr_disp_res.job_id,
+                   expected.res.job_id, llr_disp_res.last, expected.res.last, llr_disp_res.pad,
+                   expected.res.pad);
         end
         checked++;
       end
@@ -162,7 +172,7 @@ module tb_llr_gen #(
     int pairs;
     lctx_t ctx;
     surv_t entries[$];
-    result_t expected;
+    expected_t expected;
 
     errors         = 0;
     checked        = 0;

@@ -1,5 +1,6 @@
 module tb_out_pack #(
     parameter bit SOFT_OUTPUT = 1'b1,
+    parameter bit QAM256 = 1'b1,
     parameter int LLR_W = 8,
     parameter int JOBS = 60,
     parameter int LONG_JOB = 0
@@ -10,6 +11,9 @@ module tb_out_pack #(
   localparam int OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS;
   localparam int WATCHDOG = 2000000 + 4 * LONG_JOB;
   localparam int STAT_MAX = (1 << STAT_CNT_W) - 1;
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+
+  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
 
   typedef struct {
     logic [OUT_DATA_W-1:0] data;
@@ -28,6 +32,7 @@ module tb_out_pack #(
   logic                     disp_pack_valid;
   logic                     pack_disp_ready;
   result_t                  disp_pack_res;
+  llr_t                     disp_pack_llr;
   logic    [OUT_DATA_W-1:0] m_out_tdata;
   logic    [OUT_USER_W-1:0] m_out_tuser;
   logic                     m_out_tlast;
@@ -40,6 +45,7 @@ module tb_out_pack #(
 
   anp_out_pack #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
       .LLR_W      (LLR_W)
   ) u_dut (
       .clk                  (clk),
@@ -47,6 +53,7 @@ module tb_out_pack #(
       .disp_pack_valid      (disp_pack_valid),
       .pack_disp_ready      (pack_disp_ready),
       .disp_pack_res        (disp_pack_res),
+      .disp_pack_llr        (disp_pack_llr),
       .m_out_tdata          (m_out_tdata),
       .m_out_tuser          (m_out_tuser),
       .m_out_tlast          (m_out_tlast),
@@ -79,22 +86,24 @@ module tb_out_pack #(
     end
   end
 
-  // expected beat, written from the m_out table
-  function automatic beat_t expected_beat(input result_t res);
+  // expected beat, written from the m_out table, reserved slots zero
+  function automatic beat_t expected_beat(input result_t res, input llr_t llr);
     beat_t beat;
     beat.data = '0;
     beat.user = '0;
     if (SOFT_OUTPUT) begin
       for (int slot = 0; slot < NUM_BITS; slot++) begin
-        for (int position = 0; position < LLR_W; position++) begin
-          beat.data[slot*LLR_W+position] = res.llr[slot][position];
+        if (SLOT_MASK[slot]) begin
+          for (int position = 0; position < LLR_W; position++) begin
+            beat.data[slot*LLR_W+position] = llr[slot][position];
+          end
+          beat.data[NUM_BITS*LLR_W+slot] = res.hard[slot];
         end
-        beat.data[NUM_BITS*LLR_W+slot] = res.hard[slot];
       end
       beat.user[9] = res.clip_count != 0;
     end else begin
       for (int slot = 0; slot < NUM_BITS; slot++) begin
-        beat.data[slot] = res.hard[slot];
+        beat.data[slot] = res.hard[slot] && SLOT_MASK[slot];
       end
     end
     beat.user[7:0] = res.job_id;
@@ -104,9 +113,20 @@ module tb_out_pack #(
     return beat;
   endfunction
 
+  // llrs for every slot, reserved ones included, which the packer must drop
+  function automatic llr_t random_llr(input bit pad);
+    int limit;
+    limit = (1 << (LLR_W - 1)) - 1;
+    random_llr = '0;
+    if (SOFT_OUTPUT && !pad) begin
+      for (int slot = 0; slot < NUM_BITS; slot++) begin
+        random_llr[slot] = LLR_W'($signed($urandom_range(0, 2 * limit)) - limit);
+      end
+    end
+  endfunction
+
   function automatic result_t random_result(input int job_id, input bit last, input bit pad);
     result_t res;
-    int limit;
     res = '0;
     res.job_id = JOB_ID_W'(job_id);
     res.last = last;
@@ -114,13 +134,9 @@ module tb_out_pack #(
     if (pad) begin
       return res;
     end
-    limit = (1 << (LLR_W - 1)) - 1;
     res.hard = $urandom;
     res.ped_sat = $urandom_range(0, 3) == 0;
     if (SOFT_OUTPUT) begin
-      for (int slot = 0; slot < NUM_BITS; slot++) begin
-        res.llr[slot] = LLR_W_DEF'($signed($urandom_range(0, 2 * limit)) - limit);
-      end
       res.clip_count = ($urandom_range(0, 2) == 0) ? 6'd0 : 6'($urandom_range(0, NUM_BITS));
     end
     return res;
@@ -192,9 +208,12 @@ module tb_out_pack #(
   end
 
   task automatic send(input result_t res);
+    llr_t llr;
+    llr             = random_llr(res.pad);
     disp_pack_valid = 1'b1;
     disp_pack_res   = res;
-    beat_queue.push_back(expected_beat(res));
+    disp_pack_llr   = llr;
+    beat_queue.push_back(expected_beat(res, llr));
     @(negedge clk);
     while (!in_taken) begin
       @(negedge clk);
@@ -203,6 +222,7 @@ module tb_out_pack #(
     if ($urandom_range(0, 3) == 0) begin
       disp_pack_valid = 1'b0;
       disp_pack_res   = '1;
+      disp_pack_llr   = '1;
       repeat ($urandom_range(1, 3)) @(negedge clk);
     end
   endtask
@@ -250,6 +270,7 @@ module tb_out_pack #(
     rst_n           = 1'b0;
     disp_pack_valid = 1'b0;
     disp_pack_res   = '0;
+    disp_pack_llr   = '0;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -19,6 +19,13 @@ back_llr_gen_hard.seed   := 103
 back_llr_gen_hard.params := SOFT_OUTPUT=0
 back_llr_gen_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 103 --llr-w 8 --soft 0 --out $(TEST_DIR)/llr_vectors.txt
 
+TESTS += back_llr_gen_no_qam256
+back_llr_gen_no_qam256.f      := dv/back/tb_llr_gen.f
+back_llr_gen_no_qam256.top    := tb_llr_gen
+back_llr_gen_no_qam256.seed   := 104
+back_llr_gen_no_qam256.params := QAM256=0
+back_llr_gen_no_qam256.gen    := python3 dv/back/gen_llr_vectors.py --seed 104 --llr-w 8 --soft 1 --qam256 0 --out $(TEST_DIR)/llr_vectors.txt
+
 # dispatch and reorder with behavioural lanes
 TESTS += back_dispatch
 back_dispatch.f      := dv/back/tb_dispatch.f
@@ -31,6 +38,18 @@ back_dispatch_one_lane.f      := dv/back/tb_dispatch.f
 back_dispatch_one_lane.top    := tb_dispatch
 back_dispatch_one_lane.seed   := 112
 back_dispatch_one_lane.params := NUM_LANES=1
+
+TESTS += back_dispatch_hard
+back_dispatch_hard.f      := dv/back/tb_dispatch.f
+back_dispatch_hard.top    := tb_dispatch
+back_dispatch_hard.seed   := 114
+back_dispatch_hard.params := NUM_LANES=2 SOFT_OUTPUT=0
+
+TESTS += back_dispatch_no_qam256_w4
+back_dispatch_no_qam256_w4.f      := dv/back/tb_dispatch.f
+back_dispatch_no_qam256_w4.top    := tb_dispatch
+back_dispatch_no_qam256_w4.seed   := 115
+back_dispatch_no_qam256_w4.params := NUM_LANES=2 QAM256=0 LLR_W=4
 
 TESTS += back_dispatch_macros
 back_dispatch_macros.f      := dv/back/tb_dispatch_macros.f
@@ -55,6 +74,12 @@ back_out_pack_hard.f      := dv/back/tb_out_pack.f
 back_out_pack_hard.top    := tb_out_pack
 back_out_pack_hard.seed   := 123
 back_out_pack_hard.params := SOFT_OUTPUT=0
+
+TESTS += back_out_pack_no_qam256
+back_out_pack_no_qam256.f      := dv/back/tb_out_pack.f
+back_out_pack_no_qam256.top    := tb_out_pack
+back_out_pack_no_qam256.seed   := 125
+back_out_pack_no_qam256.params := QAM256=0
 
 TESTS += back_out_pack_saturate
 back_out_pack_saturate.f      := dv/back/tb_out_pack.f

@@ -1,5 +1,6 @@
 bind anp_llr_gen anp_llr_gen_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
+    .QAM256     (QAM256),
     .LLR_W      (LLR_W)
 ) u_llr_gen_chk (
     .clk           (clk),
@@ -10,11 +11,13 @@ bind anp_llr_gen anp_llr_gen_chk #(
     .lane_llr_entry(lane_llr_entry),
     .lane_llr_ctx  (lane_llr_ctx),
     .llr_disp_valid(llr_disp_valid),
-    .llr_disp_res  (llr_disp_res)
+    .llr_disp_res  (llr_disp_res),
+    .llr_disp_llr  (llr_disp_llr)
 );
 
 bind anp_dispatch anp_dispatch_chk #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .LLR_W    (LLR_W)
 ) u_dispatch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -29,6 +32,7 @@ bind anp_dispatch anp_dispatch_chk #(
     .disp_pack_valid(disp_pack_valid),
     .pack_disp_ready(pack_disp_ready),
     .disp_pack_res  (disp_pack_res),
+    .disp_pack_llr  (disp_pack_llr),
     .credit_q       (credit_q),
     .stored_q       (stored_q),
     .lane_release   (lane_release)
@@ -36,6 +40,7 @@ bind anp_dispatch anp_dispatch_chk #(
 
 bind anp_out_pack anp_out_pack_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
+    .QAM256     (QAM256),
     .LLR_W      (LLR_W)
 ) u_out_pack_chk (
     .clk                  (clk),

@@ -2,22 +2,27 @@ module anp_dispatch
   import anp_pkg::*;
 #(
     parameter int unsigned NUM_LANES = NUM_LANES_DEF,
+    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    rot_disp_valid,
-    output logic                    disp_rot_ready,
-    input  vec_t                    rot_disp_vec,
-    output logic    [NUM_LANES-1:0] disp_lane_valid,
-    output vec_t                    disp_lane_vec,
-    input  logic    [NUM_LANES-1:0] lane_disp_ready,
-    input  logic    [NUM_LANES-1:0] lane_disp_empty,
-    input  logic    [NUM_LANES-1:0] llr_disp_valid,
-    input  result_t [NUM_LANES-1:0] llr_disp_res,
-    output logic                    disp_pack_valid,
-    input  logic                    pack_disp_ready,
-    output result_t                 disp_pack_res
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             rot_disp_valid,
+    output logic                                             disp_rot_ready,
+    input  vec_t                                             rot_disp_vec,
+    output logic    [NUM_LANES-1:0]                          disp_lane_valid,
+    output vec_t                                             disp_lane_vec,
+    input  logic    [NUM_LANES-1:0]                          lane_disp_ready,
+    input  logic    [NUM_LANES-1:0]                          lane_disp_empty,
+    input  logic    [NUM_LANES-1:0]                          llr_disp_valid,
+    input  result_t [NUM_LANES-1:0]                          llr_disp_res,
+    input  logic    [NUM_LANES-1:0][NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    output logic                                             disp_pack_valid,
+    input  logic                                             pack_disp_ready,
+    output result_t                                          disp_pack_res,
+    output logic    [ NUM_BITS-1:0][   LLR_W-1:0]            disp_pack_llr
 );
 
   localparam int unsigned CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1);
@@ -27,27 +32,64 @@ module anp_dispatch
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
-  logic    [  NUM_LANES-1:0]               lane_open;
-  logic    [  NUM_LANES-1:0]               lane_select;
-  logic    [  NUM_LANES-1:0]               lane_dispatch;
-  logic    [     LANE_W-1:0]               dispatch_lane;
-  logic    [  NUM_LANES-1:0][     K_W-1:0] last_k_q;
-  logic    [  NUM_LANES-1:0][CREDIT_W-1:0] credit_q;
-  logic    [  NUM_LANES-1:0][CREDIT_W-1:0] stored_q;
-  logic    [  NUM_LANES-1:0][  ADDR_W-1:0] write_ptr_q;
-  logic    [  NUM_LANES-1:0][  ADDR_W-1:0] read_ptr_q;
-  logic    [  NUM_LANES-1:0]               lane_release;
-  result_t [  NUM_LANES-1:0]               lane_read_data;
+  // stored word, slots the build never fills and a hard build's clip count and llrs left out
+  localparam int unsigned LAYER_SLOTS = QAM256 ? BITS_PER_LAYER : LAYER_SLOTS_NO256;
+  localparam int unsigned KEPT_SLOTS = NUM_LAYERS * LAYER_SLOTS;
+  localparam int unsigned HARD_WORD_W = KEPT_SLOTS + JOB_ID_W + 3;
+  localparam int unsigned SOFT_WORD_W = CLIP_COUNT_W + KEPT_SLOTS * LLR_W;
+  localparam int unsigned STORE_W = SOFT_OUTPUT ? HARD_WORD_W + SOFT_WORD_W : HARD_WORD_W;
 
-  logic                                    head_valid;
-  logic    [     LANE_W-1:0]               head_lane;
-  logic                                    head_stored;
-  logic                                    release_any;
-  logic                                    read_valid_q;
-  logic                                    out_push_ready;
-  logic    [OUT_COUNT_W-1:0]               out_count;
-  logic                                    out_pop;
-  logic                                    out_space;
+  // the clip count is kept in the soft word
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [HARD_WORD_W-1:0] hard_word(input result_t result);
+    hard_word = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int position = 0; position < LAYER_SLOTS; position++) begin
+        hard_word[LAYER_SLOTS*layer+position] = result.hard[BITS_PER_LAYER*layer+position];
+      end
+    end
+    hard_word[KEPT_SLOTS+:JOB_ID_W] = result.job_id;
+    hard_word[KEPT_SLOTS+JOB_ID_W]  = result.ped_sat;
+    hard_word[HARD_WORD_W-2]        = result.last;
+    hard_word[HARD_WORD_W-1]        = result.pad;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic result_t hard_result(input logic [HARD_WORD_W-1:0] word);
+    hard_result = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int position = 0; position < LAYER_SLOTS; position++) begin
+        hard_result.hard[BITS_PER_LAYER*layer+position] = word[LAYER_SLOTS*layer+position];
+      end
+    end
+    hard_result.job_id  = word[KEPT_SLOTS+:JOB_ID_W];
+    hard_result.ped_sat = word[KEPT_SLOTS+JOB_ID_W];
+    hard_result.last    = word[HARD_WORD_W-2];
+    hard_result.pad     = word[HARD_WORD_W-1];
+  endfunction
+
+  logic [  NUM_LANES-1:0]               lane_open;
+  logic [  NUM_LANES-1:0]               lane_select;
+  logic [  NUM_LANES-1:0]               lane_dispatch;
+  logic [     LANE_W-1:0]               dispatch_lane;
+  logic [  NUM_LANES-1:0][     K_W-1:0] last_k_q;
+  logic [  NUM_LANES-1:0][CREDIT_W-1:0] credit_q;
+  logic [  NUM_LANES-1:0][CREDIT_W-1:0] stored_q;
+  logic [  NUM_LANES-1:0][  ADDR_W-1:0] write_ptr_q;
+  logic [  NUM_LANES-1:0][  ADDR_W-1:0] read_ptr_q;
+  logic [  NUM_LANES-1:0]               lane_release;
+  logic [  NUM_LANES-1:0][ STORE_W-1:0] lane_write_data;
+  logic [  NUM_LANES-1:0][ STORE_W-1:0] lane_read_data;
+
+  logic                                 head_valid;
+  logic [     LANE_W-1:0]               head_lane;
+  logic                                 head_stored;
+  logic                                 release_any;
+  logic                                 read_valid_q;
+  logic                                 out_push_ready;
+  logic [OUT_COUNT_W-1:0]               out_count;
+  logic                                 out_pop;
+  logic                                 out_space;
 
   // lane choice, lane 0 first
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_open
@@ -124,13 +166,13 @@ module anp_dispatch
 
     // a released entry was written in an earlier cycle, so it never meets its own write
     anp_ram_1r1w #(
-        .WIDTH(RESULT_W),
+        .WIDTH(STORE_W),
         .DEPTH(RESULT_FIFO_DEPTH)
     ) u_results (
         .clk       (clk),
         .write_en  (llr_disp_valid[lane]),
         .write_addr(write_ptr_q[lane]),
-        .write_data(llr_disp_res[lane]),
+        .write_data(lane_write_data[lane]),
         .read_en   (lane_release[lane]),
         .read_addr (read_ptr_q[lane]),
         .read_data (lane_read_data[lane])
@@ -191,7 +233,7 @@ module anp_dispatch
     end
   end
 
-  result_t read_data;
+  logic [STORE_W-1:0] read_data;
 
   if (NUM_LANES > 1) begin : g_read_mux
     logic [LANE_W-1:0] read_lane_q;
@@ -207,8 +249,10 @@ module anp_dispatch
     assign read_data = lane_read_data[0];
   end
 
+  logic [STORE_W-1:0] out_data;
+
   anp_fifo #(
-      .WIDTH(RESULT_W),
+      .WIDTH(STORE_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk       (clk),
@@ -218,9 +262,58 @@ module anp_dispatch
       .push_data (read_data),
       .pop_valid (disp_pack_valid),
       .pop_ready (pack_disp_ready),
-      .pop_data  (disp_pack_res),
+      .pop_data  (out_data),
       .count     (out_count)
   );
+
+  // stored word packing
+  if (SOFT_OUTPUT) begin : g_soft_word
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      logic [SOFT_WORD_W-1:0] lane_soft_word;
+
+      always_comb begin
+        lane_soft_word = '0;
+        lane_soft_word[CLIP_COUNT_W-1:0] = llr_disp_res[lane].clip_count;
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          for (int position = 0; position < LAYER_SLOTS; position++) begin
+            lane_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W] =
+                llr_disp_llr[lane][BITS_PER_LAYER*layer+position];
+          end
+        end
+      end
+
+      assign lane_write_data[lane] = {lane_soft_word, hard_word(llr_disp_res[lane])};
+    end
+
+    logic [SOFT_WORD_W-1:0] out_soft_word;
+
+    assign out_soft_word = out_data[HARD_WORD_W+:SOFT_WORD_W];
+
+    always_comb begin
+      disp_pack_res            = hard_result(out_data[HARD_WORD_W-1:0]);
+      disp_pack_res.clip_count = out_soft_word[CLIP_COUNT_W-1:0];
+      disp_pack_llr            = '0;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        for (int position = 0; position < LAYER_SLOTS; position++) begin
+          disp_pack_llr[BITS_PER_LAYER*layer+position] =
+              out_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W];
+        end
+      end
+    end
+  end else begin : g_hard_word
+    // a hard build has no llrs or clip counts to keep
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_soft;
+    assign unused_soft = ^llr_disp_llr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      assign lane_write_data[lane] = hard_word(llr_disp_res[lane]);
+    end
+
+    assign disp_pack_res = hard_result(out_data);
+    assign disp_pack_llr = '0;
+  end
 
   // out_space reserves the slot, so the push is always taken
   /* verilator lint_off UNUSEDSIGNAL */

@@ -2,6 +2,7 @@ module anp_dispatch_chk
   import anp_pkg::*;
 #(
     parameter  int unsigned NUM_LANES = NUM_LANES_DEF,
+    parameter  int unsigned LLR_W     = LLR_W_DEF,
     localparam int unsigned CREDIT_W  = $clog2(RESULT_DEPTH + 1)
 ) (
     input logic                                  clk,
@@ -17,6 +18,7 @@ module anp_dispatch_chk
     input logic                                  disp_pack_valid,
     input logic                                  pack_disp_ready,
     input result_t                               disp_pack_res,
+    input logic    [ NUM_BITS-1:0][   LLR_W-1:0] disp_pack_llr,
     input logic    [NUM_LANES-1:0][CREDIT_W-1:0] credit_q,
     input logic    [NUM_LANES-1:0][CREDIT_W-1:0] stored_q,
     input logic    [NUM_LANES-1:0]               lane_release
@@ -107,6 +109,8 @@ module anp_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_pack_valid && !pack_disp_ready |=> disp_pack_valid && $stable(
       disp_pack_res
+  ) && $stable(
+      disp_pack_llr
   ));
 
   a_one_lane :

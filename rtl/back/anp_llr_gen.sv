@@ -2,20 +2,25 @@ module anp_llr_gen
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          lane_llr_valid,
-    input  logic          lane_llr_first,
-    input  logic          lane_llr_last,
-    input  surv_t   [1:0] lane_llr_entry,
-    input  lctx_t         lane_llr_ctx,
-    output logic          llr_disp_valid,
-    output result_t       llr_disp_res
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              lane_llr_valid,
+    input  logic                              lane_llr_first,
+    input  logic                              lane_llr_last,
+    input  surv_t   [         1:0]            lane_llr_entry,
+    input  lctx_t                             lane_llr_ctx,
+    output logic                              llr_disp_valid,
+    output result_t                           llr_disp_res,
+    output logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
-  localparam int unsigned AXIS_BITS = BITS_PER_LAYER / 2;
+  localparam int unsigned LAYER_SLOTS = QAM256 ? BITS_PER_LAYER : LAYER_SLOTS_NO256;
+  localparam int unsigned AXIS_BITS = LAYER_SLOTS / 2;
+  localparam int unsigned LABEL_BITS = NUM_LAYERS * LAYER_SLOTS;
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
 
@@ -41,9 +46,9 @@ module anp_llr_gen
     fold = (magnitude > threshold) ? magnitude - threshold : threshold - magnitude;
   endfunction
 
-  // gray labels of one axis value
-  function automatic logic [AXIS_BITS-1:0] axis_label(input logic signed [SYM_W-1:0] value,
-                                                      input mod_e modulation);
+  // gray labels of one axis value, four bits whatever the build
+  function automatic logic [BITS_PER_LAYER/2-1:0] axis_label(input logic signed [SYM_W-1:0] value,
+                                                             input mod_e modulation);
     logic [SYM_W-2:0] magnitude;
     logic [SYM_W-2:0] folded;
     magnitude = value[SYM_W-1] ? (SYM_W - 1)'(-value) : value[SYM_W-2:0];
@@ -60,41 +65,50 @@ module anp_llr_gen
         axis_label[2] = folded > 4'd2;
       end
       MOD_QAM256: begin
-        axis_label[1] = magnitude > 4'd8;
-        folded = fold(magnitude, 4'd8);
-        axis_label[2] = folded > 4'd4;
-        folded = fold(folded, 4'd4);
-        axis_label[3] = folded > 4'd2;
+        if (QAM256) begin
+          axis_label[1] = magnitude > 4'd8;
+          folded = fold(magnitude, 4'd8);
+          axis_label[2] = folded > 4'd4;
+          folded = fold(folded, 4'd4);
+          axis_label[3] = folded > 4'd2;
+        end
       end
       default: begin
       end
     endcase
   endfunction
 
+  // the fourth label bit is dropped without 256-QAM
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic label_t vector_label(input sym_t [NUM_LAYERS-1:0] symbol,
                                           input mod_e [NUM_LAYERS-1:0] modulation);
+    logic [BITS_PER_LAYER/2-1:0] re_label;
+    logic [BITS_PER_LAYER/2-1:0] im_label;
     for (int index = 0; index < NUM_LAYERS; index++) begin
-      vector_label[index][0] = axis_label(symbol[index].re, modulation[index]);
-      vector_label[index][1] = axis_label(symbol[index].im, modulation[index]);
+      re_label = axis_label(symbol[index].re, modulation[index]);
+      im_label = axis_label(symbol[index].im, modulation[index]);
+      vector_label[index][0] = re_label[AXIS_BITS-1:0];
+      vector_label[index][1] = im_label[AXIS_BITS-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                             pair_first;
-  label_t                           ml_entry_label;
-  logic   [         1:0]            entry_valid;
-  label_t                           ml_label;
-  logic                             pair_sat;
-  logic                             vector_sat;
-  side_t                            pair_side;
-  lctx_t                            ctx_held_q;
-  label_t                           ml_label_q;
-  logic                             vector_sat_q;
-  lctx_t                            vector_ctx;
+  logic                               pair_first;
+  label_t                             ml_entry_label;
+  logic   [           1:0]            entry_valid;
+  label_t                             ml_label;
+  logic                               pair_sat;
+  logic                               vector_sat;
+  side_t                              pair_side;
+  lctx_t                              ctx_held_q;
+  label_t                             ml_label_q;
+  logic                               vector_sat_q;
+  lctx_t                              vector_ctx;
 
-  logic                             done_valid;
-  side_t                            done_side;
-  logic   [NUM_BITS-1:0]            done_clipped;
-  logic   [NUM_BITS-1:0][MAG_W-1:0] done_mag;
+  logic                               done_valid;
+  side_t                              done_side;
+  logic   [LABEL_BITS-1:0]            done_clipped;
+  logic   [LABEL_BITS-1:0][MAG_W-1:0] done_mag;
 
   assign pair_first = lane_llr_valid && lane_llr_first;
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
@@ -139,12 +153,12 @@ module anp_llr_gen
   end
 
   if (SOFT_OUTPUT) begin : g_soft
-    label_t                             second_label;
-    logic   [  PED_W-1:0]               ml_ped;
-    logic   [  PED_W-1:0]               ml_ped_q;
-    logic   [        1:0][NUM_BITS-1:0] entry_differ;
-    logic   [        1:0][   PED_W-1:0] entry_delta;
-    logic   [SCALE_W-1:0]               vector_scale;
+    label_t                               second_label;
+    logic   [  PED_W-1:0]                 ml_ped;
+    logic   [  PED_W-1:0]                 ml_ped_q;
+    logic   [        1:0][LABEL_BITS-1:0] entry_differ;
+    logic   [        1:0][     PED_W-1:0] entry_delta;
+    logic   [SCALE_W-1:0]                 vector_scale;
 
     assign second_label = vector_label(lane_llr_entry[1].pay.x, vector_ctx.modulation);
     assign ml_ped = lane_llr_first ? lane_llr_entry[0].key.ped : ml_ped_q;
@@ -156,8 +170,8 @@ module anp_llr_gen
     end
 
     // counter-hypothesis candidates
-    assign entry_differ[0] = (ml_entry_label ^ ml_label) & {NUM_BITS{entry_valid[0]}};
-    assign entry_differ[1] = (second_label ^ ml_label) & {NUM_BITS{entry_valid[1]}};
+    assign entry_differ[0] = (ml_entry_label ^ ml_label) & {LABEL_BITS{entry_valid[0]}};
+    assign entry_differ[1] = (second_label ^ ml_label) & {LABEL_BITS{entry_valid[1]}};
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_delta
       assign entry_delta[entry] = lane_llr_entry[entry].key.ped - ml_ped;
@@ -167,9 +181,10 @@ module anp_llr_gen
     assign vector_scale = vector_ctx.ns_mant * vector_ctx.llr_scale;
 
     anp_llr_soft #(
-        .MAG_W  (MAG_W),
-        .SCALE_W(SCALE_W),
-        .SIDE_W (SIDE_W)
+        .MAG_W     (MAG_W),
+        .SCALE_W   (SCALE_W),
+        .SIDE_W    (SIDE_W),
+        .LABEL_BITS(LABEL_BITS)
     ) u_soft (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -219,18 +234,24 @@ module anp_llr_gen
   end
 
   // slot mapping
-  logic    [        NUM_LAYERS-1:0][    NUM_LAYERS-1:0]            layer_select;
-  logic    [        NUM_LAYERS-1:0]                                layer_used;
-  mod_e    [        NUM_LAYERS-1:0]                                layer_modulation;
-  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0]            layer_hard;
-  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0]            layer_clipped;
-  logic    [        NUM_LAYERS-1:0][BITS_PER_LAYER-1:0][MAG_W-1:0] layer_mag;
-  logic    [          NUM_BITS-1:0]                                slot_used;
-  logic    [          NUM_BITS-1:0]                                slot_hard;
-  logic    [          NUM_BITS-1:0]                                slot_clipped;
-  logic    [          NUM_BITS-1:0][         MAG_W-1:0]            slot_mag;
-  logic    [$clog2(NUM_BITS+1)-1:0]                                slot_clip_count;
-  result_t                                                         done_res;
+  logic    [        NUM_LAYERS-1:0][ NUM_LAYERS-1:0]            layer_select;
+  logic    [        NUM_LAYERS-1:0]                             layer_used;
+  mod_e    [        NUM_LAYERS-1:0]                             layer_modulation;
+  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
+  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
+  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
+  logic    [          NUM_BITS-1:0]                             slot_used;
+  logic    [          NUM_BITS-1:0]                             slot_hard;
+  logic    [          NUM_BITS-1:0]                             slot_clipped;
+  logic    [          NUM_BITS-1:0][      MAG_W-1:0]            slot_mag;
+  logic    [$clog2(NUM_BITS+1)-1:0]                             slot_clip_count;
+  result_t                                                      done_res;
+  logic    [          NUM_BITS-1:0][      LLR_W-1:0]            done_llr;
+  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
+  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] index_mag;
+
+  assign index_clipped = done_clipped;
+  assign index_mag     = done_mag;
 
   always_comb begin
     layer_select     = '0;
@@ -247,16 +268,14 @@ module anp_llr_gen
           layer_used[layer]       = 1'b1;
           layer_modulation[layer] = mod_e'(layer_modulation[layer] | done_side.modulation[index]);
           layer_hard[layer]       = layer_hard[layer] | done_side.ml_label[index];
-          layer_clipped[layer]    = layer_clipped[layer] | done_clipped[8*index+:8];
-          for (int position = 0; position < BITS_PER_LAYER; position++) begin
-            layer_mag[layer][position] = layer_mag[layer][position] | done_mag[8*index+position];
-          end
+          layer_clipped[layer]    = layer_clipped[layer] | index_clipped[index];
+          layer_mag[layer]        = layer_mag[layer] | index_mag[index];
         end
       end
     end
   end
 
-  // bit order within a layer
+  // bit order within a layer, slots past LAYER_SLOTS stay zero
   always_comb begin
     int unsigned axis_bits;
     int unsigned position;
@@ -266,13 +285,13 @@ module anp_llr_gen
     slot_mag     = '0;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       axis_bits = int'(layer_modulation[layer]) + 1;
-      for (int bit_index = 0; bit_index < BITS_PER_LAYER; bit_index++) begin
+      for (int bit_index = 0; bit_index < LAYER_SLOTS; bit_index++) begin
         if (done_side.bit_order) begin
           position = (bit_index < axis_bits) ? bit_index : AXIS_BITS + bit_index - axis_bits;
         end else begin
           position = AXIS_BITS * (bit_index % 2) + bit_index / 2;
         end
-        position                        = position % BITS_PER_LAYER;
+        position                        = position % LAYER_SLOTS;
         slot_used[8*layer+bit_index]    = layer_used[layer] && (bit_index < 2 * axis_bits);
         slot_hard[8*layer+bit_index]    = layer_hard[layer][position];
         slot_clipped[8*layer+bit_index] = layer_clipped[layer][position];
@@ -291,6 +310,7 @@ module anp_llr_gen
 
   always_comb begin
     done_res        = '0;
+    done_llr        = '0;
     done_res.job_id = done_side.job_id;
     done_res.last   = done_side.last;
     done_res.pad    = done_side.pad;
@@ -298,11 +318,10 @@ module anp_llr_gen
       done_res.hard    = slot_hard & slot_used;
       done_res.ped_sat = done_side.ped_sat;
       if (SOFT_OUTPUT) begin
-        done_res.clip_count = slot_clip_count;
+        done_res.clip_count = CLIP_COUNT_W'(slot_clip_count);
         for (int slot = 0; slot < NUM_BITS; slot++) begin
           if (slot_used[slot]) begin
-            done_res.llr[slot] = slot_hard[slot] ? -LLR_W_DEF'(slot_mag[slot])
-                                                 : LLR_W_DEF'(slot_mag[slot]);
+            done_llr[slot] = slot_hard[slot] ? -LLR_W'(slot_mag[slot]) : LLR_W'(slot_mag[slot]);
           end
         end
       end
@@ -318,10 +337,43 @@ module anp_llr_gen
     end
   end
 
+  result_t result_q;
+
   always_ff @(posedge clk) begin
     if (done_valid) begin
-      llr_disp_res <= done_res;
+      result_q <= done_res;
     end
+  end
+
+  // tie the fields a build never fills, so that their flops drop out
+  always_comb begin
+    llr_disp_res      = result_q;
+    llr_disp_res.hard = result_q.hard & SLOT_MASK;
+    if (!SOFT_OUTPUT) begin
+      llr_disp_res.clip_count = '0;
+    end
+  end
+
+  if (SOFT_OUTPUT) begin : g_llr
+    logic [NUM_BITS-1:0][LLR_W-1:0] llr_q;
+
+    always_ff @(posedge clk) begin
+      if (done_valid) begin
+        llr_q <= done_llr;
+      end
+    end
+
+    for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_slot
+      assign llr_disp_llr[slot] = SLOT_MASK[slot] ? llr_q[slot] : '0;
+    end
+  end else begin : g_no_llr
+    // llrs are worked out only in a soft build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_llr;
+    assign unused_llr   = ^done_llr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign llr_disp_llr = '0;
   end
 
 endmodule

@@ -2,25 +2,28 @@ module anp_llr_gen_chk
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          lane_llr_valid,
-    input logic          lane_llr_first,
-    input logic          lane_llr_last,
-    input surv_t   [1:0] lane_llr_entry,
-    input logic          llr_disp_valid,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              lane_llr_valid,
+    input logic                              lane_llr_first,
+    input logic                              lane_llr_last,
+    input surv_t   [         1:0]            lane_llr_entry,
+    input logic                              llr_disp_valid,
     // only the clip and pad fields and the result flags are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lctx_t         lane_llr_ctx,
-    input result_t       llr_disp_res
+    input lctx_t                             lane_llr_ctx,
+    input result_t                           llr_disp_res,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
   // cycles from the last pair to the result
   localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
   localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
 
   logic         list_open_q;
   skey_t        previous_key_q;
@@ -105,12 +108,20 @@ module anp_llr_gen_chk
   a_pad_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_disp_valid && llr_disp_res.pad |->
-      llr_disp_res.llr == '0 && llr_disp_res.hard == '0 && llr_disp_res.clip_count == '0
+      llr_disp_llr == '0 && llr_disp_res.hard == '0 && llr_disp_res.clip_count == '0
       && !llr_disp_res.ped_sat);
 
   a_hard_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      llr_disp_valid && !SOFT_OUTPUT |-> llr_disp_res.llr == '0 && llr_disp_res.clip_count == '0);
+      llr_disp_valid && !SOFT_OUTPUT |-> llr_disp_llr == '0 && llr_disp_res.clip_count == '0);
+
+  for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
+    if (!SLOT_MASK[slot]) begin : g_slot
+      a_reserved_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          llr_disp_valid |-> !llr_disp_res.hard[slot] && llr_disp_llr[slot] == '0);
+    end
+  end
 
   a_clip_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,25 +1,26 @@
 module anp_llr_soft
   import anp_pkg::*;
 #(
-    parameter int unsigned MAG_W   = LLR_W_DEF - 1,
+    parameter int unsigned MAG_W = LLR_W_DEF - 1,
     parameter int unsigned SCALE_W = NSM_W + LLR_SCALE_W,
-    parameter int unsigned SIDE_W  = 1
+    parameter int unsigned SIDE_W = 1,
+    parameter int unsigned LABEL_BITS = NUM_BITS
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              gen_soft_valid,
-    input  logic                              gen_soft_first,
-    input  logic                              gen_soft_last,
-    input  logic [         1:0][NUM_BITS-1:0] gen_soft_differ,
-    input  logic [         1:0][   PED_W-1:0] gen_soft_delta,
-    input  logic [ SCALE_W-1:0]               gen_soft_scale,
-    input  logic [   NSE_W-1:0]               gen_soft_exp,
-    input  logic [   MAG_W-1:0]               gen_soft_clip,
-    input  logic [  SIDE_W-1:0]               gen_soft_side,
-    output logic                              soft_gen_valid,
-    output logic [  SIDE_W-1:0]               soft_gen_side,
-    output logic [NUM_BITS-1:0][   MAG_W-1:0] soft_gen_mag,
-    output logic [NUM_BITS-1:0]               soft_gen_clipped
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  gen_soft_valid,
+    input  logic                                  gen_soft_first,
+    input  logic                                  gen_soft_last,
+    input  logic [           1:0][LABEL_BITS-1:0] gen_soft_differ,
+    input  logic [           1:0][     PED_W-1:0] gen_soft_delta,
+    input  logic [   SCALE_W-1:0]                 gen_soft_scale,
+    input  logic [     NSE_W-1:0]                 gen_soft_exp,
+    input  logic [     MAG_W-1:0]                 gen_soft_clip,
+    input  logic [    SIDE_W-1:0]                 gen_soft_side,
+    output logic                                  soft_gen_valid,
+    output logic [    SIDE_W-1:0]                 soft_gen_side,
+    output logic [LABEL_BITS-1:0][     MAG_W-1:0] soft_gen_mag,
+    output logic [LABEL_BITS-1:0]                 soft_gen_clipped
 );
 
   localparam int unsigned PRODUCT_W = PED_W + SCALE_W;
@@ -27,42 +28,42 @@ module anp_llr_soft
   localparam int unsigned ROUND_W = 8;
 
   // stage 1, differences and scale
-  logic                               pair_valid_s1;
-  logic                               pair_first_s1;
-  logic                               pair_last_s1;
-  logic [         1:0][ NUM_BITS-1:0] differ_s1;
-  logic [         1:0][    PED_W-1:0] delta_s1;
-  logic [ SCALE_W-1:0]                scale_s1;
-  logic [   NSE_W-1:0]                exp_s1;
-  logic [   MAG_W-1:0]                clip_s1;
-  logic [  SIDE_W-1:0]                side_s1;
+  logic                                  pair_valid_s1;
+  logic                                  pair_first_s1;
+  logic                                  pair_last_s1;
+  logic [           1:0][LABEL_BITS-1:0] differ_s1;
+  logic [           1:0][     PED_W-1:0] delta_s1;
+  logic [   SCALE_W-1:0]                 scale_s1;
+  logic [     NSE_W-1:0]                 exp_s1;
+  logic [     MAG_W-1:0]                 clip_s1;
+  logic [    SIDE_W-1:0]                 side_s1;
 
   // stage 2, products
-  logic                               pair_valid_s2;
-  logic                               pair_first_s2;
-  logic                               pair_last_s2;
-  logic [         1:0][ NUM_BITS-1:0] differ_s2;
-  logic [         1:0][PRODUCT_W-1:0] product_s2;
-  logic [   NSE_W-1:0]                exp_s2;
-  logic [   MAG_W-1:0]                clip_s2;
-  logic [  SIDE_W-1:0]                side_s2;
+  logic                                  pair_valid_s2;
+  logic                                  pair_first_s2;
+  logic                                  pair_last_s2;
+  logic [           1:0][LABEL_BITS-1:0] differ_s2;
+  logic [           1:0][ PRODUCT_W-1:0] product_s2;
+  logic [     NSE_W-1:0]                 exp_s2;
+  logic [     MAG_W-1:0]                 clip_s2;
+  logic [    SIDE_W-1:0]                 side_s2;
 
   // stage 3, shifted products
-  logic                               pair_valid_s3;
-  logic                               pair_first_s3;
-  logic                               pair_last_s3;
-  logic [         1:0][ NUM_BITS-1:0] differ_s3;
-  logic [         1:0][  ROUND_W-1:0] shifted_s3;
-  logic [         1:0]                overflow_s3;
-  logic [   MAG_W-1:0]                clip_s3;
-  logic [  SIDE_W-1:0]                side_s3;
+  logic                                  pair_valid_s3;
+  logic                                  pair_first_s3;
+  logic                                  pair_last_s3;
+  logic [           1:0][LABEL_BITS-1:0] differ_s3;
+  logic [           1:0][   ROUND_W-1:0] shifted_s3;
+  logic [           1:0]                 overflow_s3;
+  logic [     MAG_W-1:0]                 clip_s3;
+  logic [    SIDE_W-1:0]                 side_s3;
 
   // per-bit search state
-  logic [NUM_BITS-1:0]                found_q;
-  logic [NUM_BITS-1:0]                clipped_q;
-  logic [NUM_BITS-1:0][    MAG_W-1:0] mag_q;
-  logic                               done_valid_q;
-  logic [  SIDE_W-1:0]                done_side_q;
+  logic [LABEL_BITS-1:0]                 found_q;
+  logic [LABEL_BITS-1:0]                 clipped_q;
+  logic [LABEL_BITS-1:0][     MAG_W-1:0] mag_q;
+  logic                                  done_valid_q;
+  logic [    SIDE_W-1:0]                 done_side_q;
 
   // control pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,23 +150,23 @@ module anp_llr_soft
   end
 
   // first differing entry per bit
-  logic [NUM_BITS-1:0]            found_base;
-  logic [NUM_BITS-1:0]            clipped_base;
-  logic [NUM_BITS-1:0][MAG_W-1:0] mag_base;
-  logic [NUM_BITS-1:0]            found_next;
-  logic [NUM_BITS-1:0]            clipped_next;
-  logic [NUM_BITS-1:0][MAG_W-1:0] mag_next;
+  logic [LABEL_BITS-1:0]            found_base;
+  logic [LABEL_BITS-1:0]            clipped_base;
+  logic [LABEL_BITS-1:0][MAG_W-1:0] mag_base;
+  logic [LABEL_BITS-1:0]            found_next;
+  logic [LABEL_BITS-1:0]            clipped_next;
+  logic [LABEL_BITS-1:0][MAG_W-1:0] mag_next;
 
   // a bit without a counter-hypothesis reads as clipped at the clip value
   assign found_base   = pair_first_s3 ? '0 : found_q;
   assign clipped_base = pair_first_s3 ? '1 : clipped_q;
-  assign mag_base     = pair_first_s3 ? {NUM_BITS{clip_s3}} : mag_q;
+  assign mag_base     = pair_first_s3 ? {LABEL_BITS{clip_s3}} : mag_q;
 
   always_comb begin
     found_next   = found_base | differ_s3[0] | differ_s3[1];
     clipped_next = clipped_base;
     mag_next     = mag_base;
-    for (int position = 0; position < NUM_BITS; position++) begin
+    for (int position = 0; position < LABEL_BITS; position++) begin
       if (!found_base[position]) begin
         if (differ_s3[0][position]) begin
           clipped_next[position] = entry_clipped_s3[0];

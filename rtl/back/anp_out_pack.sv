@@ -2,26 +2,27 @@ module anp_out_pack
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     disp_pack_valid,
-    output logic                     pack_disp_ready,
-    input  result_t                  disp_pack_res,
-    output logic    [OUT_DATA_W-1:0] m_out_tdata,
-    output logic    [OUT_USER_W-1:0] m_out_tuser,
-    output logic                     m_out_tlast,
-    output logic                     m_out_tvalid,
-    input  logic                     m_out_tready,
-    output logic                     pack_regs_stat_valid,
-    output logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id,
-    output logic    [STAT_CNT_W-1:0] pack_regs_stat_clip,
-    output logic    [STAT_CNT_W-1:0] pack_regs_stat_sat
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                disp_pack_valid,
+    output logic                                pack_disp_ready,
+    input  result_t                             disp_pack_res,
+    input  logic    [  NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr,
+    output logic    [OUT_DATA_W-1:0]            m_out_tdata,
+    output logic    [OUT_USER_W-1:0]            m_out_tuser,
+    output logic                                m_out_tlast,
+    output logic                                m_out_tvalid,
+    input  logic                                m_out_tready,
+    output logic                                pack_regs_stat_valid,
+    output logic    [  JOB_ID_W-1:0]            pack_regs_stat_job_id,
+    output logic    [STAT_CNT_W-1:0]            pack_regs_stat_clip,
+    output logic    [STAT_CNT_W-1:0]            pack_regs_stat_sat
 );
 
-  localparam int unsigned CLIP_COUNT_W = $bits(disp_pack_res.clip_count);
   localparam int unsigned USER_JOB = 0;
   localparam int unsigned USER_SAT = 8;
   localparam int unsigned USER_CLIPPED = 9;
@@ -34,6 +35,22 @@ module anp_out_pack
   } beat_t;
 
   localparam int unsigned BEAT_W = $bits(beat_t);
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+
+  // data bits of the slots a build fills
+  function automatic logic [OUT_DATA_W-1:0] data_mask();
+    data_mask = '0;
+    for (int slot = 0; slot < NUM_BITS; slot++) begin
+      if (SOFT_OUTPUT) begin
+        data_mask[NUM_BITS*LLR_W+slot] = SLOT_MASK[slot];
+        data_mask[slot*LLR_W+:LLR_W]   = {LLR_W{SLOT_MASK[slot]}};
+      end else begin
+        data_mask[slot] = SLOT_MASK[slot];
+      end
+    end
+  endfunction
+
+  localparam logic [OUT_DATA_W-1:0] DATA_MASK = data_mask();
 
   logic  [  OUT_DATA_W-1:0] beat_data;
   beat_t                    result_beat;
@@ -56,23 +73,23 @@ module anp_out_pack
   if (SOFT_OUTPUT) begin : g_soft_data
     always_comb begin
       for (int slot = 0; slot < NUM_BITS; slot++) begin
-        beat_data[slot*LLR_W+:LLR_W] = disp_pack_res.llr[slot][LLR_W-1:0];
+        beat_data[slot*LLR_W+:LLR_W] = disp_pack_llr[slot];
       end
       beat_data[NUM_BITS*LLR_W+:NUM_BITS] = disp_pack_res.hard;
     end
   end else begin : g_hard_data
-    assign beat_data = disp_pack_res.hard;
+    // a hard build carries no llrs
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_llr;
+    assign unused_llr = ^disp_pack_llr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign beat_data  = disp_pack_res.hard;
   end
 
   // output register, the clip count rides beside the beat for the statistics
   if (SOFT_OUTPUT) begin : g_soft
     logic [BEAT_W+CLIP_COUNT_W-1:0] skid_out;
-
-    // the top llr bits are dropped at narrow widths
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_llr;
-    assign unused_llr = ^disp_pack_res.llr;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     anp_skid #(
         .WIDTH(BEAT_W + CLIP_COUNT_W)
@@ -90,10 +107,10 @@ module anp_out_pack
     assign out_beat       = skid_out[CLIP_COUNT_W+:BEAT_W];
     assign out_clip_count = skid_out[CLIP_COUNT_W-1:0];
   end else begin : g_hard
-    // llrs and clip counts are zero in a hard-only build
+    // clip counts are zero in a hard-only build
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_soft;
-    assign unused_soft = ^{disp_pack_res.llr, disp_pack_res.clip_count};
+    assign unused_soft = ^disp_pack_res.clip_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     anp_skid #(
@@ -113,7 +130,8 @@ module anp_out_pack
   end
 
   assign m_out_tvalid = out_valid;
-  assign m_out_tdata  = out_beat.data;
+  // reserved slots are tied to zero, so their flops drop out
+  assign m_out_tdata  = out_beat.data & DATA_MASK;
   assign m_out_tuser  = out_beat.user;
   assign m_out_tlast  = out_beat.last;
   assign out_take     = out_valid && m_out_tready;

@@ -2,6 +2,7 @@ module anp_out_pack_chk
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
 ) (
@@ -18,6 +19,9 @@ module anp_out_pack_chk
     input logic                     pack_regs_stat_valid,
     input logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id
 );
+
+  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+  localparam int unsigned HARD_LSB = SOFT_OUTPUT ? NUM_BITS * LLR_W : 0;
 
   logic [JOB_ID_W-1:0] last_job_q;
 
@@ -59,6 +63,20 @@ module anp_out_pack_chk
   a_pad_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_out_tvalid && m_out_tuser[10] |-> m_out_tdata == '0 && !m_out_tuser[9] && !m_out_tuser[8]);
+
+  for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
+    if (!SLOT_MASK[slot]) begin : g_slot
+      a_reserved_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_out_tvalid |-> !m_out_tdata[HARD_LSB+slot]);
+
+      if (SOFT_OUTPUT) begin : g_llr
+        a_reserved_llr :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_out_tvalid |-> m_out_tdata[slot*LLR_W+:LLR_W] == '0);
+      end
+    end
+  end
 
   a_hard_unclipped :
   assert property (@(posedge clk) disable iff (!rst_n)

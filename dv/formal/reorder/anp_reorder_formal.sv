@@ -23,18 +23,23 @@ module anp_reorder_formal
     input logic                 watch_in
 );
 
-  logic                    rot_disp_valid;
-  logic                    disp_rot_ready;
-  vec_t                    rot_disp_vec;
-  logic    [NUM_LANES-1:0] disp_lane_valid;
-  vec_t                    disp_lane_vec;
-  logic    [NUM_LANES-1:0] lane_disp_ready;
-  logic    [NUM_LANES-1:0] lane_disp_empty;
-  logic    [NUM_LANES-1:0] llr_disp_valid;
-  result_t [NUM_LANES-1:0] llr_disp_res;
-  logic                    disp_pack_valid;
-  logic                    pack_disp_ready;
-  result_t                 disp_pack_res;
+  logic                                                  rot_disp_valid;
+  logic                                                  disp_rot_ready;
+  vec_t                                                  rot_disp_vec;
+  logic    [NUM_LANES-1:0]                               disp_lane_valid;
+  vec_t                                                  disp_lane_vec;
+  logic    [NUM_LANES-1:0]                               lane_disp_ready;
+  logic    [NUM_LANES-1:0]                               lane_disp_empty;
+  logic    [NUM_LANES-1:0]                               llr_disp_valid;
+  result_t [NUM_LANES-1:0]                               llr_disp_res;
+  logic    [NUM_LANES-1:0][ NUM_BITS-1:0][LLR_W_DEF-1:0] llr_disp_llr;
+  logic                                                  disp_pack_valid;
+  logic                                                  pack_disp_ready;
+  result_t                                               disp_pack_res;
+  // the proof follows the job id alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [ NUM_BITS-1:0][LLR_W_DEF-1:0]                disp_pack_llr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   anp_dispatch #(
       .NUM_LANES        (NUM_LANES),
@@ -51,10 +56,14 @@ module anp_reorder_formal
       .lane_disp_empty(lane_disp_empty),
       .llr_disp_valid (llr_disp_valid),
       .llr_disp_res   (llr_disp_res),
+      .llr_disp_llr   (llr_disp_llr),
       .disp_pack_valid(disp_pack_valid),
       .pack_disp_ready(pack_disp_ready),
-      .disp_pack_res  (disp_pack_res)
+      .disp_pack_res  (disp_pack_res),
+      .disp_pack_llr  (disp_pack_llr)
   );
+
+  assign llr_disp_llr = '0;
 
 `ifdef FORMAL
   // reset in the first cycle only

@@ -2,17 +2,19 @@ module anp_llr_gen_odd
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          lane_llr_valid,
-    input  logic          lane_llr_first,
-    input  logic          lane_llr_last,
-    input  surv_t   [1:0] lane_llr_entry,
-    input  lctx_t         lane_llr_ctx,
-    output logic          llr_disp_valid,
-    output result_t       llr_disp_res
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              lane_llr_valid,
+    input  logic                              lane_llr_first,
+    input  logic                              lane_llr_last,
+    input  surv_t   [         1:0]            lane_llr_entry,
+    input  lctx_t                             lane_llr_ctx,
+    output logic                              llr_disp_valid,
+    output result_t                           llr_disp_res,
+    output logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
   // symbols lie on the odd-integer grid
@@ -30,6 +32,7 @@ module anp_llr_gen_odd
 
   anp_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256     (QAM256),
       .LLR_W      (LLR_W)
   ) u_gen (
       .clk           (clk),
@@ -40,7 +43,8 @@ module anp_llr_gen_odd
       .lane_llr_entry(entry_odd),
       .lane_llr_ctx  (lane_llr_ctx),
       .llr_disp_valid(llr_disp_valid),
-      .llr_disp_res  (llr_disp_res)
+      .llr_disp_res  (llr_disp_res),
+      .llr_disp_llr  (llr_disp_llr)
   );
 
 endmodule
