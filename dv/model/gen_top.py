@@ -145,8 +145,10 @@ class Scenario:
 
 
 def cfg_of(**fields):
+    # the default clip is held inside the build's llr range
+    clip = min(100, (1 << (m.DEFAULT_BUILD['llr_w'] - 1)) - 1)
     base = dict(layers=4, antennas=8, modulation=[1, 1, 1, 1], k=8, group_size=4, subcarriers=8,
-                symbols=2, llr_scale=3, llr_clip=100, bit_order=0)
+                symbols=2, llr_scale=3, llr_clip=clip, bit_order=0)
     base.update(fields)
     return m.make_cfg(**base)
 

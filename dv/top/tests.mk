@@ -284,6 +284,16 @@ top_basic_hard.params   := SOFT_OUTPUT=0
 top_basic_hard.plusargs := +case=basic +gap_pct=20 +ready_pct=70
 top_basic_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build SOFT_OUTPUT=0
 
+# 4-bit llrs
+TESTS += top_basic_llr_w4
+top_basic_llr_w4.f        := dv/top/tb_top.f
+top_basic_llr_w4.top      := tb_top
+top_basic_llr_w4.seed     := 205
+top_basic_llr_w4.dut      := anp_top
+top_basic_llr_w4.params   := LLR_W=4
+top_basic_llr_w4.plusargs := +case=basic +gap_pct=20 +ready_pct=70
+top_basic_llr_w4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build LLR_W=4
+
 # no 256-QAM
 TESTS += top_basic_no_qam256
 top_basic_no_qam256.f        := dv/top/tb_top.f
