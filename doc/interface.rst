@@ -86,7 +86,7 @@ Build parameters
    * - ``QAM256``
      - 1
      - 0, 1
-     - 0 refuses 256-QAM at commit
+     - 0 refuses 256-QAM at commit and leaves slots ``8l+6`` and ``8l+7`` of ``m_out`` at zero
    * - ``KMAX``
      - 32
      - 2 to 32, a power of two
@@ -182,7 +182,10 @@ and slot numbers.
 
 ``tlast`` marks each job's last RE. Layers are in their input order (the
 layer index of the channel stream). Slots of unused layers and of bits beyond a
-layer's modulation are zero. A pad RE carries zero in every LLR and hard bit
+layer's modulation are zero. In a build without 256-QAM, ``m_out`` keeps the
+width given above, and the LLR slots and hard bits ``8l+6`` and ``8l+7`` of
+every layer are reserved and always zero (``ANP_OUT_SLOTS_RESERVED_NO_QAM256``
+in the register header). A pad RE carries zero in every LLR and hard bit
 and in its saturated-PED and clipped flags. In the hard-only build the clipped
 flag and STAT_CLIP are always zero.
 

@@ -81,7 +81,10 @@ vector's. A vector whose K is smaller than the K of the last vector sent to a
 lane waits for ``lane_disp_empty`` of that lane. Each lane has a result FIFO
 of 32 entries, and a vector is sent only with a free credit. The lane number
 of each vector enters a lane-order queue, and results leave in that order to
-the packer as ``result_t`` with valid and ready.
+the packer as ``result_t`` and ``disp_pack_llr`` with valid and ready. A FIFO
+entry holds only what the build can fill: the LLRs at ``LLR_W`` bits, no LLRs
+or clip count in the hard-only build, and no slots ``8l+6`` and ``8l+7``
+without 256-QAM.
 
 Search lane
 -----------
@@ -99,6 +102,7 @@ LLR generator and packer
 ------------------------
 
 ``anp_llr_gen`` takes the final list 2 entries a cycle with ``lctx_t`` and
-gives one ``result_t`` per vector. ``anp_out_pack`` turns each result into an
+gives one ``result_t`` per vector, with its 32 LLRs of ``LLR_W`` bits beside
+it on ``llr_disp_llr``. Without 256-QAM its labels have 6 bits a layer. ``anp_out_pack`` turns each result into an
 ``m_out`` beat and pushes the job's statistics to the register file at each
 job's last RE.

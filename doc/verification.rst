@@ -20,9 +20,9 @@ order and ends with the test count.
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only and no 256-QAM. The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM and 4-bit LLRs. The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``elab``
-     - The synthesis front end reads each of the four builds and refuses latches, combinational loops, undriven and multiply driven nets
+     - The synthesis front end reads each of the five builds and refuses latches, combinational loops, undriven and multiply driven nets
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``

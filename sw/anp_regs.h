@@ -42,6 +42,8 @@
 #define ANP_BUILD_SOFT_OUTPUT_MASK 0x00000004u
 #define ANP_BUILD_QAM256_SHIFT 3u
 #define ANP_BUILD_QAM256_MASK 0x00000008u
+/* m_out keeps its width without QAM256, and these slots (8l+6, 8l+7) read zero */
+#define ANP_OUT_SLOTS_RESERVED_NO_QAM256 0xC0C0C0C0u
 #define ANP_BUILD_LLR_W_SHIFT 4u
 #define ANP_BUILD_LLR_W_MASK 0x000000F0u
 #define ANP_BUILD_KMAX_SHIFT 8u
