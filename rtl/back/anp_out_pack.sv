@@ -148,8 +148,10 @@ module anp_out_pack
   assign beat_counted = !out_beat.user[USER_PAD];
   assign clip_sum = {1'b0, clip_total_q} + (STAT_CNT_W + 1)'(beat_counted ? out_clip_count : '0);
   assign sat_sum = {1'b0, sat_total_q} + (STAT_CNT_W + 1)'(beat_counted && out_beat.user[USER_SAT]);
-  assign clip_total = clip_sum[STAT_CNT_W] ? '1 : clip_sum[STAT_CNT_W-1:0];
   assign sat_total = sat_sum[STAT_CNT_W] ? '1 : sat_sum[STAT_CNT_W-1:0];
+
+  // the clip total is held at zero in a hard build, so its counters drop out
+  assign clip_total = SOFT_OUTPUT ? (clip_sum[STAT_CNT_W] ? '1 : clip_sum[STAT_CNT_W-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
