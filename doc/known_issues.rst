@@ -17,7 +17,7 @@ not yet run, with its reason.
    * - Synthesis misses 2.5 ns by 24 ps in its layout estimate
      - ``make synth`` reports the default build missing the clock by 24 ps (1.0%), within the 3% by which a layout departs from the estimate. The latest path lies in the level element of search level 6, from register ``mul_w`` to register ``grid_above``. The run names a higher effort or a build for speed as the usual remedy, which has not been tried
    * - Synthesis of the one-lane and 4-bit LLR builds has not been run to the end
-     - Each full run needs about 11 GB of memory, and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time. The back-end units have been synthesized in those builds on their own
+     - Each full run needs about 11 GB of memory, and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time and these two did not finish in time. The back-end units have been synthesized on their own at LLR_W=4
    * - Four properties of the configuration proof are bounded
      - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
    * - Latency is measured in the throughput cases only
