@@ -8,8 +8,12 @@ set output_delay_min 25
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set clock_index [lsearch [all_inputs] [get_ports clk]]
-set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
+# data pins only, the clock and the reset pin get no port timing
+set data_inputs [all_inputs]
+foreach name {clk rst_n} {
+  set index [lsearch $data_inputs [get_ports $name]]
+  set data_inputs [lreplace $data_inputs $index $index]
+}
 
 # port timing
 set_input_delay -clock clk -max $input_delay_max $data_inputs
@@ -18,5 +22,7 @@ set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # rst_n feeds only the reset synchronizer, whose first flops take it
-# asynchronously and release it on the clock, so the pin itself is not timed
+# asynchronously and release it on the clock, so the pin itself is not timed.
+# A unit's rst_n stands for that synchronizer's output, whose release is
+# timed inside the top-level layout
 set_false_path -from [get_ports rst_n]

@@ -1,0 +1,36 @@
+# layout of one design unit on ASAP7 at 2.5 ns, from a netlist made beforehand
+
+PNR_SETTINGS_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+# design, given on the make command line
+export PLATFORM = asap7
+export DESIGN_NAME ?= anp_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+export SDC_FILE ?= $(PNR_SETTINGS_DIR)/../anp.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ram macros of the ram wrappers
+PNR_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# the macros have no GDS of their own, so their cells stay empty in the merged GDS
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.62
+
+# per-layout settings
+-include $(PNR_SETTINGS_DIR)/$(DESIGN_NICKNAME).mk
+
+# reports per corner after the final extraction
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl
