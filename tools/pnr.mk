@@ -36,6 +36,7 @@ pnr-synth-$(1): $(DESIGN_LIST)
 
 pnr-$(1): pnr-synth-$(1)
 	@echo "layout $(1): log in $$(pnr_dir.$(1))/flow.log"
+	@cd $$(pnr_dir.$(1)) && rm -rf logs objects reports results time.txt flow.log
 	@cd $$(pnr_dir.$(1)) && $$(pnr_clean_env) \
 	  /usr/bin/time -f "layout $(1): %e s" -o $$(pnr_dir.$(1))/time.txt \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
