@@ -32,5 +32,6 @@ export PLACE_DENSITY ?= 0.62
 # per-layout settings
 -include $(PNR_SETTINGS_DIR)/$(DESIGN_NICKNAME).mk
 
-# reports per corner after the final extraction
+# hooks
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl

@@ -1,0 +1,7 @@
+# hold repair past the flow's buffer limit
+# A unit's inputs are launched 50 ps after the ideal clock edge while its
+# flops and macros see the propagated tree, so nearly every input path needs
+# hold buffers, more than the 20% of the instance count that one repair allows.
+repair_timing -hold -hold_margin 0 -max_buffer_percent 100 -verbose
+detailed_placement
+check_placement -verbose
