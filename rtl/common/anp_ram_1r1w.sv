@@ -62,10 +62,15 @@ module anp_ram_1r1w #(
     assign read_row = (ROWS > 1) ? read_addr_full[MACRO_ADDR_WIDTH+:ROW_WIDTH] : '0;
     assign write_data_full = FULL_WIDTH'(write_data);
 
-    always_ff @(posedge clk) begin
-      if (read_en) begin
-        read_row_q <= read_row;
+    // a single row needs no read select, which would fan out to every data bit
+    if (ROWS > 1) begin : g_read_row
+      always_ff @(posedge clk) begin
+        if (read_en) begin
+          read_row_q <= read_row;
+        end
       end
+    end else begin : g_one_row
+      assign read_row_q = '0;
     end
 
     assign read_data = row_read_data[read_row_q][WIDTH-1:0];

@@ -59,10 +59,15 @@ module anp_ram_sp #(
     assign row_addr   = (ROWS > 1) ? addr_full[MACRO_ADDR_WIDTH+:ROW_WIDTH] : '0;
     assign wdata_full = FULL_WIDTH'(wdata);
 
-    always_ff @(posedge clk) begin
-      if (en) begin
-        read_row_q <= row_addr;
+    // a single row needs no read select, which would fan out to every data bit
+    if (ROWS > 1) begin : g_read_row
+      always_ff @(posedge clk) begin
+        if (en) begin
+          read_row_q <= row_addr;
+        end
       end
+    end else begin : g_one_row
+      assign read_row_q = '0;
     end
 
     assign rdata = row_rdata[read_row_q][WIDTH-1:0];
