@@ -12,8 +12,12 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - Place and route, equivalence of the routed netlist and the gate-level test have not been run
-     - ``make pnr`` and the netlist checks are release steps that are not built yet. Only ``make synth`` has been run, on the full-size design
+   * - Equivalence of the routed netlist and the gate-level test have not been run
+     - The netlist checks are release steps that are not built yet. Place and route is run unit by unit (``make pnr``), and ``make synth`` on the full-size design
+   * - The top level has no layout
+     - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells, 134,243 of them registers, and 122,688 um2, and meets 2.5 ns with 55 ps to spare by the synthesis tool's estimate (``make pnr-synth-top_small``). The flow could not finish it on the build machine in the time given, so the wiring between the units and the ports of ``anp_top`` have not been timed after layout.
+   * - The QR unit and the matrix store are laid out at a reduced size
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store at 1,024 groups a bank (80 macros of 2,048 x 39 bits in a die of 778 um) got a clock tree of 1.05 to 1.46 ns latency and 407 ps skew, which left hold at its input ports beyond repair and its read data 1.8 ns late at clock tree synthesis. It is laid out at 256 groups a bank. Note that the 2,048-word macros are half used at 1,024 groups
    * - Synthesis meets 2.5 ns with no margin
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
    * - Four properties of the configuration proof are bounded
