@@ -1,5 +1,3 @@
-# layout of one design unit on ASAP7 at 2.5 ns, from a netlist made beforehand
-
 PNR_SETTINGS_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 # design, given on the make command line
@@ -28,9 +26,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan and placement
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
-
-# per-layout settings
--include $(PNR_SETTINGS_DIR)/$(DESIGN_NICKNAME).mk
 
 # hooks
 export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold.tcl
