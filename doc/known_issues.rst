@@ -16,8 +16,10 @@ not yet run, with its reason.
      - The netlist checks are release steps that are not built yet. Place and route is run unit by unit (``make pnr``), and ``make synth`` on the full-size design
    * - The top level has no layout
      - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells, 134,243 of them registers, and 122,688 um2, and meets 2.5 ns with 55 ps to spare by the synthesis tool's estimate (``make pnr-synth-top_small``). The flow could not finish it on the build machine in the time given, so the wiring between the units and the ports of ``anp_top`` have not been timed after layout.
+   * - The matrix store misses timing at the default build
+     - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The failing hold path is a descriptor register. Port delays referenced to the block's own clock tree, or a denser macro tiling, are the next steps
    * - The QR unit and the matrix store are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store at 1,024 groups a bank (80 macros of 2,048 x 39 bits in a die of 778 um) got a clock tree of 1.05 to 1.46 ns latency and 407 ps skew, which left hold at its input ports beyond repair and its read data 1.8 ns late at clock tree synthesis. The layout at 256 groups a bank (98 macros of 256 x 32 bits) passes. Note that the 2,048-word macros are half used at 1,024 groups
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The layout at 256 groups a bank (98 macros of 256 x 32 bits) passes. Note that the 2,048-word macros are half used at 1,024 groups
    * - Synthesis meets 2.5 ns with no margin
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. The layouts of the first and last column steps meet the clock at the WC corner with 54 and 58 ps to spare (``make pnr-qr_step0``, ``make pnr-qr_step3``), and the rotation unit with 27 ps (``make pnr-rotate``). The full design has not been laid out
    * - Four properties of the configuration proof are bounded
