@@ -39,4 +39,4 @@ not yet run, with its reason.
    * - Mutant m05 survives and is marked open
      - It is believed equivalent. It copies the level element's stage parameters on every valid cycle instead of on the first, which gives every valid parent the same parameters, but the equivalence check reports a difference on an internal signal after a reset with parents in flight that is not yet explained. The two waivers the mutant rules allow are taken by m03 and m13
    * - ``s_chan_tready`` and ``s_samp_tready`` depend on the offered beat's slot number
-     - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it, and layout has not checked that yet
+     - Both inputs compare the slot number in ``tuser`` in the same cycle, so each port has a combinational path from ``tuser`` to ``tready``. AXI4-Stream allows it, but the input and output delays of the constraints must leave room for it. The layouts of the ingest and the rotation unit time these paths under the port delays of the constraints and meet them (``make pnr-chan_ingest``, ``make pnr-rotate``). The top level has not been laid out
