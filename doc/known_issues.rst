@@ -15,7 +15,7 @@ not yet run, with its reason.
    * - Equivalence of the routed netlist and the gate-level test have not been run
      - The netlist checks are release steps that are not built yet. Place and route is run unit by unit (``make pnr``), and ``make synth`` on the full-size design
    * - The top-level layout misses hold at BC
-     - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells. Its layout (``make pnr-top_small``, a die of 526 um) routes with no DRC violation and no unrouted net, and meets setup with 41 ps at WC and 611 ps at BC and hold with 18 ps at WC, but misses hold at BC by 5.9 ps on 295 endpoints after extraction. The flow's summary and GDS of this run had not finished when these figures were taken
+     - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells. Its layout (``make pnr-top_small``, 860,343 cells after routing in a die of 526 um) routes with no DRC violation and no unrouted net, and meets setup with 41 ps at WC and 611 ps at BC and hold with 18 ps at WC, but misses hold at BC by 5.9 ps on 295 endpoints after extraction
    * - The matrix store misses timing at the default build
      - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The failing hold path is a descriptor register. Port delays referenced to the block's own clock tree, or a denser macro tiling, are the next steps
    * - The QR unit and the matrix store are laid out at a reduced size
