@@ -28,13 +28,13 @@ $(BUILD)/anp.f: FORCE
 	@[ -f rtl/anp_pkg.sv ] || echo "warning: rtl/anp_pkg.sv is missing" >&2
 	@[ -f rtl/anp_top.sv ] || echo "warning: rtl/anp_top.sv is missing" >&2
 	@{ ls rtl/anp_pkg.sv 2>/dev/null; $(call list_body,$(AREA_LISTS)); \
-	  ls rtl/anp_top.sv 2>/dev/null; } > $@.tmp; mv $@.tmp $@
+	  ls rtl/anp_top.sv 2>/dev/null; } > $@.$$$$.tmp; mv $@.$$$$.tmp $@
 
 $(BUILD)/anp_chk.f: FORCE
 	@mkdir -p $(@D)
 	@for list in $(CHECKER_LISTS); do \
 	  [ -f $$list ] || { echo "missing file list $$list" >&2; exit 1; }; done
-	@{ $(call list_body,$(CHECKER_LISTS)); } > $@.tmp; mv $@.tmp $@
+	@{ $(call list_body,$(CHECKER_LISTS)); } > $@.$$$$.tmp; mv $@.$$$$.tmp $@
 
 # tests
 test_area = $(word 2,$(subst /, ,$($(1).f)))
