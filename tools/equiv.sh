@@ -1,0 +1,118 @@
+#!/usr/bin/env bash
+# Proves one netlist equal to its RTL with eqcheck. Exits 0 only on a proof;
+# the verdict and time are also written to $EQUIV_DIR/result.
+set -u
+
+name=${EQUIV_NAME:?}
+top=${EQUIV_TOP:?}
+netlist=${EQUIV_NETLIST:?}
+stages=${EQUIV_STAGES:?}
+dir=${EQUIV_DIR:?}
+design_list=${EQUIV_DESIGN_LIST:?}
+wall=${EQUIV_WALL_S:-3600}
+threads=${EQUIV_THREADS:-2}
+clocks=${EQUIV_CLOCKS:-clk}
+read -r -a libs <<< "${EQUIV_LIBS:?}"
+read -r -a params <<< "${EQUIV_PARAMS:-}"
+
+start=$SECONDS
+
+finish() {
+  local status=$1 verdict=$2
+  local seconds=$((SECONDS - start))
+  echo "exit=$status seconds=$seconds verdict=$verdict" > "$dir/result"
+  if [ "$status" -eq 0 ]; then
+    echo "equiv $name: passed in $seconds s ($verdict)"
+  else
+    echo "equiv $name: FAILED in $seconds s ($verdict), see $dir"
+  fi
+  exit "$status"
+}
+
+# eqcheck refuses paths through links and inputs in its own folder
+dir=$(realpath -m "$dir")
+rm -rf "$dir"
+mkdir -p "$dir/in"
+
+for input in "$netlist" "$design_list" "${libs[@]}"; do
+  [ -f "$input" ] || finish 1 "missing $input"
+done
+[ -d "$stages" ] || finish 1 "missing stages folder $stages"
+
+# reference
+ref_args=(ref --top "$top" -D ANP_SYNTH_MACROS)
+for param in "${params[@]}"; do
+  ref_args+=(-G "$param")
+done
+for lib in "${libs[@]}"; do
+  ref_args+=(--lib "$lib")
+done
+ref_args+=(--findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$design_list")
+if ! gatesyn "${ref_args[@]}" > "$dir/ref.log" 2>&1; then
+  finish 1 "reference not written"
+fi
+
+# the layout keeps fill, tap and decap cells, which have no pins and no logic
+awk -v out="$dir/physical.txt" '
+  /^[[:space:]]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_[A-Z]+[[:space:]]+[^[:space:]]+[[:space:]]*\([[:space:]]*\)[[:space:]]*;[[:space:]]*$/ {
+    dropped[$1]++
+    next
+  }
+  { print }
+  END { for (cell in dropped) print cell, dropped[cell] > out }
+' "$netlist" > "$dir/in/netlist.v" || finish 1 "netlist not copied"
+touch "$dir/physical.txt"
+physical=$(awk '{ n += $2 } END { print n + 0 }' "$dir/physical.txt")
+
+cp -r "$stages" "$dir/in/stages"
+
+# an x of the reference (such as an array read past its end) may take any value
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$dir/in/ref.findings"; then
+  golden_x=dont_care
+fi
+
+quote_list() {
+  local item out=""
+  for item in "$@"; do
+    out+="${out:+, }'$item'"
+  done
+  echo "[$out]"
+}
+
+read -r -a clock_list <<< "$clocks"
+cat > "$dir/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/netlist.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: $(quote_list "${libs[@]}")
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+no_guess: true
+clock: $(quote_list "${clock_list[@]}")
+hints: ['in/stages']
+budget_wall_s: $wall
+threads: $threads
+report_json: report.json
+log_file: eqcheck.log
+EOF
+
+# the outer limit only catches a run that ignores its own budget
+(cd "$dir" && timeout $((wall + 300)) eqcheck --config job.yaml > run.log 2>&1)
+status=$?
+
+cells=$(grep -cE '^[[:space:]]*([A-Za-z0-9_]+_ASAP7_75t_[A-Z]+|fake(ram|regfile)[0-9a-z_]+)[[:space:]]' "$dir/in/netlist.v")
+macros=$(grep -cE '^[[:space:]]*fake(ram|regfile)[0-9a-z_]+[[:space:]]' "$dir/in/netlist.v")
+note="$cells instances, $macros macros, $physical physical-only dropped, golden_x $golden_x"
+case $status in
+  0) finish 0 "equivalent, $note" ;;
+  1) finish 1 "not equivalent, $note" ;;
+  2) finish 1 "no answer, $note" ;;
+  3) finish 1 "netlist refused, $note" ;;
+  4) finish 1 "job, library or reference refused" ;;
+  124) finish 1 "timed out after $((wall + 300)) s" ;;
+  *) finish 1 "checker exit $status" ;;
+esac

@@ -1,0 +1,87 @@
+# netlist equivalence (eqcheck) and gate-level simulation (poppy)
+
+EQUIV_LAYOUTS_FILE ?= syn/pnr/layouts.txt
+EQUIV_PNR_DIR ?= $(BUILD)/pnr
+EQUIV_WALL_S ?= 3600
+EQUIV_THREADS ?= 2
+EQUIV_CLOCKS ?= clk
+EQUIV_LIBS := $(ASAP7_LIBS) $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+
+equiv_layouts := $(if $(wildcard $(EQUIV_LAYOUTS_FILE)), \
+  $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(EQUIV_LAYOUTS_FILE)))
+equiv_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(EQUIV_LAYOUTS_FILE))
+
+# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) stages folder, $(6) work folder
+equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST='$(4)' \
+  EQUIV_STAGES='$(5)' EQUIV_DIR='$(6)' EQUIV_DESIGN_LIST='$(DESIGN_LIST)' \
+  EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
+
+# routed netlist against the RTL, and the layout's synthesized netlist on its own
+define equiv_rules
+equiv_top.$(1) := $$(call equiv_field,$(1),print $$$$2)
+equiv_params.$(1) := $$(filter-out -,$$(call equiv_field,$(1),$$$$1 = $$$$2 = ""; print))
+equiv_routed.$(1) := $(EQUIV_PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+equiv_synth.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/$$(equiv_top.$(1)).v
+equiv_stages.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/stages
+
+.PHONY: equiv-$(1) equiv-synth-$(1)
+equiv-$(1): $(DESIGN_LIST)
+	@$$(call equiv_run,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1))
+
+equiv-synth-$(1): $(DESIGN_LIST)
+	@$$(call equiv_run,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth)
+endef
+
+$(foreach layout,$(equiv_layouts),$(eval $(call equiv_rules,$(layout))))
+
+# every layout, also past a failure, then one line each
+.PHONY: equiv
+equiv: $(DESIGN_LIST)
+	@[ -n "$(equiv_layouts)" ] || { echo "equiv: no layouts in $(EQUIV_LAYOUTS_FILE)"; exit 1; }
+	@status=0; for layout in $(equiv_layouts); do \
+	  $(MAKE) --no-print-directory equiv-$$layout || status=1; done; \
+	echo "equiv summary:"; \
+	for layout in $(equiv_layouts); do \
+	  printf '  %-18s %s\n' $$layout "$$(cat $(BUILD)/equiv/$$layout/result 2>/dev/null || echo 'exit=1 no result')"; \
+	done; exit $$status
+
+# gate-level test of a reduced top, synthesized like the layouts
+GATE_PARAMS ?= NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64
+GATE_CASE ?= k1
+GATE_SEED ?= 301
+GATE_PLUSARGS ?= +gap_pct=20 +ready_pct=70
+GATE_DIR := $(BUILD)/gate
+GATE_SYNTH_DIR := $(GATE_DIR)/synth
+GATE_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gate-synth gate-equiv gate-test gate-test-rtl
+gate-synth: $(DESIGN_LIST)
+	@rm -rf $(GATE_SYNTH_DIR)
+	@mkdir -p $(GATE_SYNTH_DIR)
+	@echo "synthesis of $(TOP) $(GATE_PARAMS)"
+	@/usr/bin/time -f "synthesis: %e s" -o $(GATE_SYNTH_DIR)/time.txt \
+	  gatesyn --top $(TOP) $(addprefix -G ,$(GATE_PARAMS)) \
+	  $(foreach lib,$(ASAP7_LIBS),--lib $(lib)) \
+	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
+	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
+	  --sdc syn/anp.sdc --same-polarity --threads $(EQUIV_THREADS) -D ANP_SYNTH_MACROS \
+	  --stages $(GATE_SYNTH_DIR)/stages --stat $(GATE_SYNTH_DIR)/cells.txt \
+	  -o $(GATE_SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(GATE_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(GATE_SYNTH_DIR)/synth.log; exit 1; }
+	@grep -h "FLOW-040" $(GATE_SYNTH_DIR)/synth.log; cat $(GATE_SYNTH_DIR)/time.txt
+
+gate-equiv: $(DESIGN_LIST)
+	@$(call equiv_run,gate,$(TOP),$(GATE_PARAMS),$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_SYNTH_DIR)/stages,$(GATE_DIR)/equiv)
+
+gate_run = GATE_NETLIST='$(1)' GATE_OUT='$(2)' GATE_TOP='$(TOP)' GATE_PARAMS='$(GATE_PARAMS)' \
+  GATE_CASE='$(GATE_CASE)' GATE_SEED='$(GATE_SEED)' GATE_PLUSARGS='$(GATE_PLUSARGS)' \
+  GATE_CELL_MODELS='$(GATE_CELL_MODELS)' GATE_DESIGN_LIST='$(DESIGN_LIST)' tools/gate_sim.sh
+
+gate-test: gate-synth
+	@$(call gate_run,$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_DIR)/test)
+
+# the same harness on the RTL, from X as well
+gate-test-rtl: $(DESIGN_LIST)
+	@$(call gate_run,,$(GATE_DIR)/test-rtl)
