@@ -11,6 +11,7 @@ dir=${EQUIV_DIR:?}
 design_list=${EQUIV_DESIGN_LIST:?}
 wall=${EQUIV_WALL_S:-3600}
 threads=${EQUIV_THREADS:-2}
+rss_gb=${EQUIV_RSS_GB:-8}
 clocks=${EQUIV_CLOCKS:-clk}
 read -r -a libs <<< "${EQUIV_LIBS:?}"
 read -r -a params <<< "${EQUIV_PARAMS:-}"
@@ -95,6 +96,7 @@ no_guess: true
 clock: $(quote_list "${clock_list[@]}")
 hints: ['in/stages']
 budget_wall_s: $wall
+budget_rss_gb: $rss_gb
 threads: $threads
 report_json: report.json
 log_file: eqcheck.log

@@ -4,6 +4,7 @@ EQUIV_LAYOUTS_FILE ?= syn/pnr/layouts.txt
 EQUIV_PNR_DIR ?= $(BUILD)/pnr
 EQUIV_WALL_S ?= 3600
 EQUIV_THREADS ?= 2
+EQUIV_RSS_GB ?= 8
 EQUIV_CLOCKS ?= clk
 EQUIV_LIBS := $(ASAP7_LIBS) $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 
@@ -15,7 +16,7 @@ equiv_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(
 equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST='$(4)' \
   EQUIV_STAGES='$(5)' EQUIV_DIR='$(6)' EQUIV_DESIGN_LIST='$(DESIGN_LIST)' \
   EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
-  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
+  EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
 
 # routed netlist against the RTL, and the layout's synthesized netlist on its own
 define equiv_rules
