@@ -12,8 +12,14 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - Place and route, equivalence of the routed netlist and the gate-level test have not been run
-     - ``make pnr`` and the netlist checks are release steps that are not built yet. Only ``make synth`` has been run, on the full-size design
+   * - Place and route has not been run on the full-size design
+     - ``make pnr`` lays out the units and a reduced top listed in ``syn/pnr/layouts.txt``. Only ``make synth`` has been run on the full-size design
+   * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
+     - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
+   * - Routed netlists of nine layouts have not been proved equal to the RTL
+     - ``make equiv`` fails for ``level_pe_top``, ``level_pe_cancel``, ``level_pe_imag``, ``sorter_c4``, ``sorter_c8``, ``matrix_store``, ``rotate``, ``qr`` and ``top_small``, because their layouts had not finished when it ran
+   * - The gate-level test runs a reduced build, one case and no delays
+     - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis meets 2.5 ns with no margin
      - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
    * - Four properties of the configuration proof are bounded

@@ -78,4 +78,91 @@ second time as concurrent SVA and runs in simulation.
      - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified (ingest, matrix store and rotation unit, 2 groups a bank)
      - 8 properties proved by PDR without a depth limit. Four more (QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, alternating rotation starts) are checked to depth 48 only
 
+Netlist checks
+--------------
+
+Two release steps check netlists. They are not part of the per-landing run.
+
+``make equiv`` proves the routed netlist of every layout in
+``syn/pnr/layouts.txt`` equal to its RTL with the equivalence checker, and
+``make equiv-NAME`` does so for one layout. The reference is built from the
+RTL with the layout's parameters. RAM macros are compared at their pins.
+Registers need not match one to one, but every start state of the netlist
+must behave as some start state of the RTL. The flow writes the
+routed netlist without fill, tap and decap cells, and the check also leaves
+them out where a netlist holds them. Any other cell that the checker cannot
+read fails the check. Only a proof passes. A difference, no answer within
+the budget of one hour and 8 GB, a refused input and a missing netlist all
+fail the target. ``make equiv-synth-NAME`` checks the synthesized netlist of
+a layout in the same way.
+
+The results below were taken with ``EQUIV_PNR_DIR`` set to the build folder
+of the layout run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 15 30
+
+   * - Layout
+     - Routed netlist
+     - Result
+     - Time
+     - Note
+   * - ``regs``
+     - 4,136 cells
+     - proved
+     - 10 s
+     -
+   * - ``chan_ingest``
+     - 1,409 cells
+     - proved
+     - 5 s
+     -
+   * - ``dispatch``
+     - 7,621 cells, 14 macros
+     - proved
+     - 10 s
+     -
+   * - ``out_pack``
+     - 4,563 cells
+     - proved
+     - 5 s
+     - A copy written with its 2,793 fill, tap and decap cells was proved too
+   * - ``llr_gen``
+     - 11,698 cells
+     - proved
+     - 28 s
+     - The reference reads an array past its end, and that x is taken as don't care
+   * - the other nine layouts
+     - none
+     - failed
+     -
+     - No routed netlist, because their layouts had not finished
+
+``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
+``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
+top-level case ``k1`` on the netlist in the simulator. The ASAP7 cell models
+run without delays or timing checks, and the RAM macros run on the models in
+``rtl/common/models``. Every register starts at X. A shell in ``dv/gate``
+gives the netlist the name of the top module, so ``tb_top`` runs unchanged.
+The checker ``tb_gate_x_chk``, bound into ``tb_top``, asserts in every cycle
+from the first one after reset is released that none of these outputs is X
+or Z: ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``, ``pready``,
+``pslverr``, ``irq``, ``m_out_tlast`` and ``m_out_tuser``. ``make
+gate-test-rtl`` runs the same case and check on the RTL.
+
+The case passes on the netlist, with every output beat, register read and
+statistics entry equal to the model's. The X check fails. ``m_out_tlast``
+and ``m_out_tuser`` are unknown from the first cycle after reset is released
+until the first output beat, in 411 of the 1,650 checked cycles, on the
+netlist and on the RTL alike, because the output register of
+``anp_out_pack`` has no reset. The other six outputs are known in every
+checked cycle. Synthesis of the reduced top (672,160 cells) took 505 s and
+the simulation 31 s.
+
+The default build was not simulated at gate level. Its netlist has about
+1.8 million cells, and a synthesis of it was stopped when the build machine
+ran out of memory beside the other runs. No simulation with cell delays was
+run, and no routed netlist was simulated.
+
 Measured results are in the README, each with the target that measured it.
