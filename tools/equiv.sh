@@ -53,7 +53,7 @@ if ! gatesyn "${ref_args[@]}" > "$dir/ref.log" 2>&1; then
   finish 1 "reference not written"
 fi
 
-# the layout keeps fill, tap and decap cells, which have no pins and no logic
+# fill, tap and decap cells have no pins and no logic, but no_guess refuses any cell it drops
 awk -v out="$dir/physical.txt" '
   /^[[:space:]]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_[A-Z]+[[:space:]]+[^[:space:]]+[[:space:]]*\([[:space:]]*\)[[:space:]]*;[[:space:]]*$/ {
     dropped[$1]++
