@@ -57,7 +57,9 @@ GATE_SYNTH_DIR := $(GATE_DIR)/synth
 GATE_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
   $(ASAP7_DIR)/verilog/stdcell/empty.v
 
-.PHONY: gate-synth gate-equiv gate-test gate-test-rtl
+GATE_LAYOUT ?= top_small
+
+.PHONY: gate-synth gate-equiv gate-test gate-test-rtl gate-test-routed
 gate-synth: $(DESIGN_LIST)
 	@rm -rf $(GATE_SYNTH_DIR)
 	@mkdir -p $(GATE_SYNTH_DIR)
@@ -86,3 +88,7 @@ gate-test: gate-synth
 # the same harness on the RTL, from X as well
 gate-test-rtl: $(DESIGN_LIST)
 	@$(call gate_run,,$(GATE_DIR)/test-rtl)
+
+# the routed netlist of the layout with the same build
+gate-test-routed: $(DESIGN_LIST)
+	@$(call gate_run,$(EQUIV_PNR_DIR)/$(GATE_LAYOUT)/results/asap7/$(GATE_LAYOUT)/base/6_final.v,$(GATE_DIR)/test-routed)
