@@ -16,8 +16,10 @@ not yet run, with its reason.
      - ``make pnr`` lays out the units and a reduced top listed in ``syn/pnr/layouts.txt``. Only ``make synth`` has been run on the full-size design
    * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
      - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
-   * - Routed netlists of nine layouts have not been proved equal to the RTL
-     - ``make equiv`` fails for ``level_pe_top``, ``level_pe_cancel``, ``level_pe_imag``, ``sorter_c4``, ``sorter_c8``, ``matrix_store``, ``rotate``, ``qr`` and ``top_small``, because their layouts had not finished when it ran
+   * - Routed netlists of four layouts have not been proved equal to the RTL
+     - ``make equiv`` fails for ``sorter_c8``, ``matrix_store``, ``qr_step0`` and ``top_small``, because their layouts had not finished when it ran
+   * - The netlist of the gate-level test is not proved equal to the RTL
+     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer within 7 GB after 610 s, and an earlier run was ended when the build machine ran out of memory. The check needs a machine with more free memory, or the top taken unit by unit
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis meets 2.5 ns with no margin

@@ -97,7 +97,9 @@ fail the target. ``make equiv-synth-NAME`` checks the synthesized netlist of
 a layout in the same way.
 
 The results below were taken with ``EQUIV_PNR_DIR`` set to the build folder
-of the layout run.
+of the layout run, each by ``make equiv-NAME``. Times are wall-clock times on
+the shared build machine and vary with its load (``level_pe_imag`` took 58 s
+in one run and 887 s in another).
 
 .. list-table::
    :header-rows: 1
@@ -111,33 +113,68 @@ of the layout run.
    * - ``regs``
      - 4,136 cells
      - proved
-     - 10 s
+     - 6 s
      -
    * - ``chan_ingest``
      - 1,409 cells
      - proved
-     - 5 s
+     - 4 s
      -
    * - ``dispatch``
-     - 7,621 cells, 14 macros
+     - 11,432 cells, 14 macros
      - proved
-     - 10 s
+     - 6 s
      -
    * - ``out_pack``
-     - 4,563 cells
+     - 5,086 cells
      - proved
-     - 5 s
-     - A copy written with its 2,793 fill, tap and decap cells was proved too
+     - 4 s
+     - A copy of an earlier layout, written with its 2,793 fill, tap and decap cells, was proved too
    * - ``llr_gen``
      - 11,698 cells
      - proved
-     - 28 s
-     - The reference reads an array past its end, and that x is taken as don't care
-   * - the other nine layouts
+     - 15 s
+     - An x of the reference is taken as don't care
+   * - ``level_pe_top``
+     - 31,177 cells
+     - proved
+     - 98 s
+     -
+   * - ``level_pe_cancel``
+     - 46,605 cells
+     - proved
+     - 464 s
+     -
+   * - ``level_pe_imag``
+     - 32,349 cells
+     - proved
+     - 887 s
+     -
+   * - ``sorter_c4``
+     - 73,446 cells
+     - proved
+     - 111 s
+     -
+   * - ``rotate``
+     - 92,518 cells
+     - proved
+     - 114 s
+     - An x of the reference is taken as don't care
+   * - ``qr_scale``
+     - 36,549 cells
+     - proved
+     - 37 s
+     -
+   * - ``qr_step3``
+     - 94,055 cells
+     - proved
+     - 138 s
+     - An x of the reference is taken as don't care
+   * - ``sorter_c8``, ``matrix_store``, ``qr_step0``, ``top_small``
      - none
      - failed
      -
-     - No routed netlist, because their layouts had not finished
+     - No routed netlist, because the layout had not finished
 
 ``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
 ``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
@@ -157,8 +194,14 @@ and ``m_out_tuser`` are unknown from the first cycle after reset is released
 until the first output beat, in 411 of the 1,650 checked cycles, on the
 netlist and on the RTL alike, because the output register of
 ``anp_out_pack`` has no reset. The other six outputs are known in every
-checked cycle. Synthesis of the reduced top (672,160 cells) took 505 s and
-the simulation 31 s.
+checked cycle. The reduced top has 674,895 cells. Its synthesis took 505 s in one
+run and 1,627 s in another under more load, and the simulation 25 s.
+
+``make gate-equiv`` checks the same netlist against the RTL. It gave no answer
+within its memory budget after 610 s with 7 GB, and an earlier run was ended
+by the kernel when the build machine ran out of memory, so the netlist of the
+gate-level test is not proved equal to the RTL. Most of its units are proved
+in the layouts above.
 
 The default build was not simulated at gate level. Its netlist has about
 1.8 million cells, and a synthesis of it was stopped when the build machine
