@@ -12,18 +12,20 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - Place and route has not been run on the full-size design
-     - ``make pnr`` lays out the units and a reduced top listed in ``syn/pnr/layouts.txt``. Only ``make synth`` has been run on the full-size design
+   * - The top level has no layout
+     - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells, 134,243 of them registers, and 122,688 um2, and meets 2.5 ns with 55 ps to spare by the synthesis tool's estimate (``make pnr-synth-top_small``). The flow could not finish it on the build machine in the time given, so the wiring between the units and the ports of ``anp_top`` have not been timed after layout.
+   * - The QR unit and the matrix store are laid out at a reduced size
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store at 1,024 groups a bank (80 macros of 2,048 x 39 bits in a die of 778 um) got a clock tree of 1.05 to 1.46 ns latency and 407 ps skew, which left hold at its input ports beyond repair and its read data 1.8 ns late at clock tree synthesis. It is laid out at 256 groups a bank. Note that the 2,048-word macros are half used at 1,024 groups
    * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
      - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
-   * - Routed netlists of four layouts have not been proved equal to the RTL
-     - ``make equiv`` fails for ``sorter_c8``, ``matrix_store``, ``qr_step0`` and ``top_small``, because their layouts had not finished when it ran
+   * - Routed netlists of three layouts have not been proved equal to the RTL
+     - ``make equiv`` fails for ``sorter_c8`` and ``matrix_store``, whose layouts had not finished when it ran, and for ``top_small``, which has no layout
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer within 7 GB after 610 s, and an earlier run was ended when the build machine ran out of memory. The check needs a machine with more free memory, or the top taken unit by unit
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis meets 2.5 ns with no margin
-     - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. A layout may miss the clock by a small amount
+     - ``make synth`` reports 0 ps to spare by the synthesis tool's layout estimate. The latest path is the 40-bit accumulate of a QR column step. The layouts of the first and last column steps meet the clock at the WC corner with 54 and 58 ps to spare (``make pnr-qr_step0``, ``make pnr-qr_step3``), and the rotation unit with 27 ps (``make pnr-rotate``). The full design has not been laid out
    * - Four properties of the configuration proof are bounded
      - QR writes only into a FILL bank, rotation reads only a READ bank, frees only from READY or READ, and alternating rotation starts are checked to depth 48 only, because the induction does not close without further invariants. The other eight properties of that proof are unbounded
    * - Latency is measured in the throughput cases only

@@ -165,16 +165,26 @@ in one run and 887 s in another).
      - proved
      - 37 s
      -
+   * - ``qr_step0``
+     - 66,009 cells
+     - proved
+     - 102 s
+     - An x of the reference is taken as don't care
    * - ``qr_step3``
      - 94,055 cells
      - proved
      - 138 s
      - An x of the reference is taken as don't care
-   * - ``sorter_c8``, ``matrix_store``, ``qr_step0``, ``top_small``
+   * - ``sorter_c8``, ``matrix_store``
      - none
      - failed
      -
      - No routed netlist, because the layout had not finished
+   * - ``top_small``
+     - none
+     - failed
+     -
+     - The top level has no layout
 
 ``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
 ``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
