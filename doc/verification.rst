@@ -156,6 +156,11 @@ in one run and 887 s in another).
      - proved
      - 111 s
      -
+   * - ``matrix_store``
+     - 35,439 cells, 98 macros
+     - proved
+     - 7 s
+     - An x of the reference is taken as don't care
    * - ``rotate``
      - 92,518 cells
      - proved
@@ -176,7 +181,7 @@ in one run and 887 s in another).
      - proved
      - 138 s
      - An x of the reference is taken as don't care
-   * - ``sorter_c8``, ``matrix_store``
+   * - ``sorter_c8``
      - none
      - failed
      -
