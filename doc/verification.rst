@@ -95,7 +95,7 @@ read fails the check. Only a proof passes. A difference, no answer within
 the budget of one hour and 8 GB, a refused input and a missing netlist all
 fail the target. ``make equiv-synth-NAME`` checks the synthesized netlist of
 a layout in the same way. A copy of the routed ``regs`` netlist with one AND
-gate changed to an OR gate was reported as not equivalent by the same script.
+gate changed to an OR gate was reported as not equivalent by the same check.
 
 The results below were taken with ``EQUIV_PNR_DIR`` set to the build folder
 of the layout run, each by ``make equiv-NAME``. Times are wall-clock times on
