@@ -18,8 +18,8 @@ not yet run, with its reason.
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store at 1,024 groups a bank (80 macros of 2,048 x 39 bits in a die of 778 um) got a clock tree of 1.05 to 1.46 ns latency and 407 ps skew, which left hold at its input ports beyond repair and its read data 1.8 ns late at clock tree synthesis. It is laid out at 256 groups a bank. Note that the 2,048-word macros are half used at 1,024 groups
    * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
      - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
-   * - Routed netlists of two layouts have not been proved equal to the RTL
-     - ``make equiv`` fails for ``sorter_c8``, whose layout had not finished when it ran, and for ``top_small``, which has no layout
+   * - The routed netlist of the top level has not been proved equal to the RTL
+     - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer within 7 GB after 610 s, and an earlier run was ended when the build machine ran out of memory. The check needs a machine with more free memory, or the top taken unit by unit
    * - The gate-level test runs a reduced build, one case and no delays

@@ -156,6 +156,11 @@ in one run and 887 s in another).
      - proved
      - 111 s
      -
+   * - ``sorter_c8``
+     - 128,807 cells
+     - proved
+     - 64 s
+     -
    * - ``matrix_store``
      - 35,439 cells, 98 macros
      - proved
@@ -181,11 +186,6 @@ in one run and 887 s in another).
      - proved
      - 138 s
      - An x of the reference is taken as don't care
-   * - ``sorter_c8``
-     - none
-     - failed
-     -
-     - No routed netlist, because the layout had not finished
    * - ``top_small``
      - none
      - failed
