@@ -21,7 +21,7 @@ not yet run, with its reason.
    * - The routed netlist of the top level has not been proved equal to the RTL
      - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
    * - The netlist of the gate-level test is not proved equal to the RTL
-     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer within 7 GB after 610 s, and an earlier run was ended when the build machine ran out of memory. The check needs a machine with more free memory, or the top taken unit by unit
+     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. The check has not been run with the reset given
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis meets 2.5 ns with no margin

@@ -213,11 +213,11 @@ netlist and on the RTL alike, because the output register of
 checked cycle. The reduced top has 674,895 cells. Its synthesis took 505 s in one
 run and 1,627 s in another under more load, and the simulation 25 s.
 
-``make gate-equiv`` checks the same netlist against the RTL. It gave no answer
-within its memory budget after 610 s with 7 GB, and an earlier run was ended
-by the kernel when the build machine ran out of memory, so the netlist of the
-gate-level test is not proved equal to the RTL. Most of its units are proved
-in the layouts above.
+``make gate-equiv`` checks the same netlist against the RTL. It gave no
+answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB, so
+the netlist of the gate-level test is not proved equal to the RTL. The second
+run found no relation between the registers and asks for the reset to be
+named. Most of its units are proved in the layouts above.
 
 The default build was not simulated at gate level. Its netlist has about
 1.8 million cells, and a synthesis of it was stopped when the build machine
