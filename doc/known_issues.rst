@@ -12,14 +12,20 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - Equivalence of the routed netlist and the gate-level test have not been run
-     - The netlist checks are release steps that are not built yet. Place and route is run unit by unit (``make pnr``), and ``make synth`` on the full-size design
    * - The top-level layout misses hold at BC
      - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells. Its layout (``make pnr-top_small``, 860,343 cells after routing in a die of 526 um) routes with no DRC violation and no unrouted net, and meets setup with 41 ps at WC and 611 ps at BC and hold with 18 ps at WC, but misses hold at BC by 5.9 ps on 295 endpoints after extraction
    * - The matrix store misses timing at the default build
      - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The failing hold path is a descriptor register. Port delays referenced to the block's own clock tree, or a denser macro tiling, are the next steps
    * - The QR unit and the matrix store are laid out at a reduced size
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The layout at 256 groups a bank (98 macros of 256 x 32 bits) passes. Note that the 2,048-word macros are half used at 1,024 groups
+   * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
+     - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
+   * - The routed netlist of the top level has not been proved equal to the RTL
+     - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
+   * - The netlist of the gate-level test is not proved equal to the RTL
+     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. The check has not been run with the reset given
+   * - The gate-level test runs a reduced build, one case and no delays
+     - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis misses 2.5 ns by 24 ps in its layout estimate
      - ``make synth`` reports the default build missing the clock by 24 ps (1.0%), within the 3% by which a layout departs from the estimate. The latest path lies in the level element of search level 6, from register ``mul_w`` to register ``grid_above``. The run names a higher effort or a build for speed as the usual remedy, which has not been tried
    * - Synthesis of the one-lane and 4-bit LLR builds has not been run to the end
