@@ -149,7 +149,7 @@ states, so these outputs are decoded from the access in the same cycle.
      - Read multiplexer of the access
    * - ``s_chan_tready``, ``s_samp_tready``, ``m_out_*``, ``irq``
      - none
-     - Driven from flops, or from gates on flops only (``irq``)
+     - Driven from flops, or from gates on flops only (``irq``, ``m_out_tlast``, ``m_out_tuser``)
 
 Build parameters
 ----------------
@@ -273,7 +273,9 @@ width given above, and the LLR slots and hard bits ``8l+6`` and ``8l+7`` of
 every layer are reserved and always zero (``ANP_OUT_SLOTS_RESERVED_NO_QAM256``
 in the register header). A pad RE carries zero in every LLR and hard bit
 and in its saturated-PED and clipped flags. In the hard-only build the clipped
-flag and STAT_CLIP are always zero.
+flag and STAT_CLIP are always zero. While ``m_out_tvalid`` is low,
+``m_out_tlast`` and ``m_out_tuser`` are zero, also in the first cycles after
+reset. ``m_out_tdata`` is undefined then.
 
 Registers
 ---------

@@ -132,8 +132,9 @@ module anp_out_pack
   assign m_out_tvalid = out_valid;
   // reserved slots are tied to zero, so their flops drop out
   assign m_out_tdata  = out_beat.data & DATA_MASK;
-  assign m_out_tuser  = out_beat.user;
-  assign m_out_tlast  = out_beat.last;
+  // the data flops have no reset, so the framing outputs are gated to stay known after reset
+  assign m_out_tuser  = out_valid ? out_beat.user : '0;
+  assign m_out_tlast  = out_valid && out_beat.last;
   assign out_take     = out_valid && m_out_tready;
 
   // per-job statistics

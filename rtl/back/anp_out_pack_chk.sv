@@ -55,6 +55,9 @@ module anp_out_pack_chk
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |-> !m_out_tvalid && !pack_regs_stat_valid);
 
+  a_idle_framing_zero :
+  assert property (@(posedge clk) !m_out_tvalid |-> !m_out_tlast && m_out_tuser == '0);
+
   // beat content
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
