@@ -27,6 +27,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
 
+# hold margin in ps
+# The reduced top missed hold at BC by a few ps after routing with no margin,
+# so its repair keeps 20 ps in hand. The units keep none, because the extra
+# buffers of a margin congest the macro edges of the dispatcher.
+ifeq ($(DESIGN_NICKNAME),top_small)
+export HOLD_SLACK_MARGIN = 20
+endif
+export HOLD_SLACK_MARGIN ?= 0
+
 # hooks
 export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl
