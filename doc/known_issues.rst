@@ -15,11 +15,9 @@ not yet run, with its reason.
    * - The top-level layout misses hold at BC
      - The reduced build of the ``top_small`` layout (``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64``) synthesizes to 672,160 cells. Its layout (``make pnr-top_small``, 860,343 cells after routing in a die of 526 um) routes with no DRC violation and no unrouted net, and meets setup with 41 ps at WC and 611 ps at BC and hold with 18 ps at WC, but misses hold at BC by 5.9 ps on 295 endpoints after extraction
    * - The matrix store misses timing at the default build
-     - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The failing hold path is a descriptor register. Port delays referenced to the block's own clock tree, or a denser macro tiling, are the next steps
-   * - The QR unit and the matrix store are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The layout at 256 groups a bank (98 macros of 256 x 32 bits) passes. Note that the 2,048-word macros are half used at 1,024 groups
-   * - ``m_out_tlast`` and ``m_out_tuser`` are unknown after reset until the first output beat
-     - The output register of ``anp_out_pack`` (the data half of its skid buffer) has no reset, so a start from X leaves these outputs X while ``m_out_tvalid`` is low. AXI4-Stream ignores them then, but ``make gate-test`` requires every control output to be known and fails, on the netlist and on the RTL alike (``make gate-test-rtl``). A reset on the last and user bits of that register would remove the X
+     - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
+   * - The QR unit, the matrix store and the top are laid out at a reduced size
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 672,160 cells because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the top level has not been proved equal to the RTL
      - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
    * - The netlist of the gate-level test is not proved equal to the RTL
@@ -36,8 +34,6 @@ not yet run, with its reason.
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
      - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
-   * - The sorter and element testbenches print the pass line even when a checker assertion fires
-     - The simulator then exits with 1, and the test runner counts that as a failure, so no failing run is reported as passed
    * - Coverage runs start from zero state
      - Verilator starts every variable at zero, so the random start state of the simulation runs is not part of the coverage figures
    * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's
@@ -50,7 +46,9 @@ not yet run, with its reason.
      - The first access after every reset is started in the first cycle after it, so the access and the reset do not overlap. An access cut by reset is covered by the unit test of the register file only
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The synthesis figures of the README predate the input stages and the split QR row RAMs
+   * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
      - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
+   * - The equivalence check takes an X of the RTL of the LLR generator and the matrix store as don't care
+     - The equivalence checker's reference of ``anp_llr_gen`` holds an X from an index and that of ``anp_matrix_store`` an X constant, so ``make equiv-llr_gen`` and ``make equiv-matrix_store`` prove the routed netlists equal for every value such an X may take. Simulation and netlist can differ where the RTL gives X there. The ranges of these indices have not been made structural as they were in the QR unit and the rotation unit
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
      - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet, and the full design without 256-QAM has not been synthesized

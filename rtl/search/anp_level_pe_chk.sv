@@ -55,19 +55,35 @@ module anp_level_pe_chk
     a_no_qam256 :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_pe_valid && lane_pe_first && lane_pe_ctx.used
-        |-> lane_pe_ctx.modulation != MOD_QAM256);
+        |-> lane_pe_ctx.modulation != MOD_QAM256)
+    else begin
+      anp_search_chk_pkg::failures++;
+      $error("%m: assertion failed");
+    end
   end
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid))
+  else begin
+    anp_search_chk_pkg::failures++;
+    $error("%m: assertion failed");
+  end
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid == beat_valid[LATENCY]);
+  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid == beat_valid[LATENCY])
+  else begin
+    anp_search_chk_pkg::failures++;
+    $error("%m: assertion failed");
+  end
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
       {pe_sort_first, pe_sort_last, pe_sort_k}
-  ));
+  ))
+  else begin
+    anp_search_chk_pkg::failures++;
+    $error("%m: assertion failed");
+  end
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
@@ -76,18 +92,30 @@ module anp_level_pe_chk
       a_child_known :
       assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
           pe_sort_block[COLUMN]
-      ));
+      ))
+      else begin
+        anp_search_chk_pkg::failures++;
+        $error("%m: assertion failed");
+      end
 
       a_child_ped_grows :
       assert property (@(posedge clk) disable iff (!rst_n)
           pe_sort_valid && !pe_sort_block[COLUMN].key.invalid |->
           !parent_invalid[LATENCY][side]
-          && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side]);
+          && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side])
+      else begin
+        anp_search_chk_pkg::failures++;
+        $error("%m: assertion failed");
+      end
 
       if (rank > 0) begin : g_order
         a_half_sorted :
         assert property (@(posedge clk) disable iff (!rst_n)
-            pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key);
+            pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key)
+        else begin
+          anp_search_chk_pkg::failures++;
+          $error("%m: assertion failed");
+        end
       end
     end
   end

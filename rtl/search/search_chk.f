@@ -1,3 +1,4 @@
+rtl/search/anp_search_chk_pkg.sv
 rtl/search/anp_survivor_sorter_chk.sv
 rtl/search/anp_survivor_sorter_bind.sv
 rtl/search/anp_level_pe_chk.sv

@@ -1,4 +1,5 @@
 rtl/anp_pkg.sv
+rtl/search/anp_search_chk_pkg.sv
 rtl/search/anp_level_cancel.sv
 rtl/search/anp_level_pe.sv
 rtl/search/anp_level_pe_chk.sv

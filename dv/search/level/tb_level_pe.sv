@@ -186,10 +186,12 @@ module tb_level_pe #(
     end
     $display("level %0d: %0d vectors, %0d blocks, %0d candidates checked, latency %0d", LEVEL,
              vector_count[0], blocks_seen, checked, u_dut.LATENCY);
-    if (errors == 0) begin
+    // checker assertions count too, so a fired assertion never prints a pass
+    if (errors == 0 && anp_search_chk_pkg::failures == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED with %0d errors", errors);
+      $display("TEST FAILED with %0d errors and %0d failed assertions", errors,
+               anp_search_chk_pkg::failures);
     end
     $finish;
   end

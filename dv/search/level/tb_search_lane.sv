@@ -183,10 +183,12 @@ module tb_search_lane #(
       $error("latency at K=16 is %0d, above the 156-cycle budget or not measured", latency_k16);
       errors++;
     end
-    if (errors == 0) begin
+    // checker assertions count too, so a fired assertion never prints a pass
+    if (errors == 0 && anp_search_chk_pkg::failures == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED with %0d errors", errors);
+      $display("TEST FAILED with %0d errors and %0d failed assertions", errors,
+               anp_search_chk_pkg::failures);
     end
     $finish;
   end

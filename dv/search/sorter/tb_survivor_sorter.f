@@ -1,4 +1,5 @@
 rtl/anp_pkg.sv
+rtl/search/anp_search_chk_pkg.sv
 rtl/search/anp_batcher_merge.sv
 rtl/search/anp_feedback_merge.sv
 rtl/search/anp_survivor_sorter.sv

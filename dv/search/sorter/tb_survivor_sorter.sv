@@ -377,10 +377,12 @@ module tb_survivor_sorter #(
       errors++;
     end
     $display("vectors %0d, latency at k 16: %0d cycles", vectors_done, latency_k16);
-    if (errors == 0) begin
+    // checker assertions count too, so a fired assertion never prints a pass
+    if (errors == 0 && anp_search_chk_pkg::failures == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED with %0d errors", errors);
+      $display("TEST FAILED with %0d errors and %0d failed assertions", errors,
+               anp_search_chk_pkg::failures);
     end
     $finish;
   end
