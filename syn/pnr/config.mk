@@ -28,10 +28,11 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
 
 # hold margin in ps
-# The reduced top missed hold at BC by a few ps after routing with no margin,
-# so its repair keeps 20 ps in hand. The units keep none, because the extra
-# buffers of a margin congest the macro edges of the dispatcher.
-ifeq ($(DESIGN_NICKNAME),top_small)
+# The reduced top and the first QR column step missed hold at BC by a few ps
+# after routing with no margin, so their repair keeps 20 ps in hand. The other
+# units keep none, because the extra buffers of a margin congest the macro
+# edges of the dispatcher.
+ifneq ($(filter $(DESIGN_NICKNAME),top_small qr_step0),)
 export HOLD_SLACK_MARGIN = 20
 endif
 export HOLD_SLACK_MARGIN ?= 0
