@@ -241,100 +241,11 @@ fail the target. ``make equiv-synth-NAME`` checks the synthesized netlist of
 a layout in the same way. A copy of the routed ``regs`` netlist with one AND
 gate changed to an OR gate was reported as not equivalent by the same check.
 
-The results below were taken with ``EQUIV_PNR_DIR`` set to the build folder
-of the layout run, each by ``make equiv-NAME``. Times are wall-clock times on
-the shared build machine and vary with its load (``level_pe_imag`` took 58 s
-in one run and 887 s in another).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 15 15 30
-
-   * - Layout
-     - Routed netlist
-     - Result
-     - Time
-     - Note
-   * - ``regs``
-     - 4,136 cells
-     - proved
-     - 6 s
-     -
-   * - ``chan_ingest``
-     - 1,409 cells
-     - proved
-     - 4 s
-     -
-   * - ``dispatch``
-     - 11,432 cells, 14 macros
-     - proved
-     - 6 s
-     -
-   * - ``out_pack``
-     - 5,086 cells
-     - proved
-     - 4 s
-     - A copy of an earlier layout, written with its 2,793 fill, tap and decap cells, was proved too
-   * - ``llr_gen``
-     - 11,698 cells
-     - proved
-     - 15 s
-     - An x of the reference is taken as don't care
-   * - ``level_pe_top``
-     - 31,177 cells
-     - proved
-     - 98 s
-     -
-   * - ``level_pe_cancel``
-     - 46,605 cells
-     - proved
-     - 464 s
-     -
-   * - ``level_pe_imag``
-     - 32,349 cells
-     - proved
-     - 887 s
-     -
-   * - ``sorter_c4``
-     - 73,446 cells
-     - proved
-     - 111 s
-     -
-   * - ``sorter_c8``
-     - 128,807 cells
-     - proved
-     - 64 s
-     -
-   * - ``matrix_store``
-     - 35,439 cells, 98 macros
-     - proved
-     - 7 s
-     - An x of the reference is taken as don't care
-   * - ``rotate``
-     - 92,518 cells
-     - proved
-     - 114 s
-     - An x of the reference is taken as don't care
-   * - ``qr_scale``
-     - 36,549 cells
-     - proved
-     - 37 s
-     -
-   * - ``qr_step0``
-     - 66,009 cells
-     - proved
-     - 102 s
-     - An x of the reference is taken as don't care
-   * - ``qr_step3``
-     - 94,055 cells
-     - proved
-     - 138 s
-     - An x of the reference is taken as don't care
-   * - ``top_small``
-     - none
-     - failed
-     -
-     - The top level has no layout
+The result of each layout's check is given beside its layout in the README,
+with ``EQUIV_PNR_DIR`` set to the build folder of the layout run. Layouts
+that were not run again after a later RTL change of their unit were checked
+against the RTL as it now stands, so every proved layout holds for the
+current RTL.
 
 ``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
 ``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
@@ -349,13 +260,12 @@ or Z: ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``, ``pready``,
 gate-test-rtl`` runs the same case and check on the RTL.
 
 The case passes on the netlist, with every output beat, register read and
-statistics entry equal to the model's. The X check fails. ``m_out_tlast``
-and ``m_out_tuser`` are unknown from the first cycle after reset is released
-until the first output beat, in 411 of the 1,650 checked cycles, on the
-netlist and on the RTL alike, because the output register of
-``anp_out_pack`` has no reset. The other six outputs are known in every
-checked cycle. The reduced top has 674,895 cells. Its synthesis took 505 s in one
-run and 1,627 s in another under more load, and the simulation 25 s.
+statistics entry equal to the model's, and every checked output is known in
+each of the 1,657 checked cycles (``make gate-test``, synthesis 286 s and
+simulation 26 s on the loaded build machine). ``m_out_tlast`` and
+``m_out_tuser`` are held at zero while ``m_out_tvalid`` is low, which keeps
+them known before the first output beat, because the output data register of
+``anp_out_pack`` has no reset.
 
 ``make gate-equiv`` checks the same netlist against the RTL. It gave no
 answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB, so
