@@ -15,38 +15,40 @@ run_test = TEST_NAME='$(1)' TEST_DIR='$(BUILD)/test/$(1)' TEST_LIST='$($(1).f)' 
 need_top = if ! grep -qsw "module $(TOP)" $$(cat $(DESIGN_LIST)); then \
   echo "no module $(TOP) in $(DESIGN_LIST)" >&2; exit 1; fi
 
-# lint
-.PHONY: lint
-lint: $(DESIGN_LIST) $(CHECKER_LIST)
+# lint, one target per build so that builds run in parallel
+LINT_TARGETS := $(addprefix lint-,$(LINT_BUILDS))
+ELAB_TARGETS := $(addprefix elab-,$(LINT_BUILDS))
+build_params = $(if $(filter default,$(1)),,-G$(2)$(1))
+param_space := $(subst x, ,x)
+
+.PHONY: lint $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+$(LINT_TARGETS): lint-%: $(DESIGN_LIST) $(CHECKER_LIST)
 	@$(need_top)
 	@mkdir -p $(BUILD)/lint
-	@status=0; for build in $(LINT_BUILDS); do \
-	  params=$$([ $$build = default ] || echo "-G$$build"); \
-	  log=$(BUILD)/lint/verilator_$$build.log; \
-	  if verilator --lint-only -Wall --timing --top-module $(TOP) $$params \
-	      $(LINT_WAIVERS) -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
-	    echo "lint verilator $$build: clean"; \
-	  else echo "lint verilator $$build: FAILED"; cat $$log; status=1; fi; \
-	  log=$(BUILD)/lint/slang_$$build.log; \
-	  if slang --quiet -Werror --top $(TOP) $${params/-G/-G } \
-	      -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
-	    echo "lint slang $$build: clean"; \
-	  else echo "lint slang $$build: FAILED"; cat $$log; status=1; fi; \
-	done; exit $$status
+	@status=0; log=$(BUILD)/lint/verilator_$*.log; \
+	if verilator --lint-only -Wall --timing --top-module $(TOP) $(call build_params,$*,) \
+	    $(LINT_WAIVERS) -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
+	  echo "lint verilator $*: clean"; \
+	else echo "lint verilator $*: FAILED"; cat $$log; status=1; fi; \
+	log=$(BUILD)/lint/slang_$*.log; \
+	if slang --quiet -Werror --top $(TOP) $(call build_params,$*,$(param_space)) \
+	    -f $(DESIGN_LIST) -f $(CHECKER_LIST) > $$log 2>&1; then \
+	  echo "lint slang $*: clean"; \
+	else echo "lint slang $*: FAILED"; cat $$log; status=1; fi; \
+	exit $$status
 
 # elaboration for synthesis: no latches, loops, undriven or multiply driven nets
-.PHONY: elab
-elab: $(DESIGN_LIST)
+.PHONY: elab $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+$(ELAB_TARGETS): elab-%: $(DESIGN_LIST)
 	@$(need_top)
 	@mkdir -p $(BUILD)/elab
-	@status=0; for build in $(LINT_BUILDS); do \
-	  params=$$([ $$build = default ] || echo "-G $$build"); \
-	  log=$(BUILD)/elab/$$build.log; \
-	  if gatesyn lint --top $(TOP) --rules chip --no-latches $$params \
-	      -f $(DESIGN_LIST) > $$log 2>&1; then \
-	    echo "elab $$build: clean"; \
-	  else echo "elab $$build: FAILED"; cat $$log; status=1; fi; \
-	done; exit $$status
+	@log=$(BUILD)/elab/$*.log; \
+	if gatesyn lint --top $(TOP) --rules chip --no-latches $(call build_params,$*,$(param_space)) \
+	    -f $(DESIGN_LIST) > $$log 2>&1; then \
+	  echo "elab $*: clean"; \
+	else echo "elab $*: FAILED"; cat $$log; exit 1; fi
 
 # synthesis at the slow corner, with arrays over 4,096 bits on macros
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
