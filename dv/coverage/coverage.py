@@ -391,7 +391,7 @@ def main():
     parser.add_argument('--out', type=pathlib.Path, default=pathlib.Path('build/coverage'))
     parser.add_argument('--exclusions', type=pathlib.Path,
                         default=pathlib.Path('dv/coverage/exclusions.txt'))
-    parser.add_argument('--jobs', type=int, default=os.cpu_count())
+    parser.add_argument('--jobs', type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument('--only', nargs='*', help='run only these tests')
     parser.add_argument('--report-only', action='store_true',
                         help='merge and report the coverage files of the last run')

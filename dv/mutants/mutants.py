@@ -352,7 +352,7 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--status", nargs="+", default=["ci"])
     run_parser.add_argument("--timeout", type=int, default=900)
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     apply_parser = commands.add_parser("apply")
     apply_parser.add_argument("id")
     apply_parser.add_argument("dir")
