@@ -19,9 +19,21 @@ module anp_fifo_chk #(
 
   logic push;
   logic pop;
+  logic reset_free_q;
 
   assign push = push_valid && push_ready;
   assign pop  = pop_valid && pop_ready;
+
+  // low at the first edge after a reset, also after a pulse that fell between two edges.
+  // In Verilator disable iff acts only at the clock, so an attempt that spans such a pulse
+  // is ended by this flop instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_free_q <= 1'b0;
+    end else begin
+      reset_free_q <= 1'b1;
+    end
+  end
 
   // disable iff samples the reset as a plain condition, which is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -37,13 +49,13 @@ module anp_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !pop);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 !reset_free_q || (count == $past(
       count
   ) + COUNT_WIDTH'($past(
       push
   )) - COUNT_WIDTH'($past(
       pop
-  )));
+  ))));
 
   // flags
   a_ready_full :
@@ -55,9 +67,9 @@ module anp_fifo_chk #(
   // output held under backpressure
   a_pop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_valid && !pop_ready |=> !reset_free_q || (pop_valid && $stable(
       pop_data
-  ));
+  )));
 
   a_reset_empty :
   assert property (@(posedge clk) !rst_n |-> count == '0);

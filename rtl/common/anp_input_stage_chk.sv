@@ -19,6 +19,7 @@ module anp_input_stage_chk #(
   logic in_fire;
   logic out_fire;
   logic [COUNT_W:0] held_q;
+  logic reset_free_q;
 
   assign in_fire  = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
@@ -32,6 +33,17 @@ module anp_input_stage_chk #(
     end
   end
 
+  // low at the first edge after a reset, also after a pulse that fell between two edges.
+  // In Verilator disable iff acts only at the clock, so an attempt that spans such a pulse
+  // is ended by this flop instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_free_q <= 1'b0;
+    end else begin
+      reset_free_q <= 1'b1;
+    end
+  end
+
   // disable iff samples the reset as a plain condition, which is intended
   /* verilator lint_off SYNCASYNCNET */
 
@@ -40,13 +52,11 @@ module anp_input_stage_chk #(
   assert property (@(posedge clk) !rst_n |-> !in_ready);
 
   a_ready_after_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !in_ready);
+  assert property (@(posedge clk) rst_n && !reset_free_q |-> !in_ready);
 
   // ready is the registered room and enable of the cycle before
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> in_ready == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) reset_free_q |-> in_ready == $past(
       enable && (count_next < COUNT_W'(DEPTH))
   ));
 
@@ -62,15 +72,15 @@ module anp_input_stage_chk #(
   // upstream holds an offer until it is taken
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
+      in_valid && !in_ready |=> !reset_free_q || (in_valid && $stable(
       in_data
-  ));
+  )));
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      out_valid && !out_ready |=> !reset_free_q || (out_valid && $stable(
       out_data
-  ));
+  )));
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH));
