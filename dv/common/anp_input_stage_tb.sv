@@ -22,9 +22,11 @@ module anp_input_stage_tb #(
   bit expect_ready = 1'b0;
   bit released = 1'b0;
   bit reset_seen = 1'b0;
+  bit drop_offer = 1'b0;
   int errors = 0;
   int transfers = 0;
   int resets = 0;
+  int short_resets = 0;
   int in_percent = 50;
   int out_percent = 50;
   int enable_percent = 100;
@@ -53,8 +55,12 @@ module anp_input_stage_tb #(
     forever #5 clk = !clk;
   end
 
-  // a reset pulse can fall between two edges
-  always @(negedge rst_n) reset_seen = 1'b1;
+  // a reset pulse can fall between two edges. The stimulus drops its offer on this flag and
+  // never reads rst_n, because rst_n rises on the falling edge on which the stimulus runs.
+  always @(negedge rst_n) begin
+    reset_seen = 1'b1;
+    drop_offer = 1'b1;
+  end
 
   // scoreboard and ready model from the ports alone
   always @(posedge clk) begin
@@ -119,7 +125,14 @@ module anp_input_stage_tb #(
       repeat (RESET_EVERY + int'($urandom_range(0, 200))) @(posedge clk);
       #2 rst_n = 1'b0;
       resets++;
-      repeat (int'($urandom_range(1, 4))) @(negedge clk);
+
+      // every other one falls and rises between two rising edges
+      if (resets % 2 == 1) begin
+        short_resets++;
+        @(negedge clk);
+      end else begin
+        repeat (int'($urandom_range(2, 4))) @(negedge clk);
+      end
       rst_n = 1'b1;
     end
   end
@@ -139,9 +152,10 @@ module anp_input_stage_tb #(
     // an offer is held until taken, and dropped by a reset
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if (in_taken || !rst_n) begin
-        in_valid = 1'b0;
-        in_taken = 1'b0;
+      if (in_taken || drop_offer) begin
+        in_valid   = 1'b0;
+        in_taken   = 1'b0;
+        drop_offer = 1'b0;
       end
       if (cycle % PHASE_CYCLES == 0) begin
         in_percent = 10 + 45 * int'($urandom_range(0, 2));
@@ -157,11 +171,11 @@ module anp_input_stage_tb #(
       enable = ($urandom_range(0, 99) < enable_percent);
     end
 
-    $display("%0d transfers, %0d resets, %0d of %0d cycles moved a beat at full rate", transfers,
-             resets, full_rate_moves, full_rate_total);
-    if (transfers < CYCLES / 10 || resets < 2 || full_rate_total < 50) begin
-      $error("weak run: %0d transfers, %0d resets, %0d cycles at full rate", transfers, resets,
-             full_rate_total);
+    $display("%0d transfers, %0d resets (%0d short), %0d of %0d cycles moved a beat at full rate",
+             transfers, resets, short_resets, full_rate_moves, full_rate_total);
+    if (transfers < CYCLES / 10 || resets < 2 || short_resets < 1 || full_rate_total < 50) begin
+      $error("weak run: %0d transfers, %0d resets (%0d short), %0d cycles at full rate", transfers,
+             resets, short_resets, full_rate_total);
       errors++;
     end
     if (full_rate_moves * (DEPTH == 1 ? 2 : 1) < full_rate_total - 1) begin
