@@ -26,7 +26,7 @@ order and ends with the test count.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - Every test that builds in Verilator runs there with line, branch and cover-point counting. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which takes about an hour and a half and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
@@ -44,6 +44,12 @@ sort in the testbench, with ties at the saturated PED and invalid entries.
 Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
+
+Every other reset in the input stage tests falls and rises between two rising
+edges, and ``in_ready`` must then be low at the next edge. The checkers of the
+input stage and the queue mark such a pulse with a flop of their own and end
+every property attempt that spans it, because Verilator applies
+``disable iff`` only at the clock edge.
 
 Top-level tests
 ---------------
