@@ -121,7 +121,10 @@ of each vector enters a lane-order queue, and results leave in that order to
 the packer as ``result_t`` and ``disp_pack_llr`` with valid and ready. A FIFO
 entry holds only what the build can fill: the LLRs at ``LLR_W`` bits, no LLRs
 or clip count in the hard-only build, and no slots ``8l+6`` and ``8l+7``
-without 256-QAM.
+without 256-QAM. The dispatcher gives those slots to the packer as zero, and
+it is the only unit that forces them. The LLR generator leaves them at zero
+because its slot map never reaches them, and the packer passes them to
+``m_out`` as it receives them.
 
 Search lane
 -----------

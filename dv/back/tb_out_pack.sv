@@ -113,14 +113,16 @@ module tb_out_pack #(
     return beat;
   endfunction
 
-  // llrs for every slot, reserved ones included, which the packer must drop
+  // the dispatcher gives reserved slots as zero, and the packer passes them through
   function automatic llr_t random_llr(input bit pad);
     int limit;
     limit = (1 << (LLR_W - 1)) - 1;
     random_llr = '0;
     if (SOFT_OUTPUT && !pad) begin
       for (int slot = 0; slot < NUM_BITS; slot++) begin
-        random_llr[slot] = LLR_W'($signed($urandom_range(0, 2 * limit)) - limit);
+        if (SLOT_MASK[slot]) begin
+          random_llr[slot] = LLR_W'($signed($urandom_range(0, 2 * limit)) - limit);
+        end
       end
     end
   endfunction
@@ -134,7 +136,7 @@ module tb_out_pack #(
     if (pad) begin
       return res;
     end
-    res.hard = $urandom;
+    res.hard = $urandom & SLOT_MASK;
     res.ped_sat = $urandom_range(0, 3) == 0;
     if (SOFT_OUTPUT) begin
       res.clip_count = ($urandom_range(0, 2) == 0) ? 6'd0 : 6'($urandom_range(0, NUM_BITS));

@@ -48,6 +48,7 @@ bind anp_out_pack anp_out_pack_chk #(
     .disp_pack_valid      (disp_pack_valid),
     .pack_disp_ready      (pack_disp_ready),
     .disp_pack_res        (disp_pack_res),
+    .disp_pack_llr        (disp_pack_llr),
     .m_out_tdata          (m_out_tdata),
     .m_out_tuser          (m_out_tuser),
     .m_out_tlast          (m_out_tlast),

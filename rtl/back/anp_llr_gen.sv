@@ -20,7 +20,6 @@ module anp_llr_gen
   localparam int unsigned LAYER_SLOTS = QAM256 ? BITS_PER_LAYER : LAYER_SLOTS_NO256;
   localparam int unsigned AXIS_BITS = LAYER_SLOTS / 2;
   localparam int unsigned LABEL_BITS = NUM_LAYERS * LAYER_SLOTS;
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
 
@@ -345,10 +344,9 @@ module anp_llr_gen
     end
   end
 
-  // tie the fields a build never fills, so that their flops drop out
+  // tie the clip count of a hard build, so that its flops drop out
   always_comb begin
-    llr_disp_res      = result_q;
-    llr_disp_res.hard = result_q.hard & SLOT_MASK;
+    llr_disp_res = result_q;
     if (!SOFT_OUTPUT) begin
       llr_disp_res.clip_count = '0;
     end
@@ -363,9 +361,7 @@ module anp_llr_gen
       end
     end
 
-    for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_slot
-      assign llr_disp_llr[slot] = SLOT_MASK[slot] ? llr_q[slot] : '0;
-    end
+    assign llr_disp_llr = llr_q;
   end else begin : g_no_llr
     // llrs are worked out only in a soft build
     /* verilator lint_off UNUSEDSIGNAL */

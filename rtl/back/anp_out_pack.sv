@@ -2,6 +2,7 @@ module anp_out_pack
   import anp_pkg::*;
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    // reserved slots arrive as zero, so only the bound checker reads this
     parameter bit QAM256 = QAM256_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
@@ -35,22 +36,6 @@ module anp_out_pack
   } beat_t;
 
   localparam int unsigned BEAT_W = $bits(beat_t);
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
-
-  // data bits of the slots a build fills
-  function automatic logic [OUT_DATA_W-1:0] data_mask();
-    data_mask = '0;
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
-      if (SOFT_OUTPUT) begin
-        data_mask[NUM_BITS*LLR_W+slot] = SLOT_MASK[slot];
-        data_mask[slot*LLR_W+:LLR_W]   = {LLR_W{SLOT_MASK[slot]}};
-      end else begin
-        data_mask[slot] = SLOT_MASK[slot];
-      end
-    end
-  endfunction
-
-  localparam logic [OUT_DATA_W-1:0] DATA_MASK = data_mask();
 
   logic  [  OUT_DATA_W-1:0] beat_data;
   beat_t                    result_beat;
@@ -130,8 +115,7 @@ module anp_out_pack
   end
 
   assign m_out_tvalid = out_valid;
-  // reserved slots are tied to zero, so their flops drop out
-  assign m_out_tdata  = out_beat.data & DATA_MASK;
+  assign m_out_tdata  = out_beat.data;
   // the data flops have no reset, so the framing outputs are gated to stay known after reset
   assign m_out_tuser  = out_valid ? out_beat.user : '0;
   assign m_out_tlast  = out_valid && out_beat.last;

@@ -6,18 +6,19 @@ module anp_out_pack_chk
     parameter int unsigned LLR_W = LLR_W_DEF,
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     disp_pack_valid,
-    input logic                     pack_disp_ready,
-    input result_t                  disp_pack_res,
-    input logic    [OUT_DATA_W-1:0] m_out_tdata,
-    input logic    [OUT_USER_W-1:0] m_out_tuser,
-    input logic                     m_out_tlast,
-    input logic                     m_out_tvalid,
-    input logic                     m_out_tready,
-    input logic                     pack_regs_stat_valid,
-    input logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                disp_pack_valid,
+    input logic                                pack_disp_ready,
+    input result_t                             disp_pack_res,
+    input logic    [  NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr,
+    input logic    [OUT_DATA_W-1:0]            m_out_tdata,
+    input logic    [OUT_USER_W-1:0]            m_out_tuser,
+    input logic                                m_out_tlast,
+    input logic                                m_out_tvalid,
+    input logic                                m_out_tready,
+    input logic                                pack_regs_stat_valid,
+    input logic    [  JOB_ID_W-1:0]            pack_regs_stat_job_id
 );
 
   localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
@@ -67,8 +68,13 @@ module anp_out_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m_out_tvalid && m_out_tuser[10] |-> m_out_tdata == '0 && !m_out_tuser[9] && !m_out_tuser[8]);
 
+  // the packer passes reserved slots through, so the dispatcher must give them as zero
   for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
     if (!SLOT_MASK[slot]) begin : g_slot
+      a_reserved_in :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          disp_pack_valid |-> !disp_pack_res.hard[slot] && disp_pack_llr[slot] == '0);
+
       a_reserved_slot :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_out_tvalid |-> !m_out_tdata[HARD_LSB+slot]);
