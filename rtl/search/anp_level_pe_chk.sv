@@ -56,34 +56,22 @@ module anp_level_pe_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_pe_valid && lane_pe_first && lane_pe_ctx.used
         |-> lane_pe_ctx.modulation != MOD_QAM256)
-    else begin
-      anp_search_chk_pkg::failures++;
-      $error("%m: assertion failed");
-    end
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid))
-  else begin
-    anp_search_chk_pkg::failures++;
-    $error("%m: assertion failed");
-  end
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid == beat_valid[LATENCY])
-  else begin
-    anp_search_chk_pkg::failures++;
-    $error("%m: assertion failed");
-  end
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
       {pe_sort_first, pe_sort_last, pe_sort_k}
   ))
-  else begin
-    anp_search_chk_pkg::failures++;
-    $error("%m: assertion failed");
-  end
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
@@ -93,29 +81,20 @@ module anp_level_pe_chk
       assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
           pe_sort_block[COLUMN]
       ))
-      else begin
-        anp_search_chk_pkg::failures++;
-        $error("%m: assertion failed");
-      end
+      else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_child_ped_grows :
       assert property (@(posedge clk) disable iff (!rst_n)
           pe_sort_valid && !pe_sort_block[COLUMN].key.invalid |->
           !parent_invalid[LATENCY][side]
           && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side])
-      else begin
-        anp_search_chk_pkg::failures++;
-        $error("%m: assertion failed");
-      end
+      else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
       if (rank > 0) begin : g_order
         a_half_sorted :
         assert property (@(posedge clk) disable iff (!rst_n)
             pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key)
-        else begin
-          anp_search_chk_pkg::failures++;
-          $error("%m: assertion failed");
-        end
+        else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
   end
