@@ -291,11 +291,16 @@ module anp_llr_gen
         end else begin
           position = AXIS_BITS * (bit_index % 2) + bit_index / 2;
         end
-        position                        = position % LAYER_SLOTS;
-        slot_used[8*layer+bit_index]    = layer_used[layer] && (bit_index < 2 * axis_bits);
-        slot_hard[8*layer+bit_index]    = layer_hard[layer][position];
-        slot_clipped[8*layer+bit_index] = layer_clipped[layer][position];
-        slot_mag[8*layer+bit_index]     = layer_mag[layer][position];
+        position                     = position % LAYER_SLOTS;
+        slot_used[8*layer+bit_index] = layer_used[layer] && (bit_index < 2 * axis_bits);
+        // pick the source bit by compare, not by index, so that no read can pass the layer end
+        for (int unsigned source = 0; source < LAYER_SLOTS; source++) begin
+          if (position == source) begin
+            slot_hard[8*layer+bit_index]    = layer_hard[layer][source];
+            slot_clipped[8*layer+bit_index] = layer_clipped[layer][source];
+            slot_mag[8*layer+bit_index]     = layer_mag[layer][source];
+          end
+        end
       end
     end
   end
