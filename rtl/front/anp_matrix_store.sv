@@ -46,6 +46,11 @@ module anp_matrix_store
     logic read_hit;
     logic rot_start_hit;
     logic free_hit;
+    logic fill_start;
+    logic fill_write;
+    logic fill_close;
+    logic count_en;
+    logic close_en;
     logic ram_en;
     logic [ADDR_W-1:0] ram_addr;
 
@@ -55,6 +60,10 @@ module anp_matrix_store
     assign read_hit = rot_store_rd_valid && (rot_store_rd_bank == bank[0]);
     assign rot_start_hit = rot_store_start && (rot_store_start_bank == bank[0]);
     assign free_hit = rot_store_free && (rot_store_free_bank == bank[0]);
+
+    assign fill_start = start_hit && (state_q == BANK_FREE);
+    assign fill_write = write_hit && (state_q == BANK_FILL);
+    assign fill_close = close_hit && (state_q == BANK_FILL);
 
     // ownership states
     always_comb begin
@@ -97,19 +106,22 @@ module anp_matrix_store
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         desc_q <= '0;
-      end else if (start_hit && (state_q == BANK_FREE)) begin
+      end else if (fill_start) begin
         desc_q <= ingest_store_desc;
       end
     end
 
     // written groups and close
+    // one enable and a select for each register, because an else-if chain on the exclusive
+    // state tests is built as a parallel mux whose unused arm is x in the equivalence reference
+    assign count_en = fill_start || fill_write;
+    assign close_en = fill_start || fill_close;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (start_hit && (state_q == BANK_FREE)) begin
-        count_q <= '0;
-      end else if (write_hit && (state_q == BANK_FILL)) begin
-        count_q <= count_q + GCOUNT_W'(1);
+      end else if (count_en) begin
+        count_q <= fill_start ? '0 : count_q + GCOUNT_W'(1);
       end
     end
 
@@ -117,12 +129,9 @@ module anp_matrix_store
       if (!rst_n) begin
         closed_q <= 1'b0;
         groups_q <= '0;
-      end else if (start_hit && (state_q == BANK_FREE)) begin
-        closed_q <= 1'b0;
-        groups_q <= '0;
-      end else if (close_hit && (state_q == BANK_FILL)) begin
-        closed_q <= 1'b1;
-        groups_q <= ingest_store_groups;
+      end else if (close_en) begin
+        closed_q <= !fill_start;
+        groups_q <= fill_start ? '0 : ingest_store_groups;
       end
     end
 
