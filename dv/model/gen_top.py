@@ -22,16 +22,144 @@ def noise_field(snr_db):
     return int(min(0xFFFF, round(RX_POWER / 10 ** (snr_db / 10) * (1 << 20))))
 
 
+class TrackedBlock(m.Block):
+    # Records per job the stream beats that bound its bank state and its statistics entry, so the
+    # testbench can check register reads taken in traffic. Beat indices count from the last reset.
+    def reset(self):
+        self.phase = getattr(self, 'phase', -1) + 1
+        self.jobs = getattr(self, 'jobs', [])
+        self.job_stats = getattr(self, 'job_stats', [])
+        self.chan_index = 0
+        self.samp_index = 0
+        self.job_count = 0
+        self.bank_job = [None, None]
+        super().reset()
+
+    def chan_beat(self, data, user, last):
+        taken = super().chan_beat(data, user, last)
+        if taken:
+            self.chan_index += 1
+        return taken
+
+    def samp_beat(self, y, slot, last):
+        taken = super().samp_beat(y, slot, last)
+        if taken:
+            self.samp_index += 1
+        return taken
+
+    def start_job(self, slot):
+        job = dict(phase=self.phase, number=self.job_count, chan_first=self.chan_index, chan_last=-1,
+                   samp_first=-1, samp_last=-1, job_id=self.next_job_id, slot=slot, armed=self.armed)
+        self.job_count += 1
+        self.bank_job[self.ingest_bank] = job
+        self.jobs.append(job)
+        super().start_job(slot)
+
+    def close_job(self):
+        self.bank_job[self.ingest_job['bank']]['chan_last'] = self.chan_index
+        super().close_job()
+
+    def start_samp_job(self):
+        self.bank_job[self.rotate_bank]['samp_first'] = self.samp_index
+        super().start_samp_job()
+
+    def finish_samp_job(self):
+        job = self.samp_job
+        self.bank_job[job['bank']]['samp_last'] = self.samp_index
+        self.job_stats.append((self.phase, job['job_id'], job['clip'], job['sat']))
+        super().finish_samp_job()
+
+
+def is_commit(addr, data, strb):
+    return addr == m.REG_CTRL and strb & 1 and data & 2
+
+
 class Scenario:
     def __init__(self, name, seed):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.run = m.Runner()
+        self.run.block = TrackedBlock(self.run.block.build)
+        self.annotate = False
+        self.notes = {}
 
     # registers
 
+    def note_commit(self, addr, data, strb, reasons):
+        if self.annotate and is_commit(addr, data, strb):
+            self.notes[len(self.run.log) - 1] = 'K %02x' % reasons
+
+    def shadow_reasons(self):
+        block = self.run.block
+        cfg = m.unpack_cfg(*(block.shadow[addr] for addr in (m.REG_CFG0, m.REG_CFG1, m.REG_CFG2)))
+        return m.commit_errors(cfg, block.build)
+
     def write(self, addr, data, strb=0xF):
+        self.run.barrier('write')
+        reasons = self.shadow_reasons()
         self.run.do(('write', addr, data, strb))
+        self.note_commit(addr, data, strb, reasons)
+
+    # a write that the testbench issues while earlier samples still stream, ordered after the
+    # s_chan beats listed ahead of it only
+    def pwrite(self, addr, data, strb=0xF):
+        self.write(addr, data, strb)
+        event, result = self.run.log[-1]
+        self.run.log[-1] = (('pwrite',) + event[1:], result)
+
+    # a read checked by the testbench's register checker alone
+    def vread(self, addr):
+        self.run.do(('read', addr))
+        self.run.log[-1] = (('vread', addr), None)
+
+    def pset_cfg(self, cfg):
+        for addr, word in zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)):
+            self.pwrite(addr, word)
+
+    def pcommit(self, cfg=None):
+        if cfg is not None:
+            self.pset_cfg(cfg)
+        self.pwrite(m.REG_CTRL, 3)
+
+    # An access that completes in the cycle in which s_chan takes the job's first beat. The model
+    # has no cycles, so the outcome that the specification gives for the collision is set by the
+    # order in which the two events enter it. The access always goes ahead of the beat in the file.
+    def aligned(self, access, beat, access_first):
+        self.run.barrier('aligned access')
+        reasons = self.shadow_reasons()
+        if access_first:
+            result = self.run.do(access)
+            self.run.log.pop()
+            self.run.do(beat)
+            self.run.log.pop()
+        else:
+            self.run.do(beat)
+            self.run.log.pop()
+            result = self.run.do(access)
+            self.run.log.pop()
+        if self.run.chan:
+            raise m.ScenarioError('aligned s_chan beat was not taken at once')
+        self.run.log.append((('aligned',) + access, result))
+        if access[0] == 'write':
+            self.note_commit(access[1], access[2], access[3], reasons)
+        self.run.log.append((beat, None))
+
+    # rst_n falls in the setup (phase 0) or access phase (phase 1) of an access. A held access
+    # completes after the reset, so the model takes it after the reset.
+    def reset_during(self, phase, hold, access):
+        self.run.do(('drain',))
+        self.run.barrier('reset')
+        out = self.run.block.out
+        self.run.block.reset()
+        self.run.block.out = out
+        reasons = self.shadow_reasons()
+        result = None
+        if hold:
+            result = self.run.do(access)
+            self.run.log.pop()
+        self.run.log.append((('reset_access', phase, hold) + access, result))
+        if hold and access[0] == 'write':
+            self.note_commit(access[1], access[2], access[3], reasons)
 
     def read(self, addr):
         return self.run.do(('read', addr))
@@ -960,6 +1088,250 @@ def case_throughput_two_jobs(sc):
     sc.check()
 
 
+# register accesses in traffic, checked by the testbench's register checker
+
+def apb_traffic_jobs(sc, first_slot, plans, snrs):
+    cfgs = [cfg_of(llr_scale=3 + 7 * n, **plan) for n, plan in enumerate(plans)]
+    overlapped_jobs(sc, cfgs, first_slot, snrs)
+
+
+APB_READ_PLANS = (
+    dict(k=8, modulation=[1, 1, 1, 1], group_size=4, subcarriers=8, symbols=3),
+    dict(k=16, layers=2, antennas=4, modulation=[2, 0, 0, 0], group_size=6, subcarriers=12, symbols=2),
+    dict(k=32, layers=3, antennas=6, modulation=[1, 2, 0, 0], group_size=3, subcarriers=6, symbols=4),
+    dict(k=4, modulation=[3, 3, 2, 2], group_size=2, subcarriers=4, symbols=3),
+    dict(k=2, layers=1, antennas=2, modulation=[3, 0, 0, 0], group_size=5, subcarriers=10, symbols=2),
+    dict(k=16, modulation=[0, 1, 2, 3], group_size=12, subcarriers=12, symbols=2, bit_order=1),
+)
+
+
+def apb_final_reads(sc):
+    # the testbench pops the statistics FIFO in the background, so its reads are left to the checker
+    sc.run.do(('drain',))
+    for addr in (m.REG_IRQ_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO, m.REG_CTRL, m.REG_IRQ_ENABLE,
+                 m.REG_CFG0, m.REG_CFG1, m.REG_CFG2):
+        sc.read(addr)
+    sc.vread(m.REG_STATUS)
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_MASK)
+    sc.run.do(('irq',))
+
+
+def case_apb_read_traffic(sc):
+    sc.annotate = True
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+    sc.commit(cfg_of(k=40))
+    apb_traffic_jobs(sc, 60, APB_READ_PLANS, (20, 24, 18, 30, 26, 28))
+    apb_final_reads(sc)
+
+
+def case_apb_error_traffic(sc):
+    sc.annotate = True
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN)
+    plans = APB_READ_PLANS[3:] + APB_READ_PLANS[:3]
+    cfgs = [cfg_of(llr_scale=5 + 3 * n, **plan) for n, plan in enumerate(plans)]
+    snrs = (30, 26, 28, 20, 24, 18)
+    sc.commit(cfgs[0])
+    held = None
+    for n, cfg in enumerate(cfgs):
+        slot = 200 + n
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(snrs[n]))
+        if n + 1 < len(cfgs):
+            sc.commit(cfgs[n + 1])
+        # unmapped and misaligned writes whose data would disable, commit, clear or pop if decoded
+        for addr, data in ((0x009, 0x00000002), (0x00A, 0x00000000), (0x00B, 0xFFFFFFFF),
+                           (0x011, m.IRQ_MASK), (0x015, 0x00000000), (0x021, 0xFFFFFFFF),
+                           (0x04D, 0x00000000), (0x04E, 0x00000001), (0x02C, 0x00000003),
+                           (0x03C, 0x00000001), (0x050, 0x00000000), (0x808, 0x00000003),
+                           (0xFFC, 0xFFFFFFFF))[n::len(cfgs)]:
+            sc.pwrite(addr, data)
+        if held:
+            sc.send_samp(*held)
+        held = (cfg, slot, channels, snrs[n])
+    sc.send_samp(*held)
+    apb_final_reads(sc)
+
+
+def send_chan_aligned(sc, cfg, slot, channels, noise, access, access_first):
+    last = len(channels) - 1
+    beats = m.chan_beats(sc.h_ints(channels[0]), noise, slot, int(last == 0))
+    sc.aligned(access, beats[0], access_first)
+    for beat in beats[1:]:
+        sc.run.do(beat)
+    for g in range(1, len(channels)):
+        sc.chan_group(sc.h_ints(channels[g]), noise, slot, int(g == last))
+
+
+def case_apb_cfg_traffic(sc):
+    sc.annotate = True
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_CFG_TAKEN)
+    first = cfg_of(k=16, modulation=[2] * 4, group_size=6, subcarriers=12, symbols=5)
+    second = cfg_of(k=4, layers=2, antennas=4, modulation=[0, 1, 0, 0], group_size=4, subcarriers=8,
+                    symbols=3, llr_scale=40, llr_clip=50, bit_order=1)
+    third = cfg_of(k=8, layers=3, antennas=6, modulation=[1, 3, 2, 0], group_size=3, subcarriers=6,
+                   symbols=4)
+    fourth = cfg_of(k=32, layers=1, antennas=2, modulation=[3, 0, 0, 0], group_size=5, subcarriers=10,
+                    symbols=3, llr_scale=9)
+    fifth = cfg_of(k=2, layers=4, antennas=4, modulation=[1, 0, 1, 0], group_size=2, subcarriers=4,
+                   symbols=4, bit_order=1)
+    noise = noise_field(24)
+
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise)
+    sc.send_samp(first, 1, running, 24)
+
+    # the next set is written and committed while job 0 runs
+    sc.pcommit(second)
+    jobs = [sc.job_channels(cfg) for cfg in (second, third, fourth, fourth, fifth, fifth)]
+
+    # a shadow write in the cycle of the job start leaves the armed set to the job
+    send_chan_aligned(sc, second, 2, jobs[0], noise, ('write', m.REG_CFG0, m.pack_cfg(fifth)[0], 0xF),
+                      access_first=False)
+    sc.send_samp(second, 2, jobs[0], 24)
+    sc.pcommit(cfg_of(k=0, subcarriers=4, symbols=1))
+    sc.pcommit(third)
+    sc.pset_cfg(fourth)
+
+    # a commit in the cycle of the job start arms the following job
+    send_chan_aligned(sc, third, 3, jobs[1], noise, ('write', m.REG_CTRL, 3, 0xF), access_first=False)
+    sc.send_samp(third, 3, jobs[1], 24)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.pwrite(m.REG_IRQ_STATUS, m.IRQ_CFG_TAKEN)
+    sc.vread(m.REG_STATUS)
+
+    # CFG_TAKEN set and cleared in one cycle stays set, and without a set the clear wins
+    send_chan_aligned(sc, fourth, 4, jobs[2], noise, ('write', m.REG_IRQ_STATUS, m.IRQ_CFG_TAKEN, 0xF),
+                      access_first=True)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.send_samp(fourth, 4, jobs[2], 24)
+    send_chan_aligned(sc, fourth, 5, jobs[3], noise, ('write', m.REG_IRQ_STATUS, m.IRQ_CFG_TAKEN, 0xF),
+                      access_first=True)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.send_samp(fourth, 5, jobs[3], 24)
+
+    # reads in the cycle of the job start see the state before it
+    sc.pcommit(fifth)
+    send_chan_aligned(sc, fifth, 6, jobs[4], noise, ('read', m.REG_STATUS), access_first=True)
+    sc.vread(m.REG_STATUS)
+    sc.send_samp(fifth, 6, jobs[4], 24)
+    send_chan_aligned(sc, fifth, 7, jobs[5], noise, ('read', m.REG_JOB_INFO), access_first=True)
+    sc.vread(m.REG_JOB_INFO)
+    sc.send_samp(fifth, 7, jobs[5], 24)
+    sc.check()
+
+
+def case_apb_irq_traffic(sc):
+    sc.annotate = True
+    sc.start()
+    cfgs = [cfg_of(k=8, group_size=4, subcarriers=8, symbols=2 + n % 2, llr_scale=5 + 4 * n,
+                   modulation=[n % 4, 1, 2, 0]) for n in range(6)]
+    jobs = [sc.job_channels(cfg) for cfg in cfgs]
+    noise = noise_field(22)
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+    sc.commit(cfgs[0])
+    sc.send_chan(cfgs[0], 1, jobs[0], noise)
+    sc.send_samp(cfgs[0], 1, jobs[0], 22)
+
+    # mask, clear and unmask while job 0 runs
+    sc.pwrite(m.REG_IRQ_ENABLE, 0)
+    sc.pcommit(cfgs[1])
+    sc.send_chan(cfgs[1], 2, jobs[1], noise)
+    sc.send_samp(cfgs[1], 2, jobs[1], 22)
+    sc.pwrite(m.REG_IRQ_STATUS, m.IRQ_JOB_DONE)
+    sc.pwrite(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN | m.IRQ_COMMIT_ERR)
+    sc.pcommit(cfg_of(layers=4, antennas=2, subcarriers=4, symbols=1))
+    sc.pwrite(m.REG_IRQ_STATUS, m.IRQ_COMMIT_ERR)
+    sc.pcommit(cfgs[2])
+
+    # a clear of CFG_TAKEN and JOB_DONE in the cycle that sets CFG_TAKEN
+    send_chan_aligned(sc, cfgs[2], 3, jobs[2], noise,
+                      ('write', m.REG_IRQ_STATUS, m.IRQ_CFG_TAKEN | m.IRQ_JOB_DONE, 0xF),
+                      access_first=True)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.send_samp(cfgs[2], 3, jobs[2], 22)
+
+    # CFG_TAKEN masked in the cycle that sets it
+    sc.pcommit(cfgs[3])
+    send_chan_aligned(sc, cfgs[3], 4, jobs[3], noise, ('write', m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE, 0xF),
+                      access_first=True)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.send_samp(cfgs[3], 4, jobs[3], 22)
+    sc.pwrite(m.REG_IRQ_STATUS, m.IRQ_CFG_TAKEN | m.IRQ_JOB_DONE)
+    sc.pwrite(m.REG_IRQ_ENABLE, m.IRQ_CFG_TAKEN)
+
+    # CFG_TAKEN unmasked in the cycle that sets it, and JOB_DONE cleared then
+    sc.pcommit(cfgs[4])
+    send_chan_aligned(sc, cfgs[4], 5, jobs[4], noise,
+                      ('write', m.REG_IRQ_ENABLE, m.IRQ_CFG_TAKEN | m.IRQ_JOB_DONE, 0xF),
+                      access_first=True)
+    sc.send_samp(cfgs[4], 5, jobs[4], 22)
+    sc.pcommit(cfgs[5])
+    send_chan_aligned(sc, cfgs[5], 6, jobs[5], noise, ('write', m.REG_IRQ_STATUS, m.IRQ_JOB_DONE, 0xF),
+                      access_first=True)
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.send_samp(cfgs[5], 6, jobs[5], 22)
+
+    sc.run.do(('drain',))
+    sc.vread(m.REG_IRQ_STATUS)
+    sc.run.do(('irq',))
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_MASK)
+    sc.run.do(('irq',))
+    sc.check(irq_enable=m.IRQ_MASK)
+
+
+# rst_n asserted with an APB transfer in its setup or access phase
+def case_apb_reset_access(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    clean_job(sc, 1, cfg)
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+
+    # a commit in its setup phase, dropped by a requester that is reset as well
+    sc.reset_during(0, 0, ('write', m.REG_CTRL, 3, 0xF))
+    read_after_reset(sc)
+    for addr in (m.REG_COMMIT_ERR, m.REG_CFG0, m.REG_CFG1, m.REG_CFG2):
+        sc.read(addr)
+
+    # a JOB_INFO read held in its access phase through the reset returns the reset value
+    sc.write(m.REG_CTRL, 1)
+    sc.commit(cfg)
+    clean_job(sc, 2, cfg)
+    sc.run.do(('drain',))
+    sc.read(m.REG_JOB_INFO)
+    sc.reset_during(1, 1, ('read', m.REG_JOB_INFO))
+    read_after_reset(sc)
+
+    # a commit held in its access phase completes after the reset on the zero shadow set
+    sc.reset_during(1, 1, ('write', m.REG_CTRL, 3, 0xF))
+    for addr in (m.REG_CTRL, m.REG_COMMIT_ERR, m.REG_IRQ_STATUS, m.REG_STATUS):
+        sc.read(addr)
+
+    # a shadow write held from its setup phase
+    sc.reset_during(0, 1, ('write', m.REG_CFG1, m.pack_cfg(cfg)[1], 0xF))
+    sc.read(m.REG_CFG1)
+    read_after_reset(sc)
+
+    # a pop in its access phase, dropped, with an entry in the FIFO
+    sc.write(m.REG_CTRL, 1)
+    sc.commit(cfg)
+    clean_job(sc, 3, cfg)
+    sc.run.do(('drain',))
+    sc.read(m.REG_STAT_JOB)
+    sc.reset_during(1, 0, ('write', m.REG_STAT_POP, 0, 0xF))
+    read_after_reset(sc)
+    sc.read(m.REG_STAT_CLIP)
+
+    sc.write(m.REG_CTRL, 1)
+    sc.commit(cfg)
+    clean_job(sc, 4, cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 
@@ -972,7 +1344,13 @@ def write_case(name, folder, seed):
     build = sc.run.block.build
     digits = ((32 * build['llr_w'] + 32) if build['soft'] else 32 + 3) // 4
     stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in build.items()))]
-    for event, result in sc.run.log:
+    if sc.annotate:
+        for job in sc.run.block.jobs:
+            stim.append('J %(phase)d %(number)d %(chan_first)d %(chan_last)d %(samp_first)d '
+                        '%(samp_last)d %(job_id)d %(slot)d %(armed)d' % job)
+        for entry in sc.run.block.job_stats:
+            stim.append('T %d %d %d %d' % entry)
+    for index, (event, result) in enumerate(sc.run.log):
         kind = event[0]
         if kind == 'chan':
             stim.append('C %08x %07x %d' % event[1:4])
@@ -990,6 +1368,22 @@ def write_case(name, folder, seed):
             stim.append('X')
         elif kind == 'cut':
             stim.append('Y %d %d %d %d' % event[1:5])
+        elif kind == 'pwrite':
+            stim.append('P %03x %08x %x %d' % (event[1], event[2], event[3], result))
+        elif kind == 'vread':
+            stim.append('V %03x' % event[1])
+        elif kind in ('aligned', 'reset_access'):
+            head = 'A' if kind == 'aligned' else 'Z %d %d' % event[1:3]
+            access = event[1:] if kind == 'aligned' else event[3:]
+            if access[0] == 'write':
+                stim.append('%s 1 %03x %08x %x %d' % (head, access[1], access[2], access[3],
+                                                      result or 0))
+            elif result is None:
+                stim.append('%s 0 %03x 00000000 0 0' % (head, access[1]))
+            else:
+                stim.append('%s 0 %03x %08x 0 %d' % (head, access[1], result[0], result[1]))
+        if index in sc.notes:
+            stim.append(sc.notes[index])
     exp = []
     for beat in sc.run.block.out:
         data, user = m.pack_out(beat, build)
