@@ -32,6 +32,11 @@ module tb_top #(
     int samp_at;
     int stall;
     int irq_high;
+    bit write;
+    int cut_phase;
+    int hold;
+    int reasons;
+    bit has_reasons;
   } event_t;
 
   logic clk;
@@ -89,6 +94,16 @@ module tb_top #(
   bit measure = 1'b0;
   longint unsigned latency_limit = 0;
   bit stall_free = 1'b0;
+
+  int unsigned bg_pct = 0;
+  int unsigned bg_error_pct = 0;
+  bit bg_pop;
+  bit reg_check;
+  semaphore apb_lock = new(1);
+  longint unsigned chan_take_cycle;
+  longint unsigned apb_done_cycle;
+  longint unsigned release_cycle;
+  int unsigned release_limit = 8;
 
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
@@ -194,6 +209,33 @@ module tb_top #(
       .tready(m_out_tready)
   );
 
+  tb_top_reg_checker #(
+      .NUM_LANES(NUM_LANES),
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256(QAM256),
+      .KMAX(KMAX),
+      .LLR_W(LLR_W),
+      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .chan_taken(s_chan_tvalid && s_chan_tready),
+      .samp_taken(s_samp_tvalid && s_samp_tready),
+      .out_taken(m_out_tvalid && m_out_tready),
+      .out_last(m_out_tlast),
+      .out_job(m_out_tuser[7:0]),
+      .irq(irq)
+  );
+
   // watchdogs, reset outputs and probes
   initial begin
     cycle = 0;
@@ -240,7 +282,10 @@ module tb_top #(
         if (psel && penable && pready && pwrite && paddr == 12'h014) irq_quiet = 1'b0;
         if (s_samp_tvalid && s_samp_tready) out_quiet = 1'b0;
         if (s_chan_tvalid && s_chan_tready && s_chan_tlast) chan_group_end_cycle = cycle;
+        if (s_chan_tvalid && s_chan_tready) chan_take_cycle = cycle;
+        if (psel && penable && pready) apb_done_cycle = cycle;
       end
+      if (rst_n && released_cycles == 1) release_cycle = cycle;
 
       if (early_guard && s_chan_tvalid && s_chan_tready) begin
         $error("s_chan beat of stimulus line %0d taken before the accesses listed ahead of it",
@@ -354,6 +399,67 @@ module tb_top #(
         "Q": count = $sscanf(line, "Q %d", item.result) - 1;
         "D": count = $sscanf(line, "D %d %d", item.result, item.timeout) - 2;
         "X": count = 0;
+        "P": begin
+          item.kind = "W";
+          item.hold = 1;
+          count = $sscanf(line, "P %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
+        end
+        "V": begin
+          item.kind = "R";
+          item.hold = 1;
+          count = $sscanf(line, "V %h", item.addr) - 1;
+        end
+        "A":
+        count = $sscanf(line, "A %d %h %h %h %d", item.write, item.addr, item.word, item.strb,
+                        item.result) - 5;
+        "Z":
+        count = $sscanf(
+            line,
+            "Z %d %d %d %h %h %h %d",
+            item.cut_phase,
+            item.hold,
+            item.write,
+            item.addr,
+            item.word,
+            item.strb,
+            item.result
+        ) - 7;
+        "K": begin
+          if ($sscanf(line, "K %h", item.reasons) != 1 || events.size() == 0) begin
+            $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
+          end
+          events[$].reasons = item.reasons;
+          events[$].has_reasons = 1'b1;
+          continue;
+        end
+        "J": begin
+          int fields[9];
+          if ($sscanf(
+                  line,
+                  "J %d %d %d %d %d %d %d %d %d",
+                  fields[0],
+                  fields[1],
+                  fields[2],
+                  fields[3],
+                  fields[4],
+                  fields[5],
+                  fields[6],
+                  fields[7],
+                  fields[8]
+              ) != 9) begin
+            $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
+          end
+          u_regs.add_job(fields);
+          continue;
+        end
+        "T": begin
+          int stat[4];
+          if ($sscanf(line, "T %d %d %d %d", stat[0], stat[1], stat[2], stat[3]) != 4) begin
+            $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
+          end
+          u_regs.add_stats(stat[0], stat[1], stat[2], stat[3]);
+          continue;
+        end
         "Y":
         count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
                         item.irq_high) - 4;
@@ -409,7 +515,8 @@ module tb_top #(
   endtask
 
   function automatic bit is_commit(input event_t item);
-    return item.kind == "W" && item.addr == 12'h008 && item.strb[0] && item.word[1];
+    return (item.kind == "W" || (item.kind inside {"A", "Z"} && item.write)) &&
+        item.addr == 12'h008 && item.strb[0] && item.word[1];
   endfunction
 
   // offer the next s_chan beat in the first cycle after reset, unless a commit ahead of it
@@ -421,7 +528,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"S", "D", "X", "Y"}) break;
+      if (events[n].kind inside {"S", "D", "X", "Y", "A", "Z"}) break;
       if (is_commit(events[n]) && n + 1 < events.size() && events[n+1].kind != "C") break;
     end
     if (index >= 0) begin
@@ -442,7 +549,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"D", "Q", "X", "Y"}) break;
+      if (events[n].kind inside {"D", "Q", "X", "Y", "A", "Z"}) break;
       if (events[n].kind == "C") chan_seen = 1'b1;
       else if (chan_seen) break;
     end
@@ -545,6 +652,97 @@ module tb_top #(
     early_samp_guard = 1'b0;
   endtask
 
+  // every access goes through the lock, because the background accesses share the bus
+  task automatic apb_access(input event_t item, output logic [APB_DATA_W-1:0] rdata,
+                            output logic slverr);
+    apb_lock.get(1);
+    if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
+    u_apb.access(item.kind == "W" || item.write, item.addr, item.word, item.strb, rdata, slverr);
+    apb_lock.put(1);
+  endtask
+
+  // The access completes in the cycle in which s_chan takes the job's first beat. A few idle
+  // cycles with s_chan_tready high leave the stage empty, so the port takes a beat offered in
+  // the next cycle, and the access is started at the same falling edge.
+  task automatic aligned_access(input event_t item, input event_t beat, input int chan_count);
+    longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
+    int stable = 0;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    if (beat.kind != "C")
+      $fatal(1, "line %0d: an aligned access needs an s_chan beat next", item.line);
+    while (u_chan.accepted < chan_count) @(negedge clk);
+    apb_lock.get(1);
+    while (stable < 3) begin
+      @(negedge clk);
+      stable = s_chan_tready === 1'b1 && s_chan_tvalid !== 1'b1 ? stable + 1 : 0;
+      if (cycle > limit) $fatal(1, "line %0d: s_chan_tready stayed low", item.line);
+    end
+    u_chan.push(beat.data[CHAN_DATA_W-1:0], beat.user, beat.last, 1'b1);
+    if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
+    u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
+    apb_lock.put(1);
+    if (u_chan.accepted != chan_count + 1 || chan_take_cycle != apb_done_cycle) begin
+      $error("line %0d: the access completed in cycle %0d, the job's first s_chan beat %s",
+             item.line, apb_done_cycle,
+             u_chan.accepted != chan_count + 1 ? "was not taken" : $sformatf
+             ("was taken in cycle %0d", chan_take_cycle));
+      errors++;
+    end
+    $display("line %0d: %s 0x%03h completed in cycle %0d, with the s_chan beat of line %0d",
+             item.line, item.write ? "write" : "read", item.addr, apb_done_cycle, beat.line);
+    if (slverr !== item.result[0]) begin
+      $error("line %0d: aligned access to 0x%03h: pslverr %b", item.line, item.addr, slverr);
+      errors++;
+    end
+  endtask
+
+  // rst_n falls in the setup or the access phase. A held access waits through the reset, and a
+  // dropped one is taken off the bus at the next falling edge, as by a requester on this reset.
+  task automatic cut_reset(input event_t item);
+    if (item.cut_phase == 1) begin
+      @(negedge clk);
+      if (!item.hold) u_apb.enable();
+    end
+    #1 rst_n = 1'b0;
+    out_active = 1'b1;
+    #1 check_reset_outputs("as reset is asserted in an access");
+    @(negedge clk);
+    if (!item.hold) u_apb.idle();
+    repeat (RESET_CYCLES - 1) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic reset_access(input event_t item);
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    apb_lock.get(1);
+    if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
+    if (item.hold) begin
+      fork
+        u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
+        cut_reset(item);
+      join
+      $display("line %0d: access held through reset completed %0d cycles after rst_n rose",
+               item.line, apb_done_cycle - release_cycle + 1);
+      if (apb_done_cycle > release_cycle + release_limit) begin
+        $error("line %0d: held access completed %0d cycles after rst_n rose, limit %0d", item.line,
+               apb_done_cycle - release_cycle + 1, release_limit);
+        errors++;
+      end
+      if (slverr !== item.result[0] || (!item.write && rdata !== item.word)) begin
+        $error("line %0d: held %s 0x%03h: expected %08h pslverr %0d, got %08h pslverr %b",
+               item.line, item.write ? "write" : "read", item.addr, item.word, item.result, rdata,
+               slverr);
+        errors++;
+      end
+    end else begin
+      u_apb.setup(item.write, item.addr, item.word, item.strb);
+      cut_reset(item);
+    end
+    apb_lock.put(1);
+  endtask
+
   task automatic run_events();
     int chan_count = 0;
     int samp_count = 0;
@@ -571,7 +769,9 @@ module tb_top #(
           samp_count++;
         end
         "Y": begin
+          apb_lock.get(1);
           reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base);
+          apb_lock.put(1);
           chan_count = int'(u_chan.accepted);
           samp_count = int'(u_samp.accepted);
           chan_base  = chan_count;
@@ -579,12 +779,24 @@ module tb_top #(
           offer_early(n + 1, early_index);
           offer_early_samp(n + 1, early_samp_index);
         end
+        "A": begin
+          if (n + 1 >= events.size()) $fatal(1, "line %0d: no s_chan beat follows", item.line);
+          aligned_access(item, events[n+1], chan_count);
+          n++;
+          chan_count++;
+        end
         default: begin
-          wait_streams(chan_count, samp_count);
+          // accesses listed with P and V wait for the earlier s_chan beats only
+          wait_streams(chan_count, item.kind inside {"W", "R"} && item.hold ? 0 : samp_count);
           case (item.kind)
             "W", "R": begin
-              u_apb.access(item.kind == "W", item.addr, item.word, item.strb, rdata, slverr);
-              if (slverr !== item.result[0] || (item.kind == "R" && rdata !== item.word)) begin
+              apb_access(item, rdata, slverr);
+              if (item.kind == "R" && item.hold) begin
+                if (slverr !== item.result[0]) begin
+                  $error("line %0d: read 0x%03h: pslverr %b", item.line, item.addr, slverr);
+                  errors++;
+                end
+              end else if (slverr !== item.result[0] || (item.kind == "R" && rdata !== item.word)) begin
                 $error("line %0d: %s 0x%03h: expected %s%08h pslverr %0d, got %08h pslverr %b",
                        item.line, item.kind == "W" ? "write" : "read", item.addr,
                        item.kind == "W" ? "data " : "prdata ", item.word, item.result, rdata,
@@ -601,7 +813,14 @@ module tb_top #(
             end
             "D": drain(item);
             "X": begin
+              apb_lock.get(1);
               pulse_reset();
+              apb_lock.put(1);
+              offer_early(n + 1, early_index);
+              offer_early_samp(n + 1, early_samp_index);
+            end
+            "Z": begin
+              reset_access(item);
               offer_early(n + 1, early_index);
               offer_early_samp(n + 1, early_samp_index);
             end
@@ -611,6 +830,93 @@ module tb_top #(
       endcase
     end
     wait_streams(chan_count, samp_count);
+  endtask
+
+  localparam logic [11:0] REGISTERS[15] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h00C,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C
+  };
+  localparam logic [11:0] READ_ONLY[8] = '{
+      12'h000,
+      12'h004,
+      12'h00C,
+      12'h018,
+      12'h01C,
+      12'h040,
+      12'h044,
+      12'h048
+  };
+
+  // Random accesses in the idle cycles of the bus, checked by the register checker. Errors go
+  // to unmapped and misaligned addresses with data that would disable, commit, clear or pop if
+  // decoded. A pop is issued only while the checker knows the head entry.
+  task automatic background_apb();
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    bit write;
+    forever begin
+      @(negedge clk);
+      if (bg_pct == 0 || !rst_n || released_cycles < 2) continue;
+      if ($urandom_range(99) >= bg_pct) continue;
+      if (!apb_lock.try_get(1)) continue;
+      data  = $urandom_range(1) ? 32'h0000_0003 : $urandom;
+      strb  = $urandom_range(1) ? 4'hF : 4'($urandom);
+      write = 1'b0;
+      if ($urandom_range(99) < bg_error_pct) begin
+        write = 1'($urandom);
+        case ($urandom_range(
+            2
+        ))
+          0: addr = REGISTERS[$urandom_range(14)] | 12'($urandom_range(3, 1));
+          1: addr = 12'h02C + 12'(4 * $urandom_range(4));
+          default: addr = 12'h050 + 12'(4 * $urandom_range(1003));
+        endcase
+      end else if (bg_pop && u_regs.fifo_head_known() && $urandom_range(3) == 0) begin
+        addr  = 12'h04C;
+        write = 1'b1;
+      end else if ($urandom_range(9) == 0) begin
+        addr  = READ_ONLY[$urandom_range(7)];
+        write = 1'b1;
+        data  = $urandom;
+      end else begin
+        addr = REGISTERS[$urandom_range(14)];
+      end
+      u_apb.access(write, addr, data, strb, rdata, slverr);
+      apb_lock.put(1);
+    end
+  endtask
+
+  // pops what the background left in the statistics FIFO, each read checked by the checker
+  task automatic sweep_stats();
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    bg_pct = 0;
+    apb_lock.get(1);
+    for (int n = 0; n <= 8; n++) begin
+      u_apb.access(1'b0, 12'h040, '0, '0, rdata, slverr);
+      if (!rdata[8]) break;
+      u_apb.access(1'b0, 12'h044, '0, '0, rdata, slverr);
+      u_apb.access(1'b0, 12'h048, '0, '0, rdata, slverr);
+      u_apb.access(1'b1, 12'h04C, '0, 4'($urandom), rdata, slverr);
+    end
+    apb_lock.put(1);
+    u_regs.final_check();
   endtask
 
   // steady state starts after the first eighth of the vectors
@@ -680,9 +986,15 @@ module tb_top #(
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
     void'($value$plusargs("latency_limit=%d", latency_limit));
-    stall_free = $test$plusargs("stall_free");
+    stall_free  = $test$plusargs("stall_free");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
+    void'($value$plusargs("bg_pct=%d", bg_pct));
+    void'($value$plusargs("bg_error_pct=%d", bg_error_pct));
+    void'($value$plusargs("release_limit=%d", release_limit));
+    bg_pop = $test$plusargs("bg_pop");
+    reg_check = $test$plusargs("reg_check");
+    if (bg_pct != 0 && !reg_check) $fatal(1, "+bg_pct needs +reg_check");
     if (!ready_check) $display("ready check off");
     load_files();
 
@@ -697,6 +1009,9 @@ module tb_top #(
     join_none
 
     pulse_reset();
+    fork
+      background_apb();
+    join_none
     run_events();
 
     while (u_out.received < u_out.expected.size()) begin
@@ -707,8 +1022,11 @@ module tb_top #(
       end
     end
     repeat (200) @(negedge clk);
+    if (reg_check && bg_pop) sweep_stats();
 
     if (measure) report_measures();
+    u_regs.report();
+    errors += u_regs.errors;
     if (ready_changes > 0)
       $display("s_chan_tready or s_samp_tready changed between edges %0d times", ready_changes);
     errors += u_out.errors;

@@ -63,4 +63,29 @@ module tb_top_apb_driver #(
     pstrb = '0;
   endtask
 
+  // the parts of an access that a reset cuts, each called at a falling edge
+  function automatic void setup(input logic write, input logic [ADDR_W-1:0] addr,
+                                input logic [DATA_W-1:0] data, input logic [DATA_W/8-1:0] strb);
+    changed_at = $time;
+    paddr = addr;
+    pwrite = write;
+    pwdata = write ? data : '0;
+    pstrb = write ? strb : '0;
+    psel = 1'b1;
+    penable = 1'b0;
+  endfunction
+
+  function automatic void enable();
+    changed_at = $time;
+    penable = 1'b1;
+  endfunction
+
+  function automatic void idle();
+    changed_at = $time;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pstrb = '0;
+  endfunction
+
 endmodule
