@@ -481,3 +481,53 @@ top_throughput_two_jobs.seed     := 168
 top_throughput_two_jobs.dut      := anp_top
 top_throughput_two_jobs.plusargs := +case=throughput_two_jobs +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
 top_throughput_two_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput_two_jobs
+
+# register accesses in traffic, checked against the specification by tb_top_reg_checker
+TESTS += top_apb_read_traffic
+top_apb_read_traffic.f        := dv/top/tb_top.f
+top_apb_read_traffic.top      := tb_top
+top_apb_read_traffic.seed     := 170
+top_apb_read_traffic.dut      := anp_top
+top_apb_read_traffic.plusargs := +case=apb_read_traffic +gap_pct=30 +ready_pct=50 +reg_check +bg_pct=60 +bg_error_pct=10 +bg_pop
+top_apb_read_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic
+
+TESTS += top_apb_read_traffic_one_lane
+top_apb_read_traffic_one_lane.f        := dv/top/tb_top.f
+top_apb_read_traffic_one_lane.top      := tb_top
+top_apb_read_traffic_one_lane.seed     := 171
+top_apb_read_traffic_one_lane.dut      := anp_top
+top_apb_read_traffic_one_lane.params   := NUM_LANES=1
+top_apb_read_traffic_one_lane.plusargs := +case=apb_read_traffic +gap_pct=10 +ready_pct=30 +reg_check +bg_pct=80 +bg_error_pct=10 +bg_pop
+top_apb_read_traffic_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic --build NUM_LANES=1
+
+TESTS += top_apb_error_traffic
+top_apb_error_traffic.f        := dv/top/tb_top.f
+top_apb_error_traffic.top      := tb_top
+top_apb_error_traffic.seed     := 172
+top_apb_error_traffic.dut      := anp_top
+top_apb_error_traffic.plusargs := +case=apb_error_traffic +gap_pct=20 +ready_pct=60 +reg_check +bg_pct=60 +bg_error_pct=60 +bg_pop
+top_apb_error_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_error_traffic
+
+TESTS += top_apb_cfg_traffic
+top_apb_cfg_traffic.f        := dv/top/tb_top.f
+top_apb_cfg_traffic.top      := tb_top
+top_apb_cfg_traffic.seed     := 173
+top_apb_cfg_traffic.dut      := anp_top
+top_apb_cfg_traffic.plusargs := +case=apb_cfg_traffic +gap_pct=20 +ready_pct=60 +reg_check +bg_pct=40 +bg_error_pct=10
+top_apb_cfg_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_cfg_traffic
+
+TESTS += top_apb_irq_traffic
+top_apb_irq_traffic.f        := dv/top/tb_top.f
+top_apb_irq_traffic.top      := tb_top
+top_apb_irq_traffic.seed     := 174
+top_apb_irq_traffic.dut      := anp_top
+top_apb_irq_traffic.plusargs := +case=apb_irq_traffic +gap_pct=20 +ready_pct=50 +reg_check +bg_pct=30 +bg_error_pct=10
+top_apb_irq_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_irq_traffic
+
+TESTS += top_apb_reset_access
+top_apb_reset_access.f        := dv/top/tb_top.f
+top_apb_reset_access.top      := tb_top
+top_apb_reset_access.seed     := 175
+top_apb_reset_access.dut      := anp_top
+top_apb_reset_access.plusargs := +case=apb_reset_access +gap_pct=10 +ready_pct=80
+top_apb_reset_access.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_reset_access
