@@ -134,6 +134,103 @@ channel group is taken as the first group of a new job and realigned by
 Each of these checks was seen to fail once against a deliberately wrong
 expectation in the testbench or the case writer.
 
+Register accesses in traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the ``top_apb_*`` cases the register reads are taken while jobs stream,
+so the model cannot give their values. With ``+reg_check`` the checker
+``tb_top_reg_checker`` follows the registers from every completed APB
+transfer and from the handshakes of the three streams, as the interface
+specification fixes them, and checks every read that completes, from the
+event list or from the background. For each job the case writer lists the
+``s_chan`` beat that starts it, whether a set was armed then, the beats that
+bound its bank states and its statistics entry, all taken from the model.
+
+Where the specification gives the cycle, the read must match it exactly:
+ID, BUILD, CTRL, the shadow set, IRQ_ENABLE, COMMIT_ERR, JOB_INFO, ARMED,
+CONFIGURED, ``CFG_TAKEN`` and ``COMMIT_ERR`` in IRQ_STATUS, and ``pslverr``
+with a zero read on every unmapped or misaligned address. ``irq`` is checked
+in every cycle against the sticky bits and the enables. Where the
+specification leaves the cycle open, either value is accepted inside a window.
+``JOB_DONE``, STATS_VALID and the new head of the statistics FIFO may appear
+from the cycle after the handshake of the job's last ``m_out`` beat and must
+have appeared four cycles after it (``+done_slack``). A pop is issued only
+while the head is known. The state of each bank must move forward through
+FREE, FILL, READY and READ within these bounds, counted from the handshakes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Handshake seen
+     - Bank state of the job at least
+   * - Third ``s_chan`` beat of the job
+     - FILL, because the stage holds two beats
+   * - First ``s_samp`` beat of the job
+     - READY
+   * - First ``m_out`` beat of the job
+     - READ
+   * - Last ``m_out`` beat of the job
+     - FREE
+   * - None yet of: first ``s_chan`` beat, last ``s_chan`` beat, first ``s_samp`` beat, last ``s_samp`` beat
+     - At most FREE, FILL, READY or READ, in that order
+
+The event list has four more kinds of line for these cases. ``P`` is a write
+that waits for the earlier ``s_chan`` beats but not for the earlier
+samples, so it lands while a job runs. ``V`` is a read checked by the
+checker only. ``A`` is an access that completes in the cycle in which the
+port takes the first ``s_chan`` beat of a job. The testbench waits until
+``s_chan_tready`` has been high for three idle cycles, offers the beat and
+starts the access at the same falling edge, and fails the test if the two do
+not complete together. ``Z`` asserts ``rst_n`` in the setup or the access
+phase of an access, which the requester either holds until ``pready`` or
+drops at the next falling edge. A held access must complete within 8 cycles
+of the release (``+release_limit``). With ``+bg_pct`` the testbench starts
+random accesses in idle bus cycles, ``+bg_error_pct`` of them to unmapped
+and misaligned addresses with data that would disable, commit, clear or pop
+if decoded, and with ``+bg_pop`` pops the statistics FIFO. At the end the
+testbench empties the FIFO, and every entry must have been read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - ``top_apb_read_traffic``
+     - Six overlapping jobs with random gaps and ``m_out`` backpressure, a
+       refused commit, and background reads of every readable register with
+       pops. Run on two lanes and on one (``top_apb_read_traffic_one_lane``)
+   * - ``top_apb_error_traffic``
+     - The same jobs in another order, with most background accesses and a
+       listed write in each job going to unmapped and misaligned addresses,
+       among them 0x009 to 0x00B, 0x011, 0x015, 0x021 and 0x04D, and writes to
+       the read-only registers
+   * - ``top_apb_cfg_traffic``
+     - Seven jobs. The next set is written and committed while a job runs. At
+       job starts the port takes the first beat in the cycle of a shadow write,
+       of a commit (the job takes the armed set and the commit arms the next
+       job), of a clear of ``CFG_TAKEN`` with and without an armed set, and of
+       reads of STATUS and JOB_INFO, which must show the state before the start
+   * - ``top_apb_irq_traffic``
+     - Six jobs with ``irq`` masked, cleared and unmasked while they run, a
+       refused commit under traffic, a clear of ``CFG_TAKEN`` and ``JOB_DONE``
+       in the cycle that sets ``CFG_TAKEN``, and IRQ_ENABLE writes that mask
+       and unmask ``CFG_TAKEN`` in the cycle that sets it
+   * - ``top_apb_reset_access``
+     - Resets with the block idle between jobs: a commit dropped in its setup
+       phase, a JOB_INFO read and a commit held from the access phase, a
+       CFG1 write held from the setup phase and a pop dropped in its access
+       phase. The block must come out in its reset state, apply a held access
+       once after the reset and run the next job
+
+Each new check was seen to fail against a deliberately wrong expectation: a
+clear that wins over a set in the same cycle, a commit that arms the job
+starting in its cycle, a read that sees a job start in the cycle of the
+handshake, swapped banks, misaligned addresses taken as mapped, a dropped
+access applied after the reset, ``irq`` without its enables and a wrong
+statistics count.
+
 Proofs
 ------
 
