@@ -228,6 +228,8 @@ module tb_top #(
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .chan_ready(s_chan_tready),
+      .samp_ready(s_samp_tready),
       .chan_taken(s_chan_tvalid && s_chan_tready),
       .samp_taken(s_samp_tvalid && s_samp_tready),
       .out_taken(m_out_tvalid && m_out_tready),

@@ -18,6 +18,8 @@ module tb_top_reg_checker #(
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
+    input logic        chan_ready,
+    input logic        samp_ready,
     input logic        chan_taken,
     input logic        samp_taken,
     input logic        out_taken,
@@ -73,6 +75,9 @@ module tb_top_reg_checker #(
   } window_t;
 
   bit enabled;
+  bit trace;
+  bit chan_allowed;
+  bit samp_allowed;
   int unsigned done_slack;
   int unsigned errors;
   int unsigned checked[string];
@@ -147,6 +152,8 @@ module tb_top_reg_checker #(
     job_of_id.delete();
     chan_index = 0;
     samp_index = 0;
+    chan_allowed = 1'b0;
+    samp_allowed = 1'b0;
     enable = 1'b0;
     shadow = '{default: '0};
     irq_enable = '0;
@@ -293,6 +300,7 @@ module tb_top_reg_checker #(
       fail($sformatf("read 0x%03h: %08h, expected %08h in bits %08h", addr, value, want, care));
     end
     if (care != '1) ranged++;
+    if (trace) $display("register checker: cycle %0d read 0x%03h %08h", cycle, addr, value);
     if (checked.exists(name)) checked[name]++;
     else checked[name] = 1;
   endfunction
@@ -442,6 +450,7 @@ module tb_top_reg_checker #(
 
   initial begin
     enabled = $test$plusargs("reg_check");
+    trace = $test$plusargs("reg_trace");
     done_slack = 4;
     void'($value$plusargs("done_slack=%d", done_slack));
     errors = 0;
@@ -483,6 +492,17 @@ module tb_top_reg_checker #(
         fail($sformatf(
              "irq high, IRQ_STATUS can hold only %02h and IRQ_ENABLE is %02h", may, irq_enable));
       end
+
+      // the ready flops follow ENABLE and CONFIGURED one cycle late
+      if (chan_ready !== 1'b0 && !chan_allowed) begin
+        fail($sformatf(
+             "s_chan_tready high, ENABLE %0d CONFIGURED %0d in the cycle before", enable, configured
+             ));
+      end
+      if (samp_ready !== 1'b0 && !samp_allowed)
+        fail("s_samp_tready high, ENABLE 0 in the cycle before");
+      chan_allowed = enable && configured;
+      samp_allowed = enable;
 
       if (done) begin
         if (pslverr !== !mapped(addr)) begin
