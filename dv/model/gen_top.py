@@ -1192,6 +1192,11 @@ def case_apb_cfg_traffic(sc):
     send_chan_aligned(sc, second, 2, jobs[0], noise, ('write', m.REG_CFG0, m.pack_cfg(fifth)[0], 0xF),
                       access_first=False)
     sc.send_samp(second, 2, jobs[0], 24)
+    # ENABLE cleared and set again while samples stream
+    sc.pwrite(m.REG_CTRL, 0)
+    for _ in range(4):
+        sc.vread(m.REG_STATUS)
+    sc.pwrite(m.REG_CTRL, 1)
     sc.pcommit(cfg_of(k=0, subcarriers=4, symbols=1))
     sc.pcommit(third)
     sc.pset_cfg(fourth)
@@ -1221,6 +1226,43 @@ def case_apb_cfg_traffic(sc):
     send_chan_aligned(sc, fifth, 7, jobs[5], noise, ('read', m.REG_JOB_INFO), access_first=True)
     sc.vread(m.REG_JOB_INFO)
     sc.send_samp(fifth, 7, jobs[5], 24)
+    sc.check()
+
+
+# job 2's first beat waits in the s_chan stage behind a slow job 0, while later commits arm job 3
+def case_apb_cfg_held(sc):
+    sc.annotate = True
+    sc.start()
+    cfgs = (cfg_of(k=32, modulation=[1] * 4, group_size=6, subcarriers=12, symbols=10),
+            cfg_of(k=4, layers=2, antennas=4, modulation=[0, 1, 0, 0], group_size=4, subcarriers=8,
+                   symbols=2, bit_order=1),
+            cfg_of(k=8, layers=3, antennas=6, modulation=[2, 1, 0, 0], group_size=3, subcarriers=6,
+                   symbols=3, llr_scale=11),
+            cfg_of(k=16, layers=1, antennas=2, modulation=[3, 0, 0, 0], group_size=5, subcarriers=10,
+                   symbols=2, llr_scale=7),
+            cfg_of(k=2, layers=4, antennas=4, modulation=[1, 0, 1, 0], group_size=2, subcarriers=4,
+                   symbols=3, llr_scale=30))
+    jobs = [sc.job_channels(cfg) for cfg in cfgs[:4]]
+    noise = noise_field(24)
+    sc.commit(cfgs[0])
+    sc.send_chan(cfgs[0], 1, jobs[0], noise)
+    sc.pcommit(cfgs[1])
+    sc.send_chan(cfgs[1], 2, jobs[1], noise)
+    sc.send_samp(cfgs[0], 1, jobs[0], 24)
+    sc.pcommit(cfgs[2])
+    sc.pset_cfg(cfgs[3])
+    send_chan_aligned(sc, cfgs[2], 3, jobs[2], noise, ('write', m.REG_CTRL, 3, 0xF),
+                      access_first=False)
+    for addr in (m.REG_JOB_INFO, m.REG_STATUS, m.REG_IRQ_STATUS):
+        sc.vread(addr)
+    # job 3 must take the last commit, whatever job 2's beat waits for
+    sc.pcommit(cfgs[4])
+    sc.vread(m.REG_STATUS)
+    sc.send_samp(cfgs[1], 2, jobs[1], 24)
+    sc.send_samp(cfgs[2], 3, jobs[2], 24)
+    later = sc.job_channels(cfgs[4])
+    sc.send_chan(cfgs[4], 4, later, noise)
+    sc.send_samp(cfgs[4], 4, later, 24)
     sc.check()
 
 

@@ -516,6 +516,23 @@ top_apb_cfg_traffic.dut      := anp_top
 top_apb_cfg_traffic.plusargs := +case=apb_cfg_traffic +gap_pct=20 +ready_pct=60 +reg_check +bg_pct=40 +bg_error_pct=10
 top_apb_cfg_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_cfg_traffic
 
+TESTS += top_apb_cfg_held
+top_apb_cfg_held.f        := dv/top/tb_top.f
+top_apb_cfg_held.top      := tb_top
+top_apb_cfg_held.seed     := 176
+top_apb_cfg_held.dut      := anp_top
+top_apb_cfg_held.plusargs := +case=apb_cfg_held +gap_pct=0 +ready_pct=10 +reg_check +bg_pct=30 +bg_error_pct=10 +reg_trace
+top_apb_cfg_held.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_cfg_held
+
+TESTS += top_apb_read_traffic_hard
+top_apb_read_traffic_hard.f        := dv/top/tb_top.f
+top_apb_read_traffic_hard.top      := tb_top
+top_apb_read_traffic_hard.seed     := 177
+top_apb_read_traffic_hard.dut      := anp_top
+top_apb_read_traffic_hard.params   := SOFT_OUTPUT=0
+top_apb_read_traffic_hard.plusargs := +case=apb_read_traffic +gap_pct=20 +ready_pct=40 +reg_check +bg_pct=70 +bg_error_pct=20 +bg_pop
+top_apb_read_traffic_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic --build SOFT_OUTPUT=0
+
 TESTS += top_apb_irq_traffic
 top_apb_irq_traffic.f        := dv/top/tb_top.f
 top_apb_irq_traffic.top      := tb_top
