@@ -150,7 +150,9 @@ Where the specification gives the cycle, the read must match it exactly:
 ID, BUILD, CTRL, the shadow set, IRQ_ENABLE, COMMIT_ERR, JOB_INFO, ARMED,
 CONFIGURED, ``CFG_TAKEN`` and ``COMMIT_ERR`` in IRQ_STATUS, and ``pslverr``
 with a zero read on every unmapped or misaligned address. ``irq`` is checked
-in every cycle against the sticky bits and the enables. Where the
+in every cycle against the sticky bits and the enables, and
+``s_chan_tready`` and ``s_samp_tready`` may be high only in a cycle that
+follows one with ENABLE (and CONFIGURED for ``s_chan``) set. Where the
 specification leaves the cycle open, either value is accepted inside a window.
 ``JOB_DONE``, STATS_VALID and the new head of the statistics FIFO may appear
 from the cycle after the handshake of the job's last ``m_out`` beat and must
@@ -200,7 +202,8 @@ testbench empties the FIFO, and every entry must have been read.
    * - ``top_apb_read_traffic``
      - Six overlapping jobs with random gaps and ``m_out`` backpressure, a
        refused commit, and background reads of every readable register with
-       pops. Run on two lanes and on one (``top_apb_read_traffic_one_lane``)
+       pops. Run on two lanes, on one (``top_apb_read_traffic_one_lane``) and
+       on the hard-output build (``top_apb_read_traffic_hard``)
    * - ``top_apb_error_traffic``
      - The same jobs in another order, with most background accesses and a
        listed write in each job going to unmapped and misaligned addresses,
@@ -211,7 +214,16 @@ testbench empties the FIFO, and every entry must have been read.
        job starts the port takes the first beat in the cycle of a shadow write,
        of a commit (the job takes the armed set and the commit arms the next
        job), of a clear of ``CFG_TAKEN`` with and without an armed set, and of
-       reads of STATUS and JOB_INFO, which must show the state before the start
+       reads of STATUS and JOB_INFO, which must show the state before the start.
+       ENABLE is cleared for four reads and set again while samples stream
+   * - ``top_apb_cfg_held``
+     - A slow first job (``m_out`` ready in 10% of cycles) keeps bank 0, so
+       the first beat of job 2 waits in the ``s_chan`` stage. The port takes
+       it in the cycle of a commit, and a second commit follows while it
+       waits. Job 2 must run with the set armed before its start and job 3
+       with the second commit, and JOB_INFO must show job 2 while its beat
+       waits. ``+reg_trace`` prints the reads, which show bank 0 held by job 0
+       for about a thousand cycles after job 2 started
    * - ``top_apb_irq_traffic``
      - Six jobs with ``irq`` masked, cleared and unmasked while they run, a
        refused commit under traffic, a clear of ``CFG_TAKEN`` and ``JOB_DONE``
