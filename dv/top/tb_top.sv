@@ -862,9 +862,13 @@ module tb_top #(
       12'h048
   };
 
+  localparam logic [11:0] MASKED[3] = '{12'h008, 12'h010, 12'h014};
+
   // Random accesses in the idle cycles of the bus, checked by the register checker. Errors go
   // to unmapped and misaligned addresses with data that would disable, commit, clear or pop if
-  // decoded. A pop is issued only while the checker knows the head entry.
+  // decoded. Writes that must change nothing go to the read-only registers and, without the
+  // strobes of the bytes they would change, to CTRL, IRQ_STATUS, IRQ_ENABLE and the shadow set.
+  // A pop is issued only while the checker knows the head entry.
   task automatic background_apb();
     logic [APB_DATA_W-1:0] rdata;
     logic slverr;
@@ -896,6 +900,17 @@ module tb_top #(
         addr  = READ_ONLY[$urandom_range(7)];
         write = 1'b1;
         data  = $urandom;
+      end else if ($urandom_range(9) == 0) begin
+        // byte 0 not strobed, which holds every bit of these registers
+        addr  = MASKED[$urandom_range(2)];
+        write = 1'b1;
+        data  = $urandom_range(1) ? 32'h0000_007F : 32'h0000_0000;
+        strb  = 4'($urandom) & 4'hE;
+      end else if ($urandom_range(9) == 0) begin
+        addr  = 12'h020 + 12'(4 * $urandom_range(2));
+        write = 1'b1;
+        data  = $urandom;
+        strb  = 4'h0;
       end else begin
         addr = REGISTERS[$urandom_range(14)];
       end
