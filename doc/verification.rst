@@ -190,7 +190,10 @@ drops at the next falling edge. A held access must complete within 8 cycles
 of the release (``+release_limit``). With ``+bg_pct`` the testbench starts
 random accesses in idle bus cycles, ``+bg_error_pct`` of them to unmapped
 and misaligned addresses with data that would disable, commit, clear or pop
-if decoded, and with ``+bg_pop`` pops the statistics FIFO. At the end the
+if decoded, and with ``+bg_pop`` pops the statistics FIFO. The other
+background accesses read every readable register and write the read-only
+registers, and CTRL, IRQ_STATUS, IRQ_ENABLE and the shadow set without the
+strobes of the bytes that hold their fields, which must change nothing. At the end the
 testbench empties the FIFO, and every entry must have been read.
 
 .. list-table::
