@@ -23,7 +23,7 @@ def noise_field(snr_db):
 
 
 class TrackedBlock(m.Block):
-    # Records per job the stream beats that bound its bank state and its statistics entry, so the
+    # records per job the stream beats that bound its bank state and its statistics entry, so the
     # testbench can check register reads taken in traffic. Beat indices count from the last reset.
     def reset(self):
         self.phase = getattr(self, 'phase', -1) + 1
@@ -121,7 +121,7 @@ class Scenario:
             self.pset_cfg(cfg)
         self.pwrite(m.REG_CTRL, 3)
 
-    # An access that completes in the cycle in which s_chan takes the job's first beat. The model
+    # an access that completes in the cycle in which s_chan takes the job's first beat. The model
     # has no cycles, so the outcome that the specification gives for the collision is set by the
     # order in which the two events enter it. The access always goes ahead of the beat in the file.
     def aligned(self, access, beat, access_first):

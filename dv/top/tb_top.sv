@@ -663,7 +663,7 @@ module tb_top #(
     apb_lock.put(1);
   endtask
 
-  // The access completes in the cycle in which s_chan takes the job's first beat. A few idle
+  // the access completes in the cycle in which s_chan takes the job's first beat. A few idle
   // cycles with s_chan_tready high leave the stage empty, so the port takes a beat offered in
   // the next cycle, and the access is started at the same falling edge.
   task automatic aligned_access(input event_t item, input event_t beat, input int chan_count);
@@ -864,7 +864,7 @@ module tb_top #(
 
   localparam logic [11:0] MASKED[3] = '{12'h008, 12'h010, 12'h014};
 
-  // Random accesses in the idle cycles of the bus, checked by the register checker. Errors go
+  // random accesses in the idle cycles of the bus, checked by the register checker. Errors go
   // to unmapped and misaligned addresses with data that would disable, commit, clear or pop if
   // decoded. Writes that must change nothing go to the read-only registers and, without the
   // strobes of the bytes they would change, to CTRL, IRQ_STATUS, IRQ_ENABLE and the shadow set.
