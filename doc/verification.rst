@@ -158,24 +158,31 @@ specification leaves the cycle open, either value is accepted inside a window.
 from the cycle after the handshake of the job's last ``m_out`` beat and must
 have appeared four cycles after it (``+done_slack``). A pop is issued only
 while the head is known. The state of each bank must move forward through
-FREE, FILL, READY and READ within these bounds, counted from the handshakes:
+FREE, FILL, READY and READ within these bounds on the state of the job that
+uses it, taken from the handshakes before the read:
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 50 50
 
-   * - Handshake seen
-     - Bank state of the job at least
-   * - Third ``s_chan`` beat of the job
-     - FILL, because the stage holds two beats
-   * - First ``s_samp`` beat of the job
-     - READY
-   * - First ``m_out`` beat of the job
-     - READ
-   * - Last ``m_out`` beat of the job
-     - FREE
-   * - None yet of: first ``s_chan`` beat, last ``s_chan`` beat, first ``s_samp`` beat, last ``s_samp`` beat
-     - At most FREE, FILL, READY or READ, in that order
+   * - Handshake
+     - Bound on the bank state of the job
+   * - Third ``s_chan`` beat of the job taken
+     - At least FILL, because the stage holds two beats
+   * - First ``s_samp`` beat of the job taken
+     - At least READY
+   * - First ``m_out`` beat of the job taken
+     - At least READ
+   * - Last ``m_out`` beat of the job taken
+     - FREE or a later job
+   * - First ``s_chan`` beat of the job not yet taken
+     - At most FREE, before the job
+   * - Last ``s_chan`` beat of the job not yet taken
+     - At most FILL
+   * - First ``s_samp`` beat of the job not yet taken
+     - At most READY
+   * - Last ``s_samp`` beat of the job not yet taken
+     - At most READ
 
 The event list has four more kinds of line for these cases. ``P`` is a write
 that waits for the earlier ``s_chan`` beats but not for the earlier
@@ -193,8 +200,8 @@ and misaligned addresses with data that would disable, commit, clear or pop
 if decoded, and with ``+bg_pop`` pops the statistics FIFO. The other
 background accesses read every readable register and write the read-only
 registers, and CTRL, IRQ_STATUS, IRQ_ENABLE and the shadow set without the
-strobes of the bytes that hold their fields, which must change nothing. At the end the
-testbench empties the FIFO, and every entry must have been read.
+strobes of the bytes that hold their fields, which must change nothing. At
+the end the testbench empties the FIFO, and every entry must have been read.
 
 .. list-table::
    :header-rows: 1
@@ -237,14 +244,19 @@ testbench empties the FIFO, and every entry must have been read.
        phase, a JOB_INFO read and a commit held from the access phase, a
        CFG1 write held from the setup phase and a pop dropped in its access
        phase. The block must come out in its reset state, apply a held access
-       once after the reset and run the next job
+       once after the reset and run the next job. Each held access completed
+       in the fourth cycle after ``rst_n`` rose
 
 Each new check was seen to fail against a deliberately wrong expectation: a
 clear that wins over a set in the same cycle, a commit that arms the job
 starting in its cycle, a read that sees a job start in the cycle of the
-handshake, swapped banks, misaligned addresses taken as mapped, a dropped
-access applied after the reset, ``irq`` without its enables and a wrong
-statistics count.
+handshake, a commit that reaches a job whose first beat waits in the stage,
+swapped banks, ready signals that follow ENABLE without their cycle of delay,
+a CTRL write applied without the strobe of its byte, misaligned addresses
+taken as mapped, a dropped access applied after the reset, ``irq`` without
+its enables and a wrong statistics count. With the window of ``JOB_DONE`` and
+the statistics entry cut to one cycle, ``top_apb_read_traffic`` and
+``top_apb_irq_traffic`` fail, and with two cycles they pass.
 
 Proofs
 ------
