@@ -285,7 +285,8 @@ to an address not listed completes with ``pslverr`` high, reads zero and writes
 nothing. Writes honour ``pstrb`` per byte. Writes to read-only registers are
 ignored without an error. ``pready`` is low while the block is in reset and in
 the first cycle after the internal reset is released, so no transfer completes
-then.
+then. A transfer that is still requested when ``pready`` rises completes then
+and acts as an access made in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -408,7 +409,12 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
 follows a write to either register from the cycle after the access completes. Writing
 one to an IRQ_STATUS bit clears it unless the same bit is set in that cycle,
 in which case it stays set. COMMIT_ERR holds every reason found at the last
-refused commit and is overwritten by the next refused commit.
+refused commit and is overwritten by the next refused commit. A refused commit
+sets the ``COMMIT_ERR`` bit and the reasons at the clock edge that completes
+its write, as every register write takes effect. A job's statistics entry
+enters the FIFO, and ``JOB_DONE`` is set, at the clock edge after the one that
+transfers the job's last ``m_out`` beat, so ``irq`` and a read that completes
+at the following edge show them.
 
 Jobs and configuration
 ----------------------

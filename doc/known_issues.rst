@@ -46,8 +46,6 @@ not yet run, with its reason.
      - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. The testbench does not look inside the block, so a change of latency or buffering could move those states without a failure
    * - An APB transfer cut by a top-level reset is tested with the block idle only
      - ``top_apb_reset_access`` asserts ``rst_n`` in the setup and access phases of accesses after the traffic has drained, because the model restarts only from a drained block. No case cuts an access with jobs in flight
-   * - The cycle in which ``JOB_DONE`` and a statistics entry appear is not specified
-     - The interface specification ties both to the handshake of a job's last ``m_out`` beat without a cycle, so the register checker accepts them from the next cycle to the fourth. A later entry fails the ``top_apb_*`` cases although the specification does not forbid it
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM

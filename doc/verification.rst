@@ -160,10 +160,10 @@ in every cycle against the sticky bits and the enables, and
 ``s_chan_tready`` and ``s_samp_tready`` may be high only in a cycle that
 follows one with ENABLE (and CONFIGURED for ``s_chan``) set. Where the
 specification leaves the cycle open, either value is accepted inside a window.
-``JOB_DONE``, STATS_VALID and the new head of the statistics FIFO may appear
-from the cycle after the handshake of the job's last ``m_out`` beat and must
-have appeared four cycles after it (``+done_slack``). A pop is issued only
-while the head is known. The state of each bank must move forward through
+``JOB_DONE``, STATS_VALID and the new head of the statistics FIFO must appear
+exactly in the cycle that the interface specification gives
+(``+done_delay``, 2 edges after the handshake of the job's last ``m_out``
+beat as the checker counts). A pop is issued only while the head is known. The state of each bank must move forward through
 FREE, FILL, READY and READ within these bounds on the state of the job that
 uses it, taken from the handshakes before the read:
 
@@ -260,9 +260,9 @@ handshake, a commit that reaches a job whose first beat waits in the stage,
 swapped banks, ready signals that follow ENABLE without their cycle of delay,
 a CTRL write applied without the strobe of its byte, misaligned addresses
 taken as mapped, a dropped access applied after the reset, ``irq`` without
-its enables and a wrong statistics count. With the window of ``JOB_DONE`` and
-the statistics entry cut to one cycle, ``top_apb_read_traffic`` and
-``top_apb_irq_traffic`` fail, and with two cycles they pass.
+its enables and a wrong statistics count. With ``JOB_DONE`` and the statistics
+entry expected one cycle early (``+done_delay=1``), ``top_apb_read_traffic``
+and ``top_apb_irq_traffic`` fail.
 
 Proofs
 ------

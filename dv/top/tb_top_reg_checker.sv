@@ -78,7 +78,7 @@ module tb_top_reg_checker #(
   bit trace;
   bit chan_allowed;
   bit samp_allowed;
-  int unsigned done_slack;
+  int unsigned done_delay;
   int unsigned errors;
   int unsigned checked[string];
   int unsigned ranged;
@@ -311,7 +311,7 @@ module tb_top_reg_checker #(
   endfunction
 
   function automatic void set_window(input int bit_index);
-    window_t window = '{bit_index: bit_index, from : cycle + 1, by: cycle + done_slack};
+    window_t window = '{bit_index: bit_index, from : cycle + done_delay, by: cycle + done_delay};
     windows.push_back(window);
   endfunction
 
@@ -429,8 +429,8 @@ module tb_top_reg_checker #(
         job_id: int'(out_job),
         clip: stats_clip[key(int'(out_job))],
         sat: stats_sat[key(int'(out_job))],
-        from : cycle + 1,
-        by: cycle + done_slack
+        from : cycle + done_delay,
+        by: cycle + done_delay
     };
     fifo.push_back(entry);
   endfunction
@@ -451,8 +451,8 @@ module tb_top_reg_checker #(
   initial begin
     enabled = $test$plusargs("reg_check");
     trace = $test$plusargs("reg_trace");
-    done_slack = 4;
-    void'($value$plusargs("done_slack=%d", done_slack));
+    done_delay = 2;
+    void'($value$plusargs("done_delay=%d", done_delay));
     errors = 0;
     ranged = 0;
     unmapped = 0;
