@@ -98,6 +98,12 @@ module anp_rotate
   logic job_open_next;
   logic bank_after;
   logic ready_after;
+  logic symbol_end;
+  logic group_end;
+  logic count_restart;
+  logic subcarrier_en;
+  logic group_en;
+  logic symbol_en;
 
   // first pipeline stage
   logic issued_q;
@@ -239,32 +245,39 @@ module anp_rotate
   end
 
   // subcarrier, group and symbol counters
+  // one enable and a select for each register, because an else-if chain on the exclusive
+  // job_start and issue_re is built as a parallel mux whose unused arm is x in the
+  // equivalence reference
+  assign symbol_end = (subcarrier_q == last_subcarrier_q);
+  assign group_end = (group_offset_q == job_desc_q.cfg.group_size - GSIZE_W'(1));
+  assign count_restart = job_start || (issue_re && symbol_end);
+  assign subcarrier_en = job_start || issue_re;
+  assign group_en = count_restart || (issue_re && group_end);
+  assign symbol_en = count_restart;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      subcarrier_q <= '0;
+      subcarrier_q   <= '0;
       group_offset_q <= '0;
+    end else if (subcarrier_en) begin
+      subcarrier_q   <= count_restart ? '0 : subcarrier_q + SUBC_W'(1);
+      group_offset_q <= (count_restart || group_end) ? '0 : group_offset_q + GSIZE_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       group_q <= '0;
+    end else if (group_en) begin
+      group_q <= count_restart ? '0 : group_q + GCOUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       symbol_q <= '0;
-    end else if (job_start) begin
-      subcarrier_q <= '0;
-      group_offset_q <= '0;
-      group_q <= '0;
-      symbol_q <= '0;
-    end else if (issue_re) begin
-      if (subcarrier_q == last_subcarrier_q) begin
-        subcarrier_q <= '0;
-        group_offset_q <= '0;
-        group_q <= '0;
-        symbol_q <= symbol_q + SYMB_W'(1);
-      end else begin
-        subcarrier_q <= subcarrier_q + SUBC_W'(1);
-        if (group_offset_q == job_desc_q.cfg.group_size - GSIZE_W'(1)) begin
-          group_offset_q <= '0;
-          group_q <= group_q + GCOUNT_W'(1);
-        end else begin
-          group_offset_q <= group_offset_q + GSIZE_W'(1);
-        end
-      end
+    end else if (symbol_en) begin
+      symbol_q <= job_start ? '0 : symbol_q + SYMB_W'(1);
     end
   end
 
@@ -379,14 +392,16 @@ module anp_rotate
   // rows 0 and 1 in the first phase, 2 and 3 in the second
   assign mult_valid = issued_q || second_q;
 
+  // constant indices only, so that no read can pass the last row
   always_comb begin
     for (int row = 0; row < 2; row++) begin
-      int step;
-      step = second_q ? row + 2 : row;
-      if (LAYERS_W'(step) < job_s1.layers) begin
-        mult_qh[row] = entry_s1.qh[step];
-      end else begin
-        mult_qh[row] = '0;
+      mult_qh[row] = '0;
+      if (second_q) begin
+        if (LAYERS_W'(row + 2) < job_s1.layers) begin
+          mult_qh[row] = entry_s1.qh[row+2];
+        end
+      end else if (LAYERS_W'(row) < job_s1.layers) begin
+        mult_qh[row] = entry_s1.qh[row];
       end
     end
   end
