@@ -50,7 +50,7 @@ not yet run, with its reason.
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
      - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
-   * - The equivalence check takes an X of the RTL of the rotation unit as don't care
-     - The equivalence checker's reference of ``anp_rotate`` holds an X constant and an X from an index, so ``make equiv-rotate`` proves the routed netlist equal for every value such an X may take, and simulation and netlist can differ where the RTL gives X there. The X constant comes from the else-if chain on ``job_start`` and ``issue_re`` of the subcarrier, group and symbol counters, which the reference builds as a parallel mux with an X arm. The LLR generator (an index) and the matrix store (a constant) had the same kinds of X and were rewritten, and their references now hold none
+   * - The equivalence reference of the top holds an X of the search lane
+     - The ``accept_wait`` counter of ``anp_search_lane`` is written by an else-if chain that the equivalence checker's reference builds as a parallel mux with an X arm, so a check of the top (``make equiv-top_small``, ``make gate-equiv``) would take that X as don't care. No unit layout holds the search lane. The references of the 16 unit layouts hold no X, so their checks let no X pass
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
      - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet, and the full design without 256-QAM has not been synthesized
