@@ -49,7 +49,7 @@ not yet run, with its reason.
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
-     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
+     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit meets 2.5 ns with 1 ps to spare on the path from the store read data to the rotation multipliers, which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
    * - The equivalence reference of the top holds an X of the search lane
      - The ``accept_wait`` counter of ``anp_search_lane`` is written by an else-if chain that the equivalence checker's reference builds as a parallel mux with an X arm, so a check of the top (``make equiv-top_small``, ``make gate-equiv``) would take that X as don't care. No unit layout holds the search lane. The references of the 16 unit layouts hold no X, so their checks let no X pass
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
