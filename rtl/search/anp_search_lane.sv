@@ -179,24 +179,30 @@ module anp_search_lane
 
   // acceptance
   logic                  disp_lane_take;
+  logic                  accept_wait_en;
+  logic    [ WAIT_W-1:0] accept_wait_next;
   logic    [ WAIT_W-1:0] accept_wait;
   logic    [ WAIT_W-1:0] accept_pairs;
   logic    [COUNT_W-1:0] accept_in_flight;
   record_t               accept_record;
   logic                  out_done;
 
-  assign disp_lane_take  = disp_lane_valid && lane_disp_ready;
-  assign accept_pairs    = (disp_lane_vec.ctx.k + K_W'(1)) >> 1;
+  assign disp_lane_take = disp_lane_valid && lane_disp_ready;
+  assign accept_pairs = (disp_lane_vec.ctx.k + K_W'(1)) >> 1;
   assign lane_disp_ready = (accept_wait == '0);
   assign lane_disp_empty = (accept_in_flight == '0);
+
+  // take and count down are exclusive, a take needs a zero count
+  assign accept_wait_en = disp_lane_take || (accept_wait != '0);
+  assign accept_wait_next = disp_lane_take ?
+      ((accept_pairs > WAIT_W'(2)) ? accept_pairs - WAIT_W'(1) : WAIT_W'(1)) :
+      accept_wait - WAIT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_wait <= '0;
-    end else if (disp_lane_take) begin
-      accept_wait <= (accept_pairs > WAIT_W'(2)) ? accept_pairs - WAIT_W'(1) : WAIT_W'(1);
-    end else if (accept_wait != '0) begin
-      accept_wait <= accept_wait - WAIT_W'(1);
+    end else if (accept_wait_en) begin
+      accept_wait <= accept_wait_next;
     end
   end
 
