@@ -139,6 +139,15 @@ package anp_pkg;
     logic [GROUP_W-1:0] group;
   } mtag_t;
 
+  // framing of one s_chan beat, decided as the port accepts it
+  typedef struct packed {
+    logic start;
+    logic drop;
+    logic last_group;
+    logic early_end;
+    logic error;
+  } chan_mark_t;
+
   // group entry, rows and columns in qr step order
   typedef struct packed {
     cplx16_t [NUM_LAYERS-1:0][NUM_ANT-1:0] qh;

@@ -47,7 +47,9 @@ module anp_top
 
   // input stages
   typedef struct packed {
-    logic last;
+    chan_mark_t mark;
+    cfg_t cfg;
+    logic [JOB_ID_W-1:0] job_id;
     logic [CHAN_USER_W-1:0] user;
     logic [CHAN_DATA_W-1:0] data;
   } chan_beat_t;
@@ -77,10 +79,7 @@ module anp_top
   logic [JOB_ID_W-1:0] regs_frame_job_id;
   logic frame_regs_job_start;
   logic [SLOT_W-1:0] frame_regs_slot;
-  cfg_t frame_ingest_cfg;
-  logic [JOB_ID_W-1:0] frame_ingest_job_id;
-  logic ingest_frame_job_start;
-  logic [SLOT_W-1:0] ingest_frame_slot;
+  chan_mark_t frame_ingest_mark;
   logic ingest_regs_frame_err;
   logic rot_regs_frame_err;
   logic rot_regs_job_skip;
@@ -191,12 +190,37 @@ module anp_top
       .irq                  (irq)
   );
 
-  // two beats keep s_chan at full rate with a registered ready
-  assign chan_stage_beat = '{last: s_chan_tlast, user: s_chan_tuser, data: s_chan_tdata};
+  // jobs are framed as the port accepts each beat, and the decisions, with the
+  // configuration and job id that a job start takes, wait beside the beat in the stage
+  assign chan_frame_valid = s_chan_tvalid && s_chan_tready;
 
+  anp_chan_ingest_frame u_chan_ingest_frame (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .port_frame_valid      (chan_frame_valid),
+      .port_frame_user       (s_chan_tuser),
+      .port_frame_last       (s_chan_tlast),
+      .regs_frame_group_size (regs_frame_cfg.group_size),
+      .regs_frame_subcarriers(regs_frame_cfg.subcarriers),
+      .frame_regs_job_start  (frame_regs_job_start),
+      .frame_regs_slot       (frame_regs_slot),
+      .frame_ingest_mark     (frame_ingest_mark)
+  );
+
+  // two beats keep s_chan at full rate with a registered ready
+  assign chan_stage_beat = '{
+          mark: frame_ingest_mark,
+          cfg: regs_frame_cfg,
+          job_id: regs_frame_job_id,
+          user: s_chan_tuser,
+          data: s_chan_tdata
+      };
+
+  // the decisions and the register values follow the port until it accepts the beat
   anp_input_stage #(
-      .WIDTH($bits(chan_beat_t)),
-      .DEPTH(2)
+      .WIDTH ($bits(chan_beat_t)),
+      .DEPTH (2),
+      .HELD_W(CHAN_USER_W + CHAN_DATA_W)
   ) u_chan_stage (
       .clk      (clk),
       .rst_n    (rst_sync_n),
@@ -209,40 +233,18 @@ module anp_top
       .out_data (chan_ingest_beat)
   );
 
-  // jobs start as their first beat is accepted at the port, and the ingest takes each
-  // job's configuration from this queue when that beat leaves the stage
-  assign chan_frame_valid = s_chan_tvalid && s_chan_tready;
-
-  anp_chan_ingest_frame u_chan_ingest_frame (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .port_frame_valid      (chan_frame_valid),
-      .port_frame_user       (s_chan_tuser),
-      .port_frame_last       (s_chan_tlast),
-      .regs_frame_cfg        (regs_frame_cfg),
-      .regs_frame_job_id     (regs_frame_job_id),
-      .frame_regs_job_start  (frame_regs_job_start),
-      .frame_regs_slot       (frame_regs_slot),
-      .ingest_frame_job_start(ingest_frame_job_start),
-      .ingest_frame_slot     (ingest_frame_slot),
-      .frame_ingest_cfg      (frame_ingest_cfg),
-      .frame_ingest_job_id   (frame_ingest_job_id)
-  );
-
   anp_chan_ingest u_chan_ingest (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .s_chan_tdata           (chan_ingest_beat.data),
       .s_chan_tuser           (chan_ingest_beat.user),
-      .s_chan_tlast           (chan_ingest_beat.last),
       .s_chan_tvalid          (chan_ingest_valid),
       .s_chan_tready          (ingest_chan_ready),
+      .frame_ingest_mark      (chan_ingest_beat.mark),
+      .frame_ingest_cfg       (chan_ingest_beat.cfg),
+      .frame_ingest_job_id    (chan_ingest_beat.job_id),
       .regs_ingest_enable     (regs_ingest_enable),
       .ingest_chan_enable     (ingest_chan_enable),
-      .regs_ingest_cfg        (frame_ingest_cfg),
-      .regs_ingest_job_id     (frame_ingest_job_id),
-      .ingest_regs_job_start  (ingest_frame_job_start),
-      .ingest_regs_slot       (ingest_frame_slot),
       .ingest_regs_frame_err  (ingest_regs_frame_err),
       .store_bank_state       (store_bank_state),
       .ingest_store_start     (ingest_store_start),

@@ -8,13 +8,13 @@ module anp_top_cov
     input logic rst_n,
 
     // framing on s_chan
-    input logic ingest_early_tlast,
-    input logic ingest_missing_tlast,
-    input logic ingest_flag_mismatch,
-    input logic ingest_last_group_flag,
-    input logic ingest_stale_beat,
-    input logic ingest_switch_now,
-    input logic ingest_drop,
+    input logic frame_early_tlast,
+    input logic frame_missing_tlast,
+    input logic frame_flag_mismatch,
+    input logic frame_last_group_flag,
+    input logic frame_stale_beat,
+    input logic frame_switch_job,
+    input logic frame_drop,
 
     // framing on s_samp
     input logic rot_drop_beat,
@@ -68,19 +68,19 @@ module anp_top_cov
 
   // s_chan framing rows
   c_chan_tlast_early :
-  cover property (ingest_early_tlast);
+  cover property (frame_early_tlast);
   c_chan_tlast_missing :
-  cover property (ingest_missing_tlast);
+  cover property (frame_missing_tlast);
   c_chan_last_group_early :
-  cover property (ingest_flag_mismatch && ingest_last_group_flag);
+  cover property (frame_flag_mismatch && frame_last_group_flag);
   c_chan_last_group_missing :
-  cover property (ingest_flag_mismatch && !ingest_last_group_flag);
+  cover property (frame_flag_mismatch && !frame_last_group_flag);
   c_chan_old_slot :
-  cover property (ingest_stale_beat);
+  cover property (frame_stale_beat);
   c_chan_slot_change :
-  cover property (ingest_switch_now);
+  cover property (frame_switch_job);
   c_chan_slot_change_in_drop :
-  cover property (ingest_switch_now && ingest_drop);
+  cover property (frame_switch_job && frame_drop);
 
   // s_samp framing rows
   c_samp_old_slot :

@@ -4,7 +4,9 @@ rtl/common/anp_ram_sp.sv
 rtl/common/anp_ram_1r1w.sv
 rtl/common/anp_fifo.sv
 rtl/common/anp_skid.sv
+rtl/common/anp_input_stage.sv
 rtl/front/anp_chan_ingest.sv
+rtl/front/anp_chan_ingest_frame.sv
 rtl/front/anp_matrix_store.sv
 rtl/front/anp_rotate_mult.sv
 rtl/front/anp_rotate.sv
@@ -13,9 +15,12 @@ rtl/common/anp_ram_sp_chk.sv
 rtl/common/anp_ram_1r1w_chk.sv
 rtl/common/anp_fifo_chk.sv
 rtl/common/anp_skid_chk.sv
+rtl/common/anp_input_stage_chk.sv
 rtl/common/anp_common_bind.sv
 rtl/front/anp_chan_ingest_chk.sv
+rtl/front/anp_chan_ingest_frame_chk.sv
 rtl/front/anp_matrix_store_chk.sv
 rtl/front/anp_rotate_chk.sv
 rtl/front/anp_front_bind.sv
+rtl/front/anp_chan_ingest_frame_bind.sv
 dv/front/tb_chan_ingest.sv

@@ -33,6 +33,14 @@ module tb_chan_ingest #(
     int groups;
   } close_t;
 
+  typedef struct packed {
+    chan_mark_t mark;
+    cfg_t cfg;
+    logic [JOB_ID_W-1:0] job_id;
+    logic [CHAN_USER_W-1:0] user;
+    logic [CHAN_DATA_W-1:0] data;
+  } stage_beat_t;
+
   logic clk;
   logic rst_n;
   logic [CHAN_DATA_W-1:0] s_chan_tdata;
@@ -43,8 +51,14 @@ module tb_chan_ingest #(
   logic regs_ingest_enable;
   cfg_t regs_ingest_cfg;
   logic [JOB_ID_W-1:0] regs_ingest_job_id;
-  logic ingest_regs_job_start;
-  logic [SLOT_W-1:0] ingest_regs_slot;
+  logic frame_regs_job_start;
+  logic [SLOT_W-1:0] frame_regs_slot;
+  chan_mark_t frame_ingest_mark;
+  stage_beat_t chan_stage_beat;
+  stage_beat_t chan_ingest_beat;
+  logic chan_ingest_valid;
+  logic ingest_chan_ready;
+  logic ingest_chan_enable;
   logic ingest_regs_frame_err;
   bank_state_e [NUM_BANKS-1:0] store_bank_state;
   logic ingest_store_start;
@@ -60,19 +74,56 @@ module tb_chan_ingest #(
   logic [NOISE_W-1:0] ingest_qr_noise;
   mtag_t ingest_qr_tag;
 
+  // port framing, input stage and ingest as the top connects them
+  anp_chan_ingest_frame u_frame (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .port_frame_valid      (s_chan_tvalid && s_chan_tready),
+      .port_frame_user       (s_chan_tuser),
+      .port_frame_last       (s_chan_tlast),
+      .regs_frame_group_size (regs_ingest_cfg.group_size),
+      .regs_frame_subcarriers(regs_ingest_cfg.subcarriers),
+      .frame_regs_job_start  (frame_regs_job_start),
+      .frame_regs_slot       (frame_regs_slot),
+      .frame_ingest_mark     (frame_ingest_mark)
+  );
+
+  assign chan_stage_beat = '{
+          mark: frame_ingest_mark,
+          cfg: regs_ingest_cfg,
+          job_id: regs_ingest_job_id,
+          user: s_chan_tuser,
+          data: s_chan_tdata
+      };
+
+  anp_input_stage #(
+      .WIDTH ($bits(stage_beat_t)),
+      .DEPTH (2),
+      .HELD_W(CHAN_USER_W + CHAN_DATA_W)
+  ) u_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (ingest_chan_enable),
+      .in_valid (s_chan_tvalid),
+      .in_ready (s_chan_tready),
+      .in_data  (chan_stage_beat),
+      .out_valid(chan_ingest_valid),
+      .out_ready(ingest_chan_ready),
+      .out_data (chan_ingest_beat)
+  );
+
   anp_chan_ingest u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .s_chan_tdata           (s_chan_tdata),
-      .s_chan_tuser           (s_chan_tuser),
-      .s_chan_tlast           (s_chan_tlast),
-      .s_chan_tvalid          (s_chan_tvalid),
-      .s_chan_tready          (s_chan_tready),
+      .s_chan_tdata           (chan_ingest_beat.data),
+      .s_chan_tuser           (chan_ingest_beat.user),
+      .s_chan_tvalid          (chan_ingest_valid),
+      .s_chan_tready          (ingest_chan_ready),
+      .frame_ingest_mark      (chan_ingest_beat.mark),
+      .frame_ingest_cfg       (chan_ingest_beat.cfg),
+      .frame_ingest_job_id    (chan_ingest_beat.job_id),
       .regs_ingest_enable     (regs_ingest_enable),
-      .regs_ingest_cfg        (regs_ingest_cfg),
-      .regs_ingest_job_id     (regs_ingest_job_id),
-      .ingest_regs_job_start  (ingest_regs_job_start),
-      .ingest_regs_slot       (ingest_regs_slot),
+      .ingest_chan_enable     (ingest_chan_enable),
       .ingest_regs_frame_err  (ingest_regs_frame_err),
       .store_bank_state       (store_bank_state),
       .ingest_store_start     (ingest_store_start),
@@ -93,6 +144,7 @@ module tb_chan_ingest #(
   chan_beat_t stimulus[$];
   qr_beat_t expected_beats[$];
   start_t expected_starts[$];
+  logic [7:0] expected_port_slots[$];
   close_t expected_closes[$];
   int expected_errors;
   int observed_errors;
@@ -162,6 +214,7 @@ module tb_chan_ingest #(
     model_jobs = 0;
     expected_beats.delete();
     expected_starts.delete();
+    expected_port_slots.delete();
     expected_closes.delete();
     expected_errors = 0;
   endtask
@@ -247,6 +300,7 @@ module tb_chan_ingest #(
         model_next_bank ^= 1;
         expected_starts.push_back('{model_bank, '{regs_ingest_cfg, JOB_ID_W'(model_jobs), beat.slot}
                                   });
+        expected_port_slots.push_back(beat.slot);
         model_jobs++;
         model_group = 0;
         model_first = 0;
@@ -388,9 +442,18 @@ module tb_chan_ingest #(
       if (ingest_regs_frame_err) begin
         observed_errors++;
       end
+      if (frame_regs_job_start) begin
+        regs_ingest_job_id <= regs_ingest_job_id + 1'b1;
+        if (expected_port_slots.size() == 0) begin
+          $error("cycle %0d unexpected job start at the port", cycle);
+          errors++;
+        end else if (frame_regs_slot !== expected_port_slots.pop_front()) begin
+          $error("cycle %0d job start at the port with slot %0d", cycle, frame_regs_slot);
+          errors++;
+        end
+      end
       if (ingest_store_start) begin
         starts_seen++;
-        regs_ingest_job_id <= regs_ingest_job_id + 1'b1;
         bank_state[ingest_store_start_bank] <= BANK_FILL;
         if (expected_starts.size() == 0) begin
           $error("cycle %0d unexpected job start", cycle);
@@ -399,8 +462,7 @@ module tb_chan_ingest #(
           start_t expected;
           expected = expected_starts.pop_front();
           if (int'(ingest_store_start_bank) != expected.bank ||
-              ingest_store_desc !== expected.desc || ingest_regs_slot !== expected.desc.slot ||
-              !ingest_regs_job_start) begin
+              ingest_store_desc !== expected.desc) begin
             $error(
                 "cycle %0d job start bank %0d slot %0d id %0d, expected bank %0d slot %0d id %0d",
                 cycle, ingest_store_start_bank, ingest_store_desc.slot, ingest_store_desc.job_id,
@@ -443,7 +505,8 @@ module tb_chan_ingest #(
     while (quiet < 40) begin
       @(posedge clk);
       if (stimulus.size() == 0 && !s_chan_tvalid && expected_beats.size() == 0 &&
-          expected_closes.size() == 0 && expected_starts.size() == 0) begin
+          expected_closes.size() == 0 && expected_starts.size() == 0 &&
+          expected_port_slots.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;

@@ -59,8 +59,9 @@ bind anp_skid anp_skid_chk #(
     .out_data (out_data)
 );
 
+// the checker sees the bits that upstream holds
 bind anp_input_stage anp_input_stage_chk #(
-    .WIDTH(WIDTH),
+    .WIDTH(HELD_W),
     .DEPTH(DEPTH)
 ) u_input_stage_chk (
     .clk       (clk),
@@ -68,10 +69,10 @@ bind anp_input_stage anp_input_stage_chk #(
     .enable    (enable),
     .in_valid  (in_valid),
     .in_ready  (in_ready),
-    .in_data   (in_data),
+    .in_data   (in_data[HELD_W-1:0]),
     .out_valid (out_valid),
     .out_ready (out_ready),
-    .out_data  (out_data),
+    .out_data  (out_data[HELD_W-1:0]),
     .count     (count),
     .count_next(count_next)
 );

@@ -1,6 +1,10 @@
 module anp_input_stage #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 2,
+    // low in_data bits that upstream holds while it waits, read by the bound checker only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  int HELD_W  = WIDTH,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,

@@ -4,16 +4,17 @@ module anp_chan_ingest
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic        [CHAN_DATA_W-1:0] s_chan_tdata,
+    // the last-group flag is read at the port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [CHAN_USER_W-1:0] s_chan_tuser,
-    input  logic                          s_chan_tlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          s_chan_tvalid,
     output logic                          s_chan_tready,
+    input  chan_mark_t                    frame_ingest_mark,
+    input  cfg_t                          frame_ingest_cfg,
+    input  logic        [   JOB_ID_W-1:0] frame_ingest_job_id,
     input  logic                          regs_ingest_enable,
     output logic                          ingest_chan_enable,
-    input  cfg_t                          regs_ingest_cfg,
-    input  logic        [   JOB_ID_W-1:0] regs_ingest_job_id,
-    output logic                          ingest_regs_job_start,
-    output logic        [     SLOT_W-1:0] ingest_regs_slot,
     output logic                          ingest_regs_frame_err,
     input  bank_state_e [  NUM_BANKS-1:0] store_bank_state,
     output logic                          ingest_store_start,
@@ -32,7 +33,6 @@ module anp_chan_ingest
 
   localparam int BEAT_W = $clog2(BEATS_PER_GROUP);
   localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(BEATS_PER_GROUP - 1);
-  localparam int ACC_W = SUBC_W + 1;
 
   typedef struct packed {
     cplx16_t data;
@@ -43,32 +43,22 @@ module anp_chan_ingest
 
   // beat fields
   logic [NOISE_W-1:0] beat_noise;
-  logic beat_last_group;
   logic [SLOT_W-1:0] beat_slot;
 
   // job and group state
   logic job_open_q;
   logic job_bank_q;
   logic next_bank_q;
-  logic [SLOT_W-1:0] job_slot_q;
-  logic closed_valid_q;
-  logic [SLOT_W-1:0] closed_slot_q;
-  logic [GSIZE_W-1:0] job_group_size_q;
-  logic [SUBC_W-1:0] job_subcarriers_q;
   logic [BEAT_W-1:0] beat_q;
   logic [GROUP_W-1:0] group_q;
-  logic [ACC_W-1:0] first_subcarrier_q;
   logic [NOISE_W-1:0] group_noise_q;
   logic group_last_q;
-  logic drop_q;
   logic pad_q;
   logic switch_q;
 
   // decisions
   logic out_room;
   logic next_free;
-  logic slot_match;
-  logic closed_match;
   logic beat_fire;
   logic job_start;
   logic send_beat;
@@ -78,15 +68,7 @@ module anp_chan_ingest
   logic switch_close;
   logic group_end;
   logic job_close;
-  logic [GSIZE_W-1:0] group_size_now;
-  logic [SUBC_W-1:0] subcarriers_now;
-  logic [ACC_W-1:0] first_subcarrier_now;
-  logic last_by_count;
   logic group_last_now;
-  logic early_tlast;
-  logic missing_tlast;
-  logic flag_mismatch;
-  logic stale_beat;
   logic frame_err;
   logic [GROUP_W-1:0] group_now;
   logic bank_now;
@@ -98,21 +80,20 @@ module anp_chan_ingest
   qr_beat_t qr_beat;
 
   assign beat_noise = s_chan_tuser[NOISE_W-1:0];
-  assign beat_last_group = s_chan_tuser[NOISE_W];
-  assign beat_slot = s_chan_tuser[CHAN_USER_W-1-:SLOT_W];
+  assign beat_slot  = s_chan_tuser[CHAN_USER_W-1-:SLOT_W];
 
-  assign next_free = (store_bank_state[next_bank_q] == BANK_FREE);
-  assign slot_match = (beat_slot == job_slot_q);
-  assign closed_match = closed_valid_q && (beat_slot == closed_slot_q);
+  assign next_free  = (store_bank_state[next_bank_q] == BANK_FREE);
 
-  // ready before looking at tvalid
+  // ready before looking at tvalid. A job's first beat waits for the open job to close
   always_comb begin
     s_chan_tready = 1'b0;
     if (regs_ingest_enable && !pad_q) begin
-      if (job_open_q) begin
-        s_chan_tready = slot_match && (drop_q || out_room);
+      if (frame_ingest_mark.drop) begin
+        s_chan_tready = 1'b1;
+      end else if (frame_ingest_mark.start) begin
+        s_chan_tready = !job_open_q && next_free && out_room;
       end else begin
-        s_chan_tready = closed_match || (next_free && out_room);
+        s_chan_tready = job_open_q && out_room;
       end
     end
   end
@@ -122,63 +103,39 @@ module anp_chan_ingest
   assign ingest_chan_enable = regs_ingest_enable && !pad_q;
 
   assign beat_fire = s_chan_tvalid && s_chan_tready;
-  assign stale_beat = beat_fire && !job_open_q && closed_match;
-  assign job_start = beat_fire && !job_open_q && !closed_match;
-  assign send_beat = job_start || (beat_fire && job_open_q && !drop_q);
+  assign send_beat = beat_fire && !frame_ingest_mark.drop;
+  assign job_start = send_beat && frame_ingest_mark.start;
   assign pad_beat = pad_q && out_room;
   assign emit = send_beat || pad_beat;
 
   // a slot change closes the job without taking the beat
-  assign switch_now = s_chan_tvalid && regs_ingest_enable && !pad_q && job_open_q && !slot_match;
+  assign switch_now = s_chan_tvalid && regs_ingest_enable && !pad_q && job_open_q &&
+      frame_ingest_mark.start && !frame_ingest_mark.drop;
   assign switch_close = switch_now && (beat_q == '0);
 
-  // group count by accumulated subcarriers
-  assign group_size_now = job_start ? regs_ingest_cfg.group_size : job_group_size_q;
-  assign subcarriers_now = job_start ? regs_ingest_cfg.subcarriers : job_subcarriers_q;
-  assign first_subcarrier_now = job_start ? '0 : first_subcarrier_q;
-  assign last_by_count = (first_subcarrier_now + ACC_W'(group_size_now)) >= ACC_W'(subcarriers_now);
-  assign group_last_now = (beat_q == '0) ? (beat_last_group || last_by_count) : group_last_q;
-
+  assign group_last_now = (send_beat && (beat_q == '0)) ? frame_ingest_mark.last_group :
+      group_last_q;
   assign group_now = job_start ? '0 : group_q;
   assign bank_now = job_start ? next_bank_q : job_bank_q;
   assign group_end = emit && (beat_q == FINAL_BEAT);
   assign job_close = (group_end && (group_last_now || switch_q)) || switch_close;
   assign groups_sent = GCOUNT_W'(group_q) + GCOUNT_W'(group_end);
 
-  // framing errors
-  assign early_tlast = send_beat && s_chan_tlast && (beat_q != FINAL_BEAT);
-  assign missing_tlast = send_beat && !s_chan_tlast && (beat_q == FINAL_BEAT);
-  assign flag_mismatch = send_beat && (beat_q == '0) && (beat_last_group != last_by_count);
-  assign frame_err = early_tlast || missing_tlast || flag_mismatch || stale_beat || switch_now;
+  // errors found at the port are raised as the beat leaves the stage
+  assign frame_err = (beat_fire && frame_ingest_mark.error) || switch_now;
 
   // job state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_open_q <= 1'b0;
-      job_bank_q <= 1'b0;
+      job_open_q  <= 1'b0;
+      job_bank_q  <= 1'b0;
       next_bank_q <= 1'b0;
-      job_slot_q <= '0;
-      job_group_size_q <= '0;
-      job_subcarriers_q <= '0;
     end else if (job_start) begin
-      job_open_q <= 1'b1;
-      job_bank_q <= next_bank_q;
+      job_open_q  <= 1'b1;
+      job_bank_q  <= next_bank_q;
       next_bank_q <= !next_bank_q;
-      job_slot_q <= beat_slot;
-      job_group_size_q <= regs_ingest_cfg.group_size;
-      job_subcarriers_q <= regs_ingest_cfg.subcarriers;
     end else if (job_close) begin
       job_open_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_valid_q <= 1'b0;
-      closed_slot_q  <= '0;
-    end else if (job_close) begin
-      closed_valid_q <= 1'b1;
-      closed_slot_q  <= job_slot_q;
     end
   end
 
@@ -196,16 +153,12 @@ module anp_chan_ingest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_q <= '0;
-      first_subcarrier_q <= '0;
     end else if (job_close) begin
       group_q <= '0;
-      first_subcarrier_q <= '0;
     end else if (group_end) begin
       group_q <= group_now + GROUP_W'(1);
-      first_subcarrier_q <= first_subcarrier_now + ACC_W'(group_size_now);
     end else if (job_start) begin
       group_q <= '0;
-      first_subcarrier_q <= '0;
     end
   end
 
@@ -215,7 +168,7 @@ module anp_chan_ingest
       group_last_q  <= 1'b0;
     end else if (send_beat && (beat_q == '0)) begin
       group_noise_q <= beat_noise;
-      group_last_q  <= beat_last_group || last_by_count;
+      group_last_q  <= frame_ingest_mark.last_group;
     end
   end
 
@@ -225,7 +178,7 @@ module anp_chan_ingest
       pad_q <= 1'b0;
     end else if (group_end) begin
       pad_q <= 1'b0;
-    end else if (early_tlast || (switch_now && (beat_q != '0))) begin
+    end else if ((send_beat && frame_ingest_mark.early_end) || (switch_now && (beat_q != '0))) begin
       pad_q <= 1'b1;
     end
   end
@@ -240,25 +193,12 @@ module anp_chan_ingest
     end
   end
 
-  // drop up to the next tlast after a beat 31 without it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_q <= 1'b0;
-    end else if (job_close || (beat_fire && drop_q && s_chan_tlast)) begin
-      drop_q <= 1'b0;
-    end else if (missing_tlast) begin
-      drop_q <= 1'b1;
-    end
-  end
-
   // messages
-  assign ingest_regs_job_start = job_start;
-  assign ingest_regs_slot = beat_slot;
   assign ingest_store_start = job_start;
   assign ingest_store_start_bank = next_bank_q;
   assign ingest_store_desc = '{
-          cfg: regs_ingest_cfg,
-          job_id: regs_ingest_job_id,
+          cfg: frame_ingest_cfg,
+          job_id: frame_ingest_job_id,
           slot: beat_slot
       };
 

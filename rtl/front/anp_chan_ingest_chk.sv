@@ -5,15 +5,13 @@ module anp_chan_ingest_chk
     input logic                          rst_n,
     input logic        [CHAN_DATA_W-1:0] s_chan_tdata,
     input logic        [CHAN_USER_W-1:0] s_chan_tuser,
-    input logic                          s_chan_tlast,
     input logic                          s_chan_tvalid,
     input logic                          s_chan_tready,
+    input chan_mark_t                    frame_ingest_mark,
+    input cfg_t                          frame_ingest_cfg,
+    input logic        [   JOB_ID_W-1:0] frame_ingest_job_id,
     input logic                          regs_ingest_enable,
     input logic                          ingest_chan_enable,
-    input cfg_t                          regs_ingest_cfg,
-    input logic        [   JOB_ID_W-1:0] regs_ingest_job_id,
-    input logic                          ingest_regs_job_start,
-    input logic        [     SLOT_W-1:0] ingest_regs_slot,
     input logic                          ingest_regs_frame_err,
     input bank_state_e [  NUM_BANKS-1:0] store_bank_state,
     input logic                          ingest_store_start,
@@ -29,8 +27,8 @@ module anp_chan_ingest_chk
     input logic        [    NOISE_W-1:0] ingest_qr_noise,
     input mtag_t                         ingest_qr_tag,
     input logic                          job_open_q,
-    input logic                          slot_match,
-    input logic                          closed_match,
+    input logic        [            4:0] beat_q,
+    input logic                          group_last_q,
     input logic                          next_free,
     input logic                          out_room
 );
@@ -38,8 +36,25 @@ module anp_chan_ingest_chk
   logic [4:0] expected_beat_q;
   mtag_t previous_tag_q;
   logic qr_fire;
+  logic beat_fire;
+  logic [SLOT_W-1:0] beat_slot;
+  logic started_q;
+  logic [SLOT_W-1:0] job_slot_q;
 
-  assign qr_fire = ingest_qr_valid && qr_ingest_ready;
+  assign qr_fire   = ingest_qr_valid && qr_ingest_ready;
+  assign beat_fire = s_chan_tvalid && s_chan_tready;
+  assign beat_slot = s_chan_tuser[CHAN_USER_W-1-:SLOT_W];
+
+  // slot of the job started last, open or closed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q  <= 1'b0;
+      job_slot_q <= '0;
+    end else if (ingest_store_start) begin
+      started_q  <= 1'b1;
+      job_slot_q <= ingest_store_desc.slot;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,7 +77,6 @@ module anp_chan_ingest_chk
       {
         s_chan_tready,
         ingest_qr_valid,
-        ingest_regs_job_start,
         ingest_regs_frame_err,
         ingest_store_start,
         ingest_store_close
@@ -106,25 +120,47 @@ module anp_chan_ingest_chk
   // with the stage enabled, a beat waits only for room toward the qr unit, a slot change
   // or the bank of a new job
   a_stage_enable_takes :
-  assert property (ingest_chan_enable && s_chan_tvalid && !s_chan_tready |-> !out_room ||
-      (job_open_q && !slot_match) || (!job_open_q && !closed_match && !next_free));
+  assert property (ingest_chan_enable && s_chan_tvalid && !s_chan_tready |->
+      !frame_ingest_mark.drop && (!out_room || (frame_ingest_mark.start && (job_open_q || !next_free))));
 
   // a beat that the framing rules drop is taken whatever the bank states
   a_drop_without_bank :
-  assert property (ingest_chan_enable && s_chan_tvalid && !job_open_q && closed_match |->
-      s_chan_tready);
+  assert property (ingest_chan_enable && s_chan_tvalid && frame_ingest_mark.drop |-> s_chan_tready);
+
+  // the port's framing agrees with the ingest's job state
+  a_mark_one_kind :
+  assert property (s_chan_tvalid |-> !(frame_ingest_mark.start && frame_ingest_mark.drop));
+
+  a_start_when_idle :
+  assert property (beat_fire && frame_ingest_mark.start |-> !job_open_q &&
+      (!started_q || beat_slot != job_slot_q));
+
+  a_continue_in_job :
+  assert property (s_chan_tvalid && !frame_ingest_mark.start && !frame_ingest_mark.drop |->
+      job_open_q && beat_slot == job_slot_q);
+
+  a_drop_own_slot :
+  assert property (beat_fire && frame_ingest_mark.drop |-> started_q && beat_slot == job_slot_q
+      && (!job_open_q || beat_q == '0));
+
+  a_last_group_steady :
+  assert property (beat_fire && !frame_ingest_mark.drop && !frame_ingest_mark.start &&
+      beat_q != '0 |-> frame_ingest_mark.last_group == group_last_q);
+
+  a_early_end_in_group :
+  assert property (beat_fire && !frame_ingest_mark.drop && frame_ingest_mark.early_end |->
+      beat_q != 5'd31);
 
   a_start_with_beat :
-  assert property (ingest_regs_job_start |-> s_chan_tvalid && s_chan_tready);
-
-  a_start_pairs :
-  assert property (ingest_regs_job_start == ingest_store_start);
+  assert property (ingest_store_start |-> beat_fire && frame_ingest_mark.start);
 
   a_start_on_free :
   assert property (ingest_store_start |-> store_bank_state[ingest_store_start_bank] == BANK_FREE);
 
-  a_start_slot :
-  assert property (ingest_store_start |-> ingest_store_desc.slot == ingest_regs_slot);
+  a_start_desc :
+  assert property (ingest_store_start |-> ingest_store_desc == desc_t
+'{cfg: frame_ingest_cfg, job_id: frame_ingest_job_id, slot: beat_slot}
+  );
 
   a_close_groups :
   assert property (ingest_store_close |-> ingest_store_groups != '0);

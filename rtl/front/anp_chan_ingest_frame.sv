@@ -1,40 +1,27 @@
 module anp_chan_ingest_frame
   import anp_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   port_frame_valid,
-    input  logic [CHAN_USER_W-1:0] port_frame_user,
-    input  logic                   port_frame_last,
-    input  cfg_t                   regs_frame_cfg,
-    input  logic [   JOB_ID_W-1:0] regs_frame_job_id,
-    output logic                   frame_regs_job_start,
-    output logic [     SLOT_W-1:0] frame_regs_slot,
-    input  logic                   ingest_frame_job_start,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [     SLOT_W-1:0] ingest_frame_slot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output cfg_t                   frame_ingest_cfg,
-    output logic [   JOB_ID_W-1:0] frame_ingest_job_id
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         port_frame_valid,
+    input  logic       [CHAN_USER_W-1:0] port_frame_user,
+    input  logic                         port_frame_last,
+    input  logic       [    GSIZE_W-1:0] regs_frame_group_size,
+    input  logic       [     SUBC_W-1:0] regs_frame_subcarriers,
+    output logic                         frame_regs_job_start,
+    output logic       [     SLOT_W-1:0] frame_regs_slot,
+    output chan_mark_t                   frame_ingest_mark
 );
 
   localparam int BEAT_W = $clog2(BEATS_PER_GROUP);
   localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(BEATS_PER_GROUP - 1);
   localparam int ACC_W = SUBC_W + 1;
-  localparam int QUEUE_DEPTH = 2;
-  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-
-  typedef struct packed {
-    cfg_t cfg;
-    logic [JOB_ID_W-1:0] job_id;
-    logic [SLOT_W-1:0] slot;
-  } job_entry_t;
 
   // beat fields
   logic beat_last_group;
   logic [SLOT_W-1:0] beat_slot;
 
-  // job framing as seen at the port
+  // job framing state
   logic job_open_q;
   logic [SLOT_W-1:0] job_slot_q;
   logic closed_valid_q;
@@ -46,32 +33,27 @@ module anp_chan_ingest_frame
   logic group_last_q;
   logic drop_q;
 
-  // decisions
+  // decisions on the offered beat
   logic slot_match;
   logic closed_match;
   logic switch_job;
   logic job_start;
   logic in_job;
+  logic stale_beat;
   logic drop_beat;
   logic send_beat;
   logic [BEAT_W-1:0] beat_now;
   logic [GSIZE_W-1:0] group_size_now;
-  logic [SUBC_W-1:0] subcarriers_now;
   logic [ACC_W-1:0] first_subcarrier_now;
+  logic start_last_by_count;
+  logic open_last_by_count;
   logic last_by_count;
   logic group_last_now;
   logic group_end;
   logic job_close;
+  logic early_tlast;
   logic missing_tlast;
-
-  // started jobs not yet taken by the ingest
-  job_entry_t queue_push;
-  job_entry_t queue_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic queue_push_ready;
-  logic queue_pop_valid;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic flag_mismatch;
 
   assign beat_last_group = port_frame_user[NOISE_W];
   assign beat_slot = port_frame_user[CHAN_USER_W-1-:SLOT_W];
@@ -79,25 +61,32 @@ module anp_chan_ingest_frame
   assign slot_match = (beat_slot == job_slot_q);
   assign closed_match = closed_valid_q && (beat_slot == closed_slot_q);
 
-  // the ingest's framing rules, applied to each beat as the port accepts it. Any change to
-  // the ingest's job framing must be made here too, and the checker's slot match at every
-  // ingest job start catches a difference.
-  assign switch_job = port_frame_valid && job_open_q && !slot_match;
-  assign job_start = switch_job || (port_frame_valid && !job_open_q && !closed_match);
-  assign in_job = port_frame_valid && job_open_q && slot_match;
-  assign drop_beat = in_job && drop_q;
+  // job framing
+  assign switch_job = job_open_q && !slot_match;
+  assign job_start = switch_job || (!job_open_q && !closed_match);
+  assign in_job = job_open_q && slot_match;
+  assign stale_beat = !job_open_q && closed_match;
+  assign drop_beat = stale_beat || (in_job && drop_q);
   assign send_beat = job_start || (in_job && !drop_q);
 
+  // the count test of an open job reads only flops, so that the port's slot compare
+  // selects between two finished results
   assign beat_now = job_start ? '0 : beat_q;
-  assign group_size_now = job_start ? regs_frame_cfg.group_size : job_group_size_q;
-  assign subcarriers_now = job_start ? regs_frame_cfg.subcarriers : job_subcarriers_q;
+  assign group_size_now = job_start ? regs_frame_group_size : job_group_size_q;
   assign first_subcarrier_now = job_start ? '0 : first_subcarrier_q;
-  assign last_by_count = (first_subcarrier_now + ACC_W'(group_size_now)) >= ACC_W'(subcarriers_now);
+  assign start_last_by_count = ACC_W'(regs_frame_group_size) >= ACC_W'(regs_frame_subcarriers);
+  assign open_last_by_count =
+      (first_subcarrier_q + ACC_W'(job_group_size_q)) >= ACC_W'(job_subcarriers_q);
+  assign last_by_count = job_start ? start_last_by_count : open_last_by_count;
   assign group_last_now = (beat_now == '0) ? (beat_last_group || last_by_count) : group_last_q;
 
   assign group_end = send_beat && (port_frame_last || (beat_now == FINAL_BEAT));
   assign job_close = group_end && group_last_now;
+
+  // framing errors
+  assign early_tlast = send_beat && port_frame_last && (beat_now != FINAL_BEAT);
   assign missing_tlast = send_beat && !port_frame_last && (beat_now == FINAL_BEAT);
+  assign flag_mismatch = send_beat && (beat_now == '0) && (beat_last_group != last_by_count);
 
   // job state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,12 +95,12 @@ module anp_chan_ingest_frame
       job_slot_q <= '0;
       job_group_size_q <= '0;
       job_subcarriers_q <= '0;
-    end else if (job_start) begin
+    end else if (port_frame_valid && job_start) begin
       job_open_q <= !job_close;
       job_slot_q <= beat_slot;
-      job_group_size_q <= regs_frame_cfg.group_size;
-      job_subcarriers_q <= regs_frame_cfg.subcarriers;
-    end else if (job_close) begin
+      job_group_size_q <= regs_frame_group_size;
+      job_subcarriers_q <= regs_frame_subcarriers;
+    end else if (port_frame_valid && job_close) begin
       job_open_q <= 1'b0;
     end
   end
@@ -121,10 +110,10 @@ module anp_chan_ingest_frame
     if (!rst_n) begin
       closed_valid_q <= 1'b0;
       closed_slot_q  <= '0;
-    end else if (job_close) begin
+    end else if (port_frame_valid && job_close) begin
       closed_valid_q <= 1'b1;
       closed_slot_q  <= beat_slot;
-    end else if (switch_job) begin
+    end else if (port_frame_valid && switch_job) begin
       closed_valid_q <= 1'b1;
       closed_slot_q  <= job_slot_q;
     end
@@ -136,7 +125,7 @@ module anp_chan_ingest_frame
       beat_q <= '0;
       first_subcarrier_q <= '0;
       group_last_q <= 1'b0;
-    end else if (send_beat) begin
+    end else if (port_frame_valid && send_beat) begin
       beat_q <= group_end ? '0 : beat_now + BEAT_W'(1);
       first_subcarrier_q <= group_end ? first_subcarrier_now + ACC_W'(group_size_now) :
           first_subcarrier_now;
@@ -148,37 +137,27 @@ module anp_chan_ingest_frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q <= 1'b0;
-    end else if (job_close) begin
-      drop_q <= 1'b0;
-    end else if (missing_tlast) begin
-      drop_q <= 1'b1;
-    end else if (job_start || (drop_beat && port_frame_last)) begin
-      drop_q <= 1'b0;
+    end else if (port_frame_valid) begin
+      if (job_close) begin
+        drop_q <= 1'b0;
+      end else if (missing_tlast) begin
+        drop_q <= 1'b1;
+      end else if (job_start || (in_job && drop_q && port_frame_last)) begin
+        drop_q <= 1'b0;
+      end
     end
   end
 
-  assign frame_regs_job_start = job_start;
+  // decisions
+  assign frame_regs_job_start = port_frame_valid && job_start;
   assign frame_regs_slot = beat_slot;
 
-  // at most one started job per beat held in the s_chan stage, so two entries never fill
-  assign queue_push = '{cfg: regs_frame_cfg, job_id: regs_frame_job_id, slot: beat_slot};
-
-  anp_fifo #(
-      .WIDTH($bits(job_entry_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_job_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(job_start),
-      .push_ready(queue_push_ready),
-      .push_data (queue_push),
-      .pop_valid (queue_pop_valid),
-      .pop_ready (ingest_frame_job_start),
-      .pop_data  (queue_head),
-      .count     (queue_count)
-  );
-
-  assign frame_ingest_cfg = queue_head.cfg;
-  assign frame_ingest_job_id = queue_head.job_id;
+  assign frame_ingest_mark = '{
+          start: job_start,
+          drop: drop_beat,
+          last_group: group_last_now,
+          early_end: early_tlast,
+          error: early_tlast || missing_tlast || flag_mismatch || stale_beat
+      };
 
 endmodule

@@ -1,11 +1,11 @@
 bind anp_chan_ingest_frame anp_chan_ingest_frame_chk u_chan_ingest_frame_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .port_frame_valid      (port_frame_valid),
-    .frame_regs_job_start  (frame_regs_job_start),
-    .ingest_frame_job_start(ingest_frame_job_start),
-    .ingest_frame_slot     (ingest_frame_slot),
-    .queue_pop_valid       (queue_pop_valid),
-    .queue_count           (queue_count),
-    .queue_slot            (queue_head.slot)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .port_frame_valid    (port_frame_valid),
+    .port_frame_last     (port_frame_last),
+    .frame_regs_job_start(frame_regs_job_start),
+    .frame_ingest_mark   (frame_ingest_mark),
+    .job_open_q          (job_open_q),
+    .drop_q              (drop_q),
+    .beat_q              (beat_q)
 );

@@ -1,37 +1,49 @@
 module anp_chan_ingest_frame_chk
   import anp_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              port_frame_valid,
-    input logic              frame_regs_job_start,
-    input logic              ingest_frame_job_start,
-    input logic [SLOT_W-1:0] ingest_frame_slot,
-    input logic              queue_pop_valid,
-    input logic [       1:0] queue_count,
-    input logic [SLOT_W-1:0] queue_slot
+    input logic             clk,
+    input logic             rst_n,
+    input logic             port_frame_valid,
+    input logic             port_frame_last,
+    input logic             frame_regs_job_start,
+    input chan_mark_t       frame_ingest_mark,
+    input logic             job_open_q,
+    input logic             drop_q,
+    input logic       [4:0] beat_q
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n); a_controls_known :
-  assert property (!$isunknown({frame_regs_job_start, queue_pop_valid}));
+  assert property (!$isunknown(frame_regs_job_start));
+
+  a_mark_known :
+  assert property (port_frame_valid |-> !$isunknown(frame_ingest_mark));
 
   a_start_with_beat :
-  assert property (frame_regs_job_start |-> port_frame_valid);
+  assert property (frame_regs_job_start |-> port_frame_valid && frame_ingest_mark.start);
 
-  // every job that starts at the port is taken by the ingest in the same order
-  a_queue_room :
-  assert property (frame_regs_job_start |-> queue_count < 2'd2);
+  // a beat either starts a job, continues the open one or is dropped
+  a_mark_one_kind :
+  assert property (!(frame_ingest_mark.start && frame_ingest_mark.drop));
 
-  a_ingest_start_queued :
-  assert property (ingest_frame_job_start |-> queue_pop_valid);
+  a_dropped_quietly :
+  assert property (frame_ingest_mark.drop |-> !frame_ingest_mark.early_end);
 
-  a_ingest_start_slot :
-  assert property (ingest_frame_job_start |-> queue_slot == ingest_frame_slot);
+  a_drop_at_group_start :
+  assert property (drop_q |-> job_open_q && beat_q == '0);
 
-  c_two_waiting :
-  cover property (queue_count == 2'd2);
+  c_switch :
+  cover property (port_frame_valid && frame_ingest_mark.start && job_open_q);
+
+  c_switch_while_dropping :
+  cover property (port_frame_valid && frame_ingest_mark.start && drop_q);
+
+  c_stale :
+  cover property (port_frame_valid && frame_ingest_mark.drop && !job_open_q);
+
+  c_early_end :
+  cover property (port_frame_valid && frame_ingest_mark.early_end);
 
 endmodule

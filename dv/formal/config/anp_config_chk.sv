@@ -9,7 +9,6 @@ module anp_config_chk
     input logic        [          4:0]               ingest_beat,
     input logic                                      ingest_pad,
     input logic                                      ingest_switch,
-    input logic                                      ingest_drop,
     input logic                                      ingest_group_end,
     input logic                                      ingest_group_bank,
     input logic                                      skid_out_valid,
@@ -119,19 +118,15 @@ module anp_config_chk
   else failures++;
 
   a_ingest_idle :
-  assert property (!ingest_job_open |-> ingest_beat == '0 && ingest_group_count == '0 && !ingest_drop)
+  assert property (!ingest_job_open |-> ingest_beat == '0 && ingest_group_count == '0)
   else failures++;
 
   a_ingest_pad :
-  assert property (ingest_pad |-> ingest_job_open && ingest_beat != '0 && !ingest_drop)
+  assert property (ingest_pad |-> ingest_job_open && ingest_beat != '0)
   else failures++;
 
   a_ingest_switch :
   assert property (ingest_switch |-> ingest_pad)
-  else failures++;
-
-  a_ingest_drop :
-  assert property (ingest_drop |-> ingest_beat == '0)
   else failures++;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank

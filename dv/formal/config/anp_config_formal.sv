@@ -26,10 +26,11 @@ module anp_config_formal
     input logic                   disp_rot_ready
 );
 
-  // ingest
+  // port framing and ingest
   logic                                        s_chan_tready;
-  logic                                        ingest_regs_job_start;
-  logic        [     SLOT_W-1:0]               ingest_regs_slot;
+  logic                                        frame_regs_job_start;
+  logic        [     SLOT_W-1:0]               frame_regs_slot;
+  chan_mark_t                                  frame_ingest_mark;
   logic                                        ingest_regs_frame_err;
   logic                                        ingest_store_start;
   logic                                        ingest_store_start_bank;
@@ -78,19 +79,32 @@ module anp_config_formal
   localparam bit FREE_INGEST = PROOF == PROOF_READ;
   localparam bit FREE_ROTATION = PROOF == PROOF_FILL;
 
+  // the framing unit feeds the ingest directly, as if the input stage held no beat
+  anp_chan_ingest_frame u_frame (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .port_frame_valid      (s_chan_tvalid && s_chan_tready),
+      .port_frame_user       ({chan_slot_in, chan_last_group_in, chan_noise_in}),
+      .port_frame_last       (s_chan_tlast),
+      .regs_frame_group_size (regs_ingest_cfg.group_size),
+      .regs_frame_subcarriers(regs_ingest_cfg.subcarriers),
+      .frame_regs_job_start  (frame_regs_job_start),
+      .frame_regs_slot       (frame_regs_slot),
+      .frame_ingest_mark     (frame_ingest_mark)
+  );
+
   anp_chan_ingest u_ingest (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .s_chan_tdata           ('0),
       .s_chan_tuser           ({chan_slot_in, chan_last_group_in, chan_noise_in}),
-      .s_chan_tlast           (s_chan_tlast),
       .s_chan_tvalid          (s_chan_tvalid),
       .s_chan_tready          (s_chan_tready),
+      .frame_ingest_mark      (frame_ingest_mark),
+      .frame_ingest_cfg       (regs_ingest_cfg),
+      .frame_ingest_job_id    (regs_ingest_job_id),
       .regs_ingest_enable     (regs_ingest_enable),
-      .regs_ingest_cfg        (regs_ingest_cfg),
-      .regs_ingest_job_id     (regs_ingest_job_id),
-      .ingest_regs_job_start  (ingest_regs_job_start),
-      .ingest_regs_slot       (ingest_regs_slot),
+      .ingest_chan_enable     (),
       .ingest_regs_frame_err  (ingest_regs_frame_err),
       .store_bank_state       (store_bank_state),
       .ingest_store_start     (ingest_store_start),
@@ -510,17 +524,14 @@ module anp_config_formal
 
     a_ingest_idle :
     assert property (@(posedge clk) !rst_n || u_ingest.job_open_q
-        || u_ingest.beat_q == '0 && u_ingest.group_q == '0 && !u_ingest.drop_q);
+        || u_ingest.beat_q == '0 && u_ingest.group_q == '0);
 
     a_ingest_pad :
     assert property (@(posedge clk) !rst_n || !u_ingest.pad_q
-        || u_ingest.job_open_q && u_ingest.beat_q != '0 && !u_ingest.drop_q);
+        || u_ingest.job_open_q && u_ingest.beat_q != '0);
 
     a_ingest_switch :
     assert property (@(posedge clk) !rst_n || !u_ingest.switch_q || u_ingest.pad_q);
-
-    a_ingest_drop :
-    assert property (@(posedge clk) !rst_n || !u_ingest.drop_q || u_ingest.beat_q == '0);
   end
 
   if (PROOF == PROOF_ALL || PROOF == PROOF_READ) begin : g_read

@@ -95,7 +95,7 @@ module tb_config #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_ingest_job_id <= '0;
-    end else if (u_harness.ingest_regs_job_start) begin
+    end else if (u_harness.frame_regs_job_start) begin
       regs_ingest_job_id <= regs_ingest_job_id + JOB_ID_W'(1);
     end
   end
@@ -272,7 +272,6 @@ bind anp_config_formal anp_config_chk u_chk (
     .ingest_beat            (u_ingest.beat_q),
     .ingest_pad             (u_ingest.pad_q),
     .ingest_switch          (u_ingest.switch_q),
-    .ingest_drop            (u_ingest.drop_q),
     .ingest_group_end       (u_ingest.group_end),
     .ingest_group_bank      (u_ingest.bank_now),
     .skid_out_valid         (u_ingest.u_out_skid.out_valid_q),
