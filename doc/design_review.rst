@@ -96,7 +96,7 @@ otherwise.
    * - 16
      - A two-beat job (``tlast`` at beat 1 with the last-group flag) sent behind an open job is taken whole into the ``s_chan`` stage and waits there for its bank. A JOB_INFO read after both beats were taken still names the previous job (0x00020101, where the model gives 0x00030102), and a commit made then arms the waiting job, which runs with the following job's configuration (3 layers of 64-QAM at K=16 instead of 2 layers at K=4). The job that a commit arms no longer follows from the order of events at the ports, which the model and the testbench rely on
      - medium
-     - Jobs start at the port. A framing unit beside the ingest applies the ingest's job framing to each ``s_chan`` beat as the port accepts it and pulses the job start to the register file then, so the arm, the job id, ``CFG_TAKEN`` and JOB_INFO follow the handshake. The configuration and job id wait in a two-entry queue, one entry per staged beat, and the ingest takes them when the first beat leaves the stage. A commit after the acceptance arms the following job
+     - Jobs start at the port. The framing unit applies the job framing to each ``s_chan`` beat as the port accepts it and pulses the job start to the register file then, so the arm, the job id, ``CFG_TAKEN`` and JOB_INFO follow the handshake. Its decisions, the configuration and the job id wait beside the beat in the stage, and the ingest acts on them when the beat leaves it. A commit after the acceptance arms the following job
      - ``top_commit_held_job``
    * - 17
      - A repeat of the last closed slot's group while the next bank holds an earlier job that waits for its samples. The framing rules drop these beats, but the ``s_chan`` ready needs an open job or a FREE bank, so the port takes the two beats that fit in the stage and then refuses the group until the earlier job's samples have freed the bank (66 beats taken, then no transfer for 20,000 cycles). A source that finishes its channel transfer before it sends the earlier job's samples hangs. Beats dropped after beat 31 without ``tlast`` in a job's last group meet the same condition

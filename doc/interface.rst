@@ -495,11 +495,14 @@ the QR unit's rate of one group every 32 cycles.
 Framing and slot numbers
 ------------------------
 
-The ingest frames groups by beat count and ``tlast``, and jobs by group count,
-the last-group flag and the slot number. The rotation unit frames jobs by RE
-count, ``tlast`` and the slot number. Both see a beat as it leaves its input
-stage. Every framing error sets a sticky status
-bit and the stream realigns without software action.
+On ``s_chan``, groups are framed by beat count and ``tlast``, and jobs by
+group count, the last-group flag and the slot number. These rules are applied
+to the beats in the order the port accepts them, and their outcome for a beat
+(a framing error, a dropped beat, padding or the close of a job) takes effect
+when the beat reaches the output of the input stage. The rotation unit frames
+jobs on ``s_samp`` by RE count, ``tlast`` and the slot number, and sees a beat
+as it leaves its input stage. Every framing error sets a sticky status bit and
+the stream realigns without software action.
 
 .. list-table::
    :header-rows: 1

@@ -20,6 +20,8 @@ not yet run, with its reason.
      - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
    * - The QR unit, the matrix store and the top are laid out at a reduced size
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 672,160 cells because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+   * - The ``chan_ingest`` layout predates the framing marks
+     - The layout of ``anp_chan_ingest`` in the README and its equivalence proof were made on the ingest that still framed jobs itself. ``make pnr-chan_ingest`` and ``make equiv-chan_ingest`` have not been run on the current ingest, which only its synthesis has timed
    * - The routed netlist of the top level has not been proved equal to the RTL
      - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
    * - The netlist of the gate-level test is not proved equal to the RTL
@@ -33,7 +35,7 @@ not yet run, with its reason.
    * - The time of ``.ci/run`` on two cores has not been measured
      - A run restricted to two cores was started on the shared build machine while layouts ran beside it and was stopped before it finished, so it gave no figure. On eight loaded cores the coverage step alone took over 25 minutes, most of it in Verilator builds of one testbench per parameter set (about 5 minutes each for the five builds of the register file testbench), so a two-core run can exceed the 60 minutes that leave room for the 120-minute limit
    * - The fill-side configuration proof names internal registers of the ingest
-     - Its invariants relate the ingest's group and beat counters, padding and drop state and the beat and bank fields of its output skid to the bank counts, so a change to the ingest's job state or output register can need new invariants before ``config.prove_fill`` closes again
+     - Its invariants relate the ingest's group and beat counters, its padding and slot-change state and the beat and bank fields of its output skid to the bank counts, so a change to the ingest's job state or output register can need new invariants before ``config.prove_fill`` closes again
    * - Latency is measured in the throughput cases and ``top_latency_late_channel`` only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
@@ -51,7 +53,7 @@ not yet run, with its reason.
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
-     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
+     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 185 ps to spare on the path from the slot number in ``s_chan_tuser`` to the framing marks, which a unit run times with the full input and output delays of the constraints, and ``make synth TOP=anp_chan_ingest`` meets it with 373 ps to spare. The framing unit's job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
    * - The equivalence check takes an X of the RTL of the LLR generator and the matrix store as don't care
      - The equivalence checker's reference of ``anp_llr_gen`` holds an X from an index and that of ``anp_matrix_store`` an X constant, so ``make equiv-llr_gen`` and ``make equiv-matrix_store`` prove the routed netlists equal for every value such an X may take. Simulation and netlist can differ where the RTL gives X there. The ranges of these indices have not been made structural as they were in the QR unit and the rotation unit
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own

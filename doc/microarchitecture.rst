@@ -46,22 +46,61 @@ slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
 the rotation unit takes at most one RE every 2 cycles, and a second would only
 hold samples longer while the search lanes are busy.
 
-Register file and ingest
-------------------------
+Register file and channel framing
+---------------------------------
 
 ``anp_regs`` offers the configuration that a job starting in the current cycle
 takes (the pending set when armed, else the active set) and its job id.
-``anp_chan_ingest_frame`` watches the ``s_chan`` port and applies the ingest's
-job framing (slot numbers, beat count, ``tlast``, the last-group flag and the
-group count) to each beat as it is accepted. It pulses the register file's
-job start in the cycle a new job's first beat is accepted, and the register
-file updates the active set, the arm and the job id on that pulse. The same
-pulse pushes the configuration and job id into a queue of two entries, one
-for each beat the stage can hold. The ingest reads the head of this queue as
-``regs_ingest_cfg`` and ``regs_ingest_job_id``, pops it when the job's first
-beat leaves the stage, and writes the descriptor (``desc_t``) into the bank
-in that cycle. A bound checker requires every ingest job start to find an
-entry with its slot number.
+
+``anp_chan_ingest_frame`` holds the only copy of the ``s_chan`` job framing.
+It applies the framing rules of the interface specification (slot numbers,
+beat count, ``tlast``, the last-group flag and the group count) to each beat
+in the cycle in which the port accepts it. For a new job's first beat it
+pulses the register file's job start in that cycle, and the register file
+updates the active set, the arm and the job id on that pulse. Its decisions
+for the beat form a ``chan_mark_t``, which enters the ``s_chan`` stage with
+the beat's ``tdata`` and ``tuser`` and with the configuration and job id that
+the register file offers in that cycle. ``tlast`` is read at the port only.
+
+.. list-table:: Fields of ``chan_mark_t``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Set for a beat that
+   * - ``start``
+     - Starts a job: its slot number differs from the open job's, or no job is
+       open and it is not the slot number of the job that closed last
+   * - ``drop``
+     - Is dropped: the slot number of the job that closed last with no job
+       open, or a beat after beat 31 without ``tlast`` up to the next ``tlast``
+   * - ``last_group``
+     - Belongs to the job's last group, by the last-group flag of the group's
+       first beat or by the group count
+   * - ``early_end``
+     - Carries ``tlast`` before beat 31
+   * - ``error``
+     - Has a framing error of its own: ``tlast`` early or missing, a
+       last-group flag that differs from the group count, or a dropped old
+       slot number
+
+The ingest keeps only what it needs to send the beats: the open job's bank,
+the beat and group counters, the pad state and the noise and last-group mark
+of the open group. It takes a ``start`` beat when no job is open, the next
+bank is FREE and there is room toward the QR unit, and writes the descriptor
+(``desc_t``) from the beat's configuration, job id and slot number into the
+bank in that cycle. A ``start`` beat that finds a job open is a slot change.
+It raises ``CHAN_FRAME`` and closes the open job, after padding the open group
+if that group has begun, and is taken afterwards. A ``drop`` beat is taken at
+once whatever the bank states. After an ``early_end`` beat the ingest pads the
+group to 32 beats. A group's end closes the job when its first beat was marked
+``last_group``. The ingest raises ``error`` as a framing error when it takes
+the beat. Its bound checker requires the marks to agree with its own job
+state: a ``start`` beat is taken only with no job open and carries a slot
+number other than the previous job's, every other beat carries the slot
+number of the job started last, and ``last_group`` is the same on every beat
+of a group.
+
 ``regs_ingest_enable`` is ENABLE and CONFIGURED. ``regs_rot_enable`` is
 ENABLE. Framing errors, job skips and statistics arrive as single-cycle
 pulses.

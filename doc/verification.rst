@@ -154,7 +154,7 @@ second time as concurrent SVA and runs in simulation.
      - Results leave in input order, nothing is lost or duplicated, and each leaves within 18 cycles of acceptance (2 lanes, result FIFOs of 2, lane latency up to 3, output ready at least every 2 cycles)
      - Proved by k-induction, depth 24
    * - ``config``
-     - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified. The QR unit writes only into a FILL bank, the rotation unit reads only a READ bank and frees only a READY or READ bank, and its starts and skips alternate between the banks (ingest, matrix store and rotation unit, 2 groups a bank)
+     - A bank's descriptor is written only at its job start on a FREE bank and stays unchanged through FILL, READY and READ. The rotation unit starts each job with the descriptor written at that job's start. Bank states change only as specified. The QR unit writes only into a FILL bank, the rotation unit reads only a READ bank and frees only a READY or READ bank, and its starts and skips alternate between the banks (channel framing, ingest, matrix store and rotation unit, 2 groups a bank)
      - All 12 proved without a depth limit. 8 by PDR, the 3 of the read side by PDR with a free ingest, the write property by k-induction, depth 4, with a free rotation unit
 
 The configuration proof runs in three tasks. The eight properties that involve
@@ -168,8 +168,9 @@ only on a FILL bank, and a rotation start or a free only on a READY or READ
 bank, so a property of the other side that holds with free inputs also holds
 with the real unit. ``config.bmc`` checks all properties and invariants on the
 whole harness to depth 48. On the shared build machine the four tasks took
-1.8, 1.0, 0.3 and 4.0 minutes, and no task used more than 3 minutes of
-processor time in any run.
+2.6, 1.2, 0.3 and 5.2 minutes. The harness connects the framing unit straight
+to the ingest, as if the ``s_chan`` stage held no beat, because the stage only
+delays the beats and their marks.
 
 The split proofs also prove the invariants below, each as an assertion of its
 own. The read side closes with the free ingest alone, and the write property
@@ -191,8 +192,8 @@ closes only with the fill-side invariants.
      - Those taken groups plus the group ends in the ingest output skid equal the groups the job has sent (the open job's group count, the pending close's count or the closed count), modulo 2^10 as the ingest counts
    * - ``a_qr_queue``, ``a_skid_order``
      - The harness's queue in place of the QR unit holds at most its depth, and the skid holds its second entry only behind a valid first
-   * - ``a_ingest_idle``, ``a_ingest_pad``, ``a_ingest_switch``, ``a_ingest_drop``
-     - Without an open job the ingest is at beat 0 of group 0 and not dropping. Padding runs only inside an open group, a slot change pads, and dropping waits at beat 0
+   * - ``a_ingest_idle``, ``a_ingest_pad``, ``a_ingest_switch``
+     - Without an open job the ingest is at beat 0 of group 0. Padding runs only inside an open group, and a slot change pads
    * - ``a_read_owned``
      - A READ bank belongs either to the open rotation job or to a job that has ended and whose last vector has not left, and no other bank has either
    * - ``a_free_done``
@@ -200,7 +201,7 @@ closes only with the fill-side invariants.
 
 The invariants name these signals besides the ports: the job state of the
 ingest (``job_open_q``, ``job_bank_q``, ``next_bank_q``, ``group_q``,
-``beat_q``, ``pad_q``, ``switch_q``, ``drop_q``) and its output skid
+``beat_q``, ``pad_q``, ``switch_q``) and its output skid
 (``out_valid_q``, ``skid_valid_q``, the beat and bank fields of
 ``skid_data_q``), ``closed_q`` and ``groups_q`` of each store bank, and the
 job state of the rotation unit (``job_open_q``, ``job_bank_q``,
