@@ -89,6 +89,10 @@ module tb_top #(
   bit measure = 1'b0;
   longint unsigned latency_limit = 0;
   bit stall_free = 1'b0;
+  bit samp_rate = 1'b0;
+  longint unsigned chan_taken_cycle = 0;
+  longint unsigned apb_done_cycle = 0;
+  longint unsigned samp_taken_cycle = 0;
 
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
@@ -253,6 +257,18 @@ module tb_top #(
         errors++;
       end
 
+      if (s_chan_tvalid && s_chan_tready) chan_taken_cycle = cycle;
+      if (psel && penable && pready) apb_done_cycle = cycle;
+
+      // the s_samp stage takes at most one beat every 2 cycles
+      if (rst_n && s_samp_tvalid && s_samp_tready) begin
+        if (samp_rate && samp_taken_cycle != 0 && cycle - samp_taken_cycle < 2) begin
+          $error("s_samp beats taken in cycles %0d and %0d", samp_taken_cycle, cycle);
+          errors++;
+        end
+        samp_taken_cycle = cycle;
+      end
+
       if (rst_n && s_samp_tvalid) begin
         if (s_samp_tready) begin
           samp_accept_cycle.push_back(cycle);
@@ -350,6 +366,8 @@ module tb_top #(
         "S": count = $sscanf(line, "S %h %h %d", item.data, item.user, item.last) - 3;
         "W":
         count = $sscanf(line, "W %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
+        "M":
+        count = $sscanf(line, "M %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
         "R": count = $sscanf(line, "R %h %h %d", item.addr, item.word, item.result) - 3;
         "Q": count = $sscanf(line, "Q %d", item.result) - 1;
         "D": count = $sscanf(line, "D %d %d", item.result, item.timeout) - 2;
@@ -357,6 +375,7 @@ module tb_top #(
         "Y":
         count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
                         item.irq_high) - 4;
+        "P": count = $sscanf(line, "P %d %h", item.timeout, item.word) - 2;
         default: count = -1;
       endcase
       if (count != 0) $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
@@ -545,7 +564,59 @@ module tb_top #(
     early_samp_guard = 1'b0;
   endtask
 
+  // the access ahead cleared ENABLE, so each port may take one more beat and both tready
+  // signals must be low from the third edge on, after which CTRL is written again
+  task automatic pause_inputs(input event_t item);
+    int unsigned chan_before = u_chan.accepted;
+    int unsigned samp_before = u_samp.accepted;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    for (int n = 0; n < item.timeout; n++) begin
+      @(posedge clk);
+      if (n >= 2 && (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0)) begin
+        $error("line %0d: %0d cycles after ENABLE was cleared, s_chan_tready %b s_samp_tready %b",
+               item.line, n + 1, s_chan_tready, s_samp_tready);
+        errors++;
+        break;
+      end
+    end
+    @(negedge clk);
+    if (u_chan.accepted - chan_before > 1 || u_samp.accepted - samp_before > 1) begin
+      $error("line %0d: %0d s_chan and %0d s_samp beats taken while ENABLE was 0", item.line,
+             u_chan.accepted - chan_before, u_samp.accepted - samp_before);
+      errors++;
+    end
+    u_apb.access(1'b1, 12'h008, item.word, 4'hF, rdata, slverr);
+    if (slverr !== 1'b0) begin
+      $error("line %0d: write of CTRL answered with pslverr", item.line);
+      errors++;
+    end
+  endtask
+
+  // the write completes in the cycle in which s_chan takes the beat listed after it, which the
+  // block must take as the first beat of a job while s_chan_tready is high
+  task automatic write_at_beat(input event_t item, input event_t beat);
+    int unsigned chan_before = u_chan.accepted;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    if (beat.kind != "C") $fatal(1, "line %0d: no s_chan beat follows", item.line);
+    u_chan.push(beat.data[CHAN_DATA_W-1:0], beat.user, beat.last, 1'b1);
+    u_apb.access(1'b1, item.addr, item.word, item.strb, rdata, slverr);
+    if (slverr !== item.result[0]) begin
+      $error("line %0d: write 0x%03h: expected pslverr %0d, got %b", item.line, item.addr,
+             item.result, slverr);
+      errors++;
+    end
+    if (u_chan.accepted != chan_before + 1 || chan_taken_cycle != apb_done_cycle) begin
+      $error(
+          "line %0d: the write completed in cycle %0d and s_chan took %0d beats, the last in cycle %0d",
+          item.line, apb_done_cycle, u_chan.accepted - chan_before, chan_taken_cycle);
+      errors++;
+    end
+  endtask
+
   task automatic run_events();
+    int meet_index = -1;
     int chan_count = 0;
     int samp_count = 0;
     int chan_base = 0;
@@ -562,6 +633,7 @@ module tb_top #(
       case (item.kind)
         "C": begin
           if (n == early_index) early_guard = 1'b0;
+          else if (n == meet_index) meet_index = -1;
           else u_chan.push(item.data[CHAN_DATA_W-1:0], item.user, item.last);
           chan_count++;
         end
@@ -570,6 +642,7 @@ module tb_top #(
           else u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
           samp_count++;
         end
+        "P": pause_inputs(item);
         "Y": begin
           reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base);
           chan_count = int'(u_chan.accepted);
@@ -600,6 +673,11 @@ module tb_top #(
               end
             end
             "D": drain(item);
+            "M": begin
+              if (n + 1 >= events.size()) $fatal(1, "line %0d: no s_chan beat follows", item.line);
+              write_at_beat(item, events[n+1]);
+              meet_index = n + 1;
+            end
             "X": begin
               pulse_reset();
               offer_early(n + 1, early_index);
@@ -680,7 +758,8 @@ module tb_top #(
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
     void'($value$plusargs("latency_limit=%d", latency_limit));
-    stall_free = $test$plusargs("stall_free");
+    stall_free  = $test$plusargs("stall_free");
+    samp_rate   = $test$plusargs("samp_rate");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
     if (!ready_check) $display("ready check off");

@@ -37,6 +37,8 @@ module tb_top_out_checker #(
   bit after_cut;
   int unsigned cut_beats;
   time changed_at;
+  bit idle_check;
+  int unsigned idle_errors;
 
 
   function automatic void push(input logic [DATA_W-1:0] data, input logic [USER_W-1:0] user,
@@ -146,12 +148,23 @@ module tb_top_out_checker #(
     after_cut = 1'b0;
     cut_beats = 0;
     void'($value$plusargs("ready_pct=%d", ready_pct));
+    idle_check  = $test$plusargs("idle_zero");
+    idle_errors = 0;
     forever begin
       @(posedge clk);
       cycle++;
       got.data = tdata;
       got.user = tuser;
       got.last = tlast;
+
+      // tlast and tuser are zero whenever tvalid is low, also in and straight after reset
+      if (idle_check && active && tvalid === 1'b0 && (tlast !== 1'b0 || tuser !== '0)) begin
+        idle_errors++;
+        errors++;
+        if (idle_errors <= DETAIL_LIMIT) begin
+          $error("m_out idle with tlast %b tuser %04h (rst_n %b)", tlast, tuser, rst_n);
+        end
+      end
 
       if (active && rst_n) begin
         if (stalled && !tvalid) begin
