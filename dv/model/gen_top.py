@@ -960,6 +960,425 @@ def case_throughput_two_jobs(sc):
     sc.check()
 
 
+# the largest modulation and K of the build
+def top_modulation(sc):
+    return 3 if sc.run.block.build['qam256'] else 2
+
+
+def kmax_of(sc):
+    return sc.run.block.build['kmax']
+
+
+# framing errors of both streams, run on every build, so that the pad RE, the cut jobs and
+# their statistics are seen in each output format
+def case_frame_mix(sc):
+    sc.start()
+    top = top_modulation(sc)
+    cfg = cfg_of(k=min(16, kmax_of(sc)), modulation=[top, 0, 1, 2], group_size=2, subcarriers=4,
+                 symbols=2, llr_scale=40)
+    sc.commit(cfg)
+    noise = noise_field(18)
+    jobs = [sc.job_channels(cfg) for _ in range(7)]
+
+    # a group cut to its first beat, then a job cut to its first RE whose later samples are dropped
+    sc.chan_group(sc.h_ints(jobs[0][0]), noise, 1, 0, beats=1, tlast_at=0)
+    sc.chan_group(sc.h_ints(jobs[0][1]), noise, 1, 1)
+    sc.send_chan(cfg, 2, jobs[1], noise)
+    sc.send_samp(cfg, 1, jobs[0], 18, tlast_at=0)
+
+    # a job cut by the next slot closes with a pad RE, and the next one ends by count
+    sc.send_chan(cfg, 3, jobs[2], noise)
+    sc.send_samp(cfg, 2, jobs[1], 18, count=5)
+    sc.send_samp(cfg, 3, jobs[2], 18, tlast_at=-1)
+    sc.check(irq_enable=m.IRQ_SAMP_FRAME | m.IRQ_CHAN_FRAME)
+
+    # a skipped bank, then a job whose first RE carries tlast and whose second is a new slot
+    sc.send_chan(cfg, 4, jobs[3], noise)
+    sc.send_chan(cfg, 5, jobs[4], noise)
+    sc.send_samp(cfg, 5, jobs[4], 18, count=1, tlast_at=0)
+    sc.send_chan(cfg, 6, jobs[5], noise)
+    sc.send_samp(cfg, 6, jobs[5], 18, count=1, tlast_at=-1)
+    sc.send_chan(cfg, 7, jobs[6], noise)
+    sc.send_samp(cfg, 7, jobs[6], 18)
+    sc.check(irq_enable=m.IRQ_JOB_SKIPPED)
+    clean_job(sc, 8, cfg)
+    sc.check()
+
+
+# K at 1, 2, 3 and the build's largest, the narrow flag on either side of its threshold, and
+# the smallest and largest modulations side by side
+def case_mod_corners(sc):
+    sc.start()
+    top = top_modulation(sc)
+    kmax = kmax_of(sc)
+    plans = (dict(k=kmax, layers=4, antennas=8, modulation=[top, 0, top, 0]),
+             dict(k=1, layers=4, antennas=4, modulation=[0, top, 0, top], bit_order=1),
+             dict(k=kmax, layers=1, antennas=1, modulation=[top, 3, 3, 3]),
+             dict(k=1, layers=1, antennas=8, modulation=[0, 3, 3, 3]),
+             dict(k=8, layers=2, antennas=2, modulation=[0, 0, 3, 3]),
+             dict(k=7, layers=2, antennas=2, modulation=[0, 0, 0, 0]),
+             dict(k=32, layers=2, antennas=3, modulation=[1, 1, 0, 0]),
+             dict(k=31, layers=2, antennas=3, modulation=[1, 1, 0, 0], bit_order=1),
+             dict(k=kmax, layers=2, antennas=4, modulation=[0, top, 0, 0]),
+             dict(k=2, layers=3, antennas=4, modulation=[top, 1, 0, 0]),
+             dict(k=3, layers=4, antennas=4, modulation=[2, 2, 1, 1], bit_order=1),
+             dict(k=kmax, layers=4, antennas=4, modulation=[top] * 4))
+    plans = [plan for plan in plans if plan['k'] <= kmax]
+    snrs = (30, 16, 28, 6, 8, 8, 14, 14, 26, 24, 20, 34)
+    cfgs = [cfg_of(group_size=2, subcarriers=4, symbols=2, llr_scale=6 + 9 * n, **plan)
+            for n, plan in enumerate(plans)]
+    overlapped_jobs(sc, cfgs, 60, snrs[:len(cfgs)])
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# slot numbers 127 behind a bank are older and 128 ahead are newer, and they wrap at 256
+def case_slot_boundary(sc):
+    sc.start()
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(cfg)
+    noise = noise_field(20)
+    first = sc.job_channels(cfg)
+    sc.send_chan(cfg, 10, first, noise)
+    sc.send_samp(cfg, (10 - 127) % 256, first, 20, count=2, tlast_at=1)
+    sc.send_samp(cfg, 10, first, 20)
+    sc.check()
+
+    skipped = sc.job_channels(cfg)
+    ahead = sc.job_channels(cfg)
+    sc.send_chan(cfg, 11, skipped, noise)
+    sc.send_chan(cfg, 11 + 128, ahead, noise)
+    sc.send_samp(cfg, 11 + 128, ahead, 20)
+    sc.check()
+
+    # 255 then 0 in order, then 1 newer than 254 and 255 older than 2 across the wrap
+    wrapped = [sc.job_channels(cfg) for _ in range(5)]
+    for slot, channels in zip((255, 0), wrapped):
+        sc.send_chan(cfg, slot, channels, noise)
+        sc.send_samp(cfg, slot, channels, 20)
+    sc.check()
+    sc.send_chan(cfg, 254, wrapped[2], noise)
+    sc.send_chan(cfg, 1, wrapped[3], noise)
+    sc.send_samp(cfg, 1, wrapped[3], 20)
+    sc.send_chan(cfg, 2, wrapped[4], noise)
+    sc.send_samp(cfg, 255, wrapped[4], 20, count=1)
+    sc.send_samp(cfg, 2, wrapped[4], 20)
+    sc.check()
+
+
+# a discarded bank sets JOB_SKIPPED only, and the job after it shows JOB_DONE at its own end
+def case_skip_no_done(sc):
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_SKIPPED)
+    cfg = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(cfg)
+    skipped = sc.job_channels(cfg)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, skipped, noise_field(20))
+    sc.send_chan(cfg, 2, running, noise_field(20))
+    sc.send_samp(cfg, 2, running, 20, count=1)
+    sc.run.do(('drain',))
+    sc.run.do(('irq',))
+    for addr in (m.REG_IRQ_STATUS, m.REG_STATUS, m.REG_STAT_JOB, m.REG_STAT_CLIP, m.REG_JOB_INFO):
+        sc.read(addr)
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_JOB_SKIPPED | m.IRQ_CFG_TAKEN)
+    sc.run.do(('irq',))
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE)
+    sc.run.do(('irq',))
+    sc.send_samp(cfg, 2, running, 20, start=1)
+    sc.run.do(('drain',))
+    sc.run.do(('irq',))
+    sc.check()
+
+
+# job ids run past 255 and slot numbers past 255, popping the statistics with empty strobes
+def case_job_id_wrap(sc):
+    sc.start()
+    cfg = cfg_of(k=1, layers=1, antennas=2, modulation=[0, 0, 0, 0], group_size=1, subcarriers=1,
+                 symbols=1, llr_scale=255)
+    sc.commit(cfg)
+    for n in range(258):
+        slot = (200 + n) % 256
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(12))
+        sc.send_samp(cfg, slot, channels, 12)
+        if n % 8 == 7 or n >= 253:
+            sc.run.do(('drain',))
+            sc.read(m.REG_JOB_INFO)
+            while sc.run.block.stats:
+                for addr in (m.REG_STAT_JOB, m.REG_STAT_CLIP, m.REG_STAT_SAT):
+                    sc.read(addr)
+                sc.write(m.REG_STAT_POP, 0, 0)
+    sc.check()
+
+
+# a job that fills every group entry of its bank, in both banks
+def case_bank_full(sc):
+    sc.start()
+    groups = sc.run.block.build['groups_per_bank']
+    # 4093 subcarriers in groups of 4 need exactly 1024 groups
+    subcarriers = 4 * groups if 4 * groups <= 4095 else 4093
+    cfg = cfg_of(k=1, layers=1, antennas=1, modulation=[0, 0, 0, 0], group_size=4,
+                 subcarriers=subcarriers, symbols=1)
+    sc.commit(cfg)
+    for slot in (1, 2):
+        sc.job(cfg, slot=slot, snr_db=20, commit=False)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# the commit limits of K and of the groups a bank holds at the build's own values
+def case_build_limits(sc):
+    sc.start()
+    kmax = kmax_of(sc)
+    groups = sc.run.block.build['groups_per_bank']
+    group_size = 1 if groups <= 4095 else 4
+    for k in (kmax + 1, kmax):
+        sc.commit(cfg_of(k=k, subcarriers=4, symbols=1))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+    if group_size * groups < 4095:
+        sc.commit(cfg_of(k=kmax, group_size=group_size, subcarriers=group_size * groups + 1))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+    largest = cfg_of(k=kmax, modulation=[top_modulation(sc), 0, 1, 0], group_size=4, subcarriers=8,
+                     symbols=2)
+    sc.commit(largest)
+    sc.read(m.REG_STATUS)
+    sc.job(largest, slot=1, snr_db=24, commit=False)
+    sc.check(irq_enable=m.IRQ_COMMIT_ERR)
+
+
+# ENABLE cleared between and inside groups and jobs holds both inputs, and the beats held then
+# are taken once it is set again
+def pause(sc, cycles, beats, ctrl=0):
+    sc.write(m.REG_CTRL, ctrl)
+    beats()
+    sc.run.log.append((('pause', cycles), None))
+    sc.run.block.write(m.REG_CTRL, 1)
+    sc.run.advance()
+
+
+def case_enable_pause(sc):
+    sc.start()
+    cfg = cfg_of(k=16, modulation=[2, 1, 0, 3], group_size=2, subcarriers=4, symbols=3)
+    sc.commit(cfg)
+    noise = noise_field(22)
+    jobs = [sc.job_channels(cfg) for _ in range(3)]
+    h = [sc.h_ints(group) for group in jobs[0]]
+
+    sc.chan_group(h[0], noise, 1, 0, beats=20, tlast_at=-1)
+    pause(sc, 60, lambda: chan_tail(sc, h[0], noise, 1, 0, 20))
+    sc.chan_group(h[1], noise, 1, 1)
+    sc.send_chan(cfg, 2, jobs[1], noise)
+    sc.send_samp(cfg, 1, jobs[0], 22, count=5)
+    pause(sc, 80, lambda: sc.send_samp(cfg, 1, jobs[0], 22, start=5))
+    # a commit in the write that clears ENABLE configures the next job
+    later = cfg_of(k=4, layers=2, antennas=4, modulation=[3, 0, 0, 0], subcarriers=2, symbols=2)
+    sc.set_cfg(later)
+    jobs[2] = sc.job_channels(later)
+    pause(sc, 40, lambda: (sc.send_chan(later, 3, jobs[2], noise),
+                           sc.send_samp(cfg, 2, jobs[1], 22)), ctrl=2)
+    sc.send_samp(later, 3, jobs[2], 22)
+    sc.check()
+    fresh = sc.job_channels(later)
+    sc.send_chan(later, 4, fresh, noise)
+    sc.send_samp(later, 4, fresh, 22)
+    sc.check()
+
+
+# fields the block must ignore carry random values: noise and the last-group flag on every
+# beat but the first, channel rows of unused antennas, columns of unused layers and samples of
+# unused antennas
+def chan_group_fields(sc, h, noise, slot, last_group, cfg):
+    for b in range(32):
+        layer, antenna = b // 8, b % 8
+        if layer < cfg['layers'] and antenna < cfg['antennas']:
+            re, im = h[antenna][layer]
+        else:
+            re, im = (int(v) for v in sc.rng.integers(-32768, 32768, 2))
+        data = (re & 0xFFFF) | (im & 0xFFFF) << 16
+        if b == 0:
+            user = noise | last_group << 16 | slot << 17
+        else:
+            user = int(sc.rng.integers(0, 1 << 16)) | (1 - last_group) << 16 | slot << 17
+        sc.run.do(('chan', data, user, int(b == 31)))
+
+
+def samp_fields(sc, cfg, slot, channels, snr_db):
+    for r in range(cfg['subcarriers'] * cfg['symbols']):
+        group = (r % cfg['subcarriers']) // cfg['group_size']
+        y = sc.sample(channels[group], cfg, snr_db)
+        for a in range(cfg['antennas'], 8):
+            y[a] = tuple(int(v) for v in sc.rng.integers(-32768, 32768, 2))
+        last = int(r == cfg['subcarriers'] * cfg['symbols'] - 1)
+        sc.run.do(('samp', y, slot, last))
+
+
+def case_chan_fields(sc):
+    sc.start()
+    plans = ((cfg_of(k=8, layers=2, antennas=3, modulation=[1, 2, 0, 0], group_size=2, subcarriers=5,
+                     symbols=2), 0xFFFF, 6),
+             (cfg_of(k=16, layers=3, antennas=5, modulation=[0, 1, 2, 0], group_size=3, subcarriers=6,
+                     symbols=1, bit_order=1), 1, 30),
+             (cfg_of(k=4, layers=1, antennas=1, modulation=[top_modulation(sc), 0, 0, 0], group_size=1,
+                     subcarriers=3, symbols=2), noise_field(24), 24))
+    for n, (cfg, noise, snr_db) in enumerate(plans):
+        sc.commit(cfg)
+        channels = sc.job_channels(cfg)
+        for g, h in enumerate(channels):
+            chan_group_fields(sc, sc.h_ints(h), noise, 20 + n, int(g == len(channels) - 1), cfg)
+        samp_fields(sc, cfg, 20 + n, channels, snr_db)
+    # full-scale channel entries of both signs
+    cfg = cfg_of(k=8, modulation=[0, 1, 2, 3], group_size=4, subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    h = [[(32767 if (a + l) % 2 else -32768, -32768 if a % 3 else 32767) for l in range(4)]
+         for a in range(8)]
+    sc.chan_group(h, 0xFFFF, 30, 1)
+    for r in range(8):
+        y = [(32767 if (r + a) % 2 else -32768, -32768 if (r * a) % 3 else 32767) for a in range(8)]
+        sc.run.do(('samp', y, 30, int(r == 7)))
+    sc.check()
+
+
+# a last group narrower than GROUP_SIZE, the largest SUBCARRIERS and the largest SYMBOLS
+def case_partial_group(sc):
+    sc.start()
+    plans = (dict(group_size=12, subcarriers=13, symbols=3),
+             dict(group_size=3, subcarriers=7, symbols=2, layers=2, antennas=4),
+             dict(group_size=5, subcarriers=11, symbols=2, k=4, modulation=[2, 0, 1, 0]),
+             dict(group_size=1, subcarriers=2, symbols=255, k=1, layers=1, antennas=2,
+                  modulation=[0, 0, 0, 0]),
+             dict(group_size=12, subcarriers=4095, symbols=1, k=1, layers=1, antennas=1,
+                  modulation=[0, 0, 0, 0]))
+    cfgs = [cfg_of(**plan) for plan in plans]
+    overlapped_jobs(sc, cfgs, 40, (20, 18, 22, 12, 12))
+    sc.check(irq_enable=m.IRQ_JOB_DONE | m.IRQ_SAMP_FRAME)
+
+
+# framing errors that follow one another: a pad RE followed by a skip, a pad RE followed by a
+# drop, a slot change whose beat carries tlast, and a drop after beat 31 of a job's last group
+# that the next job's first beat ends
+def case_frame_chain(sc):
+    sc.start()
+    cfg = cfg_of(k=8, modulation=[2, 1, 0, 1], group_size=2, subcarriers=4, symbols=2)
+    sc.commit(cfg)
+    noise = noise_field(20)
+    jobs = [sc.job_channels(cfg) for _ in range(8)]
+    for slot in (1, 2):
+        sc.send_chan(cfg, slot, jobs[slot], noise)
+    sc.send_samp(cfg, 1, jobs[1], 20, count=3)
+    sc.send_samp(cfg, 3, jobs[3], 20, count=1, tlast_at=0)
+    sc.send_chan(cfg, 3, jobs[3], noise)
+    for slot in (4, 5):
+        sc.send_chan(cfg, slot, jobs[slot], noise)
+    sc.send_samp(cfg, 4, jobs[4], 20, count=2)
+    sc.send_samp(cfg, 3, jobs[3], 20, count=2, start=1)
+    sc.send_samp(cfg, 5, jobs[5], 20)
+    sc.check(irq_enable=m.IRQ_JOB_SKIPPED | m.IRQ_SAMP_FRAME)
+
+    sc.chan_group(sc.h_ints(jobs[6][0]), noise, 6, 0)
+    sc.chan_group(sc.h_ints(jobs[6][1]), noise, 6, 1, beats=40, tlast_at=-1)
+    sc.send_chan(cfg, 7, jobs[7], noise)
+    sc.send_samp(cfg, 6, jobs[6], 20)
+    sc.send_samp(cfg, 7, jobs[7], 20)
+    sc.check(irq_enable=m.IRQ_CHAN_FRAME)
+
+
+# A commit that completes in the cycle in which s_chan takes a job's first beat arms the job
+# after it, and that job takes the pending set as it was before the commit. The model takes the
+# beat first, and the stimulus lists the write ahead of the beat so that the testbench can start
+# both together.
+def commit_at_start(sc, cfg, slot, h, noise):
+    sc.set_cfg(cfg)
+    sc.run.do(('drain',))
+    first = len(sc.run.log)
+    re, im = h[0][0]
+    sc.run.do(('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, noise | 1 << 16 | slot << 17, 0))
+    result = sc.run.do(('write', m.REG_CTRL, 3, 0xF))
+    sc.run.log[first:first + 2] = [(('meet', m.REG_CTRL, 3, 0xF), result), sc.run.log[first]]
+    chan_tail(sc, h, noise, slot, 1, 1)
+    sc.run.do(('drain',))
+
+
+def case_commit_at_start(sc):
+    sc.start()
+    cfgs = [cfg_of(k=4, layers=2, antennas=4, modulation=[1, 0, 0, 0], subcarriers=4, symbols=1),
+            cfg_of(k=16, modulation=[2, 2, 1, 3], subcarriers=4, symbols=2, bit_order=1),
+            cfg_of(k=8, layers=3, antennas=3, modulation=[0, 3, 1, 0], subcarriers=4, symbols=1),
+            cfg_of(k=2, layers=1, antennas=2, modulation=[3, 0, 0, 0], subcarriers=4, symbols=2)]
+    noise = noise_field(22)
+    sc.commit(cfgs[0])
+    jobs = [sc.job_channels(cfg_of(subcarriers=4)) for _ in range(4)]
+
+    # an armed set goes to the job whose start meets the commit, the committed set to the next one
+    commit_at_start(sc, cfgs[1], 1, sc.h_ints(jobs[0][0]), noise)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_IRQ_STATUS)
+    sc.send_samp(cfgs[0], 1, jobs[0], 22)
+    sc.send_chan(cfgs[1], 2, jobs[1], noise)
+    sc.send_samp(cfgs[1], 2, jobs[1], 22)
+    sc.check()
+
+    # without an armed set the job reuses the active set
+    commit_at_start(sc, cfgs[2], 3, sc.h_ints(jobs[2][0]), noise)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_IRQ_STATUS)
+    sc.read(m.REG_JOB_INFO)
+    sc.send_samp(cfgs[1], 3, jobs[2], 22)
+    sc.check()
+
+    # a refused commit at a job start leaves the armed set to the job after it
+    sc.commit(cfgs[3])
+    commit_at_start(sc, cfg_of(k=0), 4, sc.h_ints(jobs[3][0]), noise)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_COMMIT_ERR)
+    sc.send_samp(cfgs[3], 4, jobs[3], 22)
+    sc.check()
+    later = sc.job_channels(cfgs[2])
+    sc.send_chan(cfgs[2], 5, later, noise)
+    sc.send_samp(cfgs[3], 5, later, 22)
+    sc.check()
+
+
+# STAT_CLIP saturates at 2^24 - 1. At K=1 every LLR lacks a counter-hypothesis and counts as
+# clipped, so 4095 x 129 REs of 32 LLRs reach 16,904,160. Every group and RE repeats one channel
+# and one sample, and the search and LLR results of the model are reused between equal calls.
+def memoized(func):
+    results = {}
+
+    def call(*args, **kwargs):
+        key = repr((args, sorted(kwargs.items())))
+        if key not in results:
+            results[key] = func(*args, **kwargs)
+        return results[key]
+    return call
+
+
+def case_stat_clip_saturation(sc):
+    sc.start()
+    saved = {name: getattr(m, name) for name in ('qr_group', 'rotate', 'search', 'llr')}
+    for name, func in saved.items():
+        setattr(m, name, memoized(func))
+    try:
+        top = top_modulation(sc)
+        symbols = 129 if sc.run.block.build['qam256'] else 171
+        cfg = cfg_of(k=1, modulation=[top] * 4, group_size=12, subcarriers=4095, symbols=symbols,
+                     llr_scale=16, llr_clip=1)
+        sc.commit(cfg)
+        h = sc.h_ints(sc.channel(4, 8))
+        noise = noise_field(20)
+        groups = -(-cfg['subcarriers'] // cfg['group_size'])
+        for g in range(groups):
+            sc.chan_group(h, noise, 1, int(g == groups - 1))
+        y = [(1200 * (a + 1), -900 * (a + 1)) for a in range(8)]
+        total = cfg['subcarriers'] * cfg['symbols']
+        for r in range(total):
+            sc.run.do(('samp', y, 1, int(r == total - 1)))
+        sc.check()
+    finally:
+        for name, func in saved.items():
+            setattr(m, name, func)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 
@@ -990,6 +1409,10 @@ def write_case(name, folder, seed):
             stim.append('X')
         elif kind == 'cut':
             stim.append('Y %d %d %d %d' % event[1:5])
+        elif kind == 'pause':
+            stim.append('P %d 1' % event[1])
+        elif kind == 'meet':
+            stim.append('M %03x %08x %x %d' % (event[1], event[2], event[3], result))
     exp = []
     for beat in sc.run.block.out:
         data, user = m.pack_out(beat, build)

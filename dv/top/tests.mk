@@ -481,3 +481,226 @@ top_throughput_two_jobs.seed     := 168
 top_throughput_two_jobs.dut      := anp_top
 top_throughput_two_jobs.plusargs := +case=throughput_two_jobs +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
 top_throughput_two_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case throughput_two_jobs
+
+# specification gaps: framing in every build, corner K and modulation, slot comparison at
+# its bounds, bank capacity, job id wrap and ENABLE cleared in traffic, with m_out idle checks
+TESTS += top_frame_mix
+top_frame_mix.f           := dv/top/tb_top.f
+top_frame_mix.top         := tb_top
+top_frame_mix.seed        := 401
+top_frame_mix.dut         := anp_top
+top_frame_mix.plusargs    := +case=frame_mix +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_frame_mix.gen          = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix
+
+TESTS += top_frame_mix_hard
+top_frame_mix_hard.f      := dv/top/tb_top.f
+top_frame_mix_hard.top    := tb_top
+top_frame_mix_hard.seed   := 402
+top_frame_mix_hard.dut    := anp_top
+top_frame_mix_hard.params := SOFT_OUTPUT=0
+top_frame_mix_hard.plusargs := +case=frame_mix +gap_pct=30 +ready_pct=60 +idle_zero +samp_rate
+top_frame_mix_hard.gen     = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build SOFT_OUTPUT=0
+
+TESTS += top_frame_mix_llr_w4
+top_frame_mix_llr_w4.f    := dv/top/tb_top.f
+top_frame_mix_llr_w4.top  := tb_top
+top_frame_mix_llr_w4.seed := 403
+top_frame_mix_llr_w4.dut  := anp_top
+top_frame_mix_llr_w4.params := LLR_W=4
+top_frame_mix_llr_w4.plusargs := +case=frame_mix +gap_pct=10 +ready_pct=80 +idle_zero +samp_rate
+top_frame_mix_llr_w4.gen   = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build LLR_W=4
+
+TESTS += top_frame_mix_no_qam256
+top_frame_mix_no_qam256.f := dv/top/tb_top.f
+top_frame_mix_no_qam256.top := tb_top
+top_frame_mix_no_qam256.seed := 404
+top_frame_mix_no_qam256.dut := anp_top
+top_frame_mix_no_qam256.params := QAM256=0
+top_frame_mix_no_qam256.plusargs := +case=frame_mix +gap_pct=40 +ready_pct=50 +idle_zero +samp_rate
+top_frame_mix_no_qam256.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build QAM256=0
+
+TESTS += top_frame_mix_one_lane
+top_frame_mix_one_lane.f  := dv/top/tb_top.f
+top_frame_mix_one_lane.top := tb_top
+top_frame_mix_one_lane.seed := 405
+top_frame_mix_one_lane.dut := anp_top
+top_frame_mix_one_lane.params := NUM_LANES=1
+top_frame_mix_one_lane.plusargs := +case=frame_mix +gap_pct=0 +ready_pct=90 +idle_zero +samp_rate
+top_frame_mix_one_lane.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build NUM_LANES=1
+
+TESTS += top_mod_corners
+top_mod_corners.f         := dv/top/tb_top.f
+top_mod_corners.top       := tb_top
+top_mod_corners.seed      := 406
+top_mod_corners.dut       := anp_top
+top_mod_corners.plusargs  := +case=mod_corners +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_mod_corners.gen        = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners
+
+TESTS += top_mod_corners_one_lane
+top_mod_corners_one_lane.f := dv/top/tb_top.f
+top_mod_corners_one_lane.top := tb_top
+top_mod_corners_one_lane.seed := 407
+top_mod_corners_one_lane.dut := anp_top
+top_mod_corners_one_lane.params := NUM_LANES=1
+top_mod_corners_one_lane.plusargs := +case=mod_corners +gap_pct=10 +ready_pct=60 +idle_zero +samp_rate
+top_mod_corners_one_lane.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build NUM_LANES=1
+
+TESTS += top_mod_corners_hard
+top_mod_corners_hard.f    := dv/top/tb_top.f
+top_mod_corners_hard.top  := tb_top
+top_mod_corners_hard.seed := 408
+top_mod_corners_hard.dut  := anp_top
+top_mod_corners_hard.params := SOFT_OUTPUT=0
+top_mod_corners_hard.plusargs := +case=mod_corners +gap_pct=30 +ready_pct=80 +idle_zero +samp_rate
+top_mod_corners_hard.gen   = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build SOFT_OUTPUT=0
+
+TESTS += top_mod_corners_llr_w4
+top_mod_corners_llr_w4.f  := dv/top/tb_top.f
+top_mod_corners_llr_w4.top := tb_top
+top_mod_corners_llr_w4.seed := 409
+top_mod_corners_llr_w4.dut := anp_top
+top_mod_corners_llr_w4.params := LLR_W=4
+top_mod_corners_llr_w4.plusargs := +case=mod_corners +gap_pct=0 +ready_pct=50 +idle_zero +samp_rate
+top_mod_corners_llr_w4.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build LLR_W=4
+
+TESTS += top_mod_corners_small
+top_mod_corners_small.f   := dv/top/tb_top.f
+top_mod_corners_small.top := tb_top
+top_mod_corners_small.seed := 410
+top_mod_corners_small.dut := anp_top
+top_mod_corners_small.params := NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64
+top_mod_corners_small.plusargs := +case=mod_corners +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_mod_corners_small.gen  = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build NUM_LANES=1 --build KMAX=4 --build GROUPS_PER_BANK=64
+
+TESTS += top_build_limits
+top_build_limits.f        := dv/top/tb_top.f
+top_build_limits.top      := tb_top
+top_build_limits.seed     := 411
+top_build_limits.dut      := anp_top
+top_build_limits.plusargs := +case=build_limits +gap_pct=10 +ready_pct=90 +idle_zero +samp_rate
+top_build_limits.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case build_limits
+
+TESTS += top_build_limits_small
+top_build_limits_small.f  := dv/top/tb_top.f
+top_build_limits_small.top := tb_top
+top_build_limits_small.seed := 412
+top_build_limits_small.dut := anp_top
+top_build_limits_small.params := NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64
+top_build_limits_small.plusargs := +case=build_limits +gap_pct=30 +ready_pct=60 +idle_zero +samp_rate
+top_build_limits_small.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case build_limits --build NUM_LANES=1 --build KMAX=4 --build GROUPS_PER_BANK=64
+
+TESTS += top_bank_full_small
+top_bank_full_small.f     := dv/top/tb_top.f
+top_bank_full_small.top   := tb_top
+top_bank_full_small.seed  := 413
+top_bank_full_small.dut   := anp_top
+top_bank_full_small.params := NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64
+top_bank_full_small.plusargs := +case=bank_full +gap_pct=10 +ready_pct=80 +idle_zero +samp_rate
+top_bank_full_small.gen    = python3 dv/top/gen_case.py $(TEST_DIR) --case bank_full --build NUM_LANES=1 --build KMAX=4 --build GROUPS_PER_BANK=64
+
+TESTS += top_bank_full
+top_bank_full.f           := dv/top/tb_top.f
+top_bank_full.top         := tb_top
+top_bank_full.seed        := 414
+top_bank_full.dut         := anp_top
+top_bank_full.plusargs    := +case=bank_full +gap_pct=5 +ready_pct=90 +idle_zero +samp_rate +stall_cycles=100000
+top_bank_full.gen          = python3 dv/top/gen_case.py $(TEST_DIR) --case bank_full
+
+TESTS += top_slot_boundary
+top_slot_boundary.f       := dv/top/tb_top.f
+top_slot_boundary.top     := tb_top
+top_slot_boundary.seed    := 415
+top_slot_boundary.dut     := anp_top
+top_slot_boundary.plusargs := +case=slot_boundary +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_slot_boundary.gen      = python3 dv/top/gen_case.py $(TEST_DIR) --case slot_boundary
+
+TESTS += top_skip_no_done
+top_skip_no_done.f        := dv/top/tb_top.f
+top_skip_no_done.top      := tb_top
+top_skip_no_done.seed     := 416
+top_skip_no_done.dut      := anp_top
+top_skip_no_done.plusargs := +case=skip_no_done +gap_pct=30 +ready_pct=60 +idle_zero +samp_rate
+top_skip_no_done.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case skip_no_done
+
+TESTS += top_job_id_wrap
+top_job_id_wrap.f         := dv/top/tb_top.f
+top_job_id_wrap.top       := tb_top
+top_job_id_wrap.seed      := 417
+top_job_id_wrap.dut       := anp_top
+top_job_id_wrap.plusargs  := +case=job_id_wrap +gap_pct=10 +ready_pct=80 +idle_zero +samp_rate
+top_job_id_wrap.gen        = python3 dv/top/gen_case.py $(TEST_DIR) --case job_id_wrap
+
+TESTS += top_enable_pause
+top_enable_pause.f        := dv/top/tb_top.f
+top_enable_pause.top      := tb_top
+top_enable_pause.seed     := 418
+top_enable_pause.dut      := anp_top
+top_enable_pause.plusargs := +case=enable_pause +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_enable_pause.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case enable_pause
+
+TESTS += top_chan_fields
+top_chan_fields.f         := dv/top/tb_top.f
+top_chan_fields.top       := tb_top
+top_chan_fields.seed      := 419
+top_chan_fields.dut       := anp_top
+top_chan_fields.plusargs  := +case=chan_fields +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_chan_fields.gen        = python3 dv/top/gen_case.py $(TEST_DIR) --case chan_fields
+
+TESTS += top_partial_group
+top_partial_group.f       := dv/top/tb_top.f
+top_partial_group.top     := tb_top
+top_partial_group.seed    := 420
+top_partial_group.dut     := anp_top
+top_partial_group.plusargs := +case=partial_group +gap_pct=10 +ready_pct=80 +idle_zero +samp_rate
+top_partial_group.gen      = python3 dv/top/gen_case.py $(TEST_DIR) --case partial_group
+
+TESTS += top_mod_corners_llr_w5
+top_mod_corners_llr_w5.f  := dv/top/tb_top.f
+top_mod_corners_llr_w5.top := tb_top
+top_mod_corners_llr_w5.seed := 421
+top_mod_corners_llr_w5.dut := anp_top
+top_mod_corners_llr_w5.params := LLR_W=5
+top_mod_corners_llr_w5.plusargs := +case=mod_corners +gap_pct=20 +ready_pct=60 +idle_zero +samp_rate
+top_mod_corners_llr_w5.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build LLR_W=5
+
+TESTS += top_mod_corners_kmax2
+top_mod_corners_kmax2.f   := dv/top/tb_top.f
+top_mod_corners_kmax2.top := tb_top
+top_mod_corners_kmax2.seed := 422
+top_mod_corners_kmax2.dut := anp_top
+top_mod_corners_kmax2.params := KMAX=2
+top_mod_corners_kmax2.plusargs := +case=mod_corners +gap_pct=10 +ready_pct=80 +idle_zero +samp_rate
+top_mod_corners_kmax2.gen  = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build KMAX=2
+
+TESTS += top_stat_clip_saturation
+top_stat_clip_saturation.f := dv/top/tb_top.f
+top_stat_clip_saturation.top := tb_top
+top_stat_clip_saturation.seed := 423
+top_stat_clip_saturation.dut := anp_top
+top_stat_clip_saturation.plusargs := +case=stat_clip_saturation +gap_pct=5 +ready_pct=90 +idle_zero +samp_rate
+top_stat_clip_saturation.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case stat_clip_saturation
+
+TESTS += top_frame_chain
+top_frame_chain.f         := dv/top/tb_top.f
+top_frame_chain.top       := tb_top
+top_frame_chain.seed      := 424
+top_frame_chain.dut       := anp_top
+top_frame_chain.plusargs  := +case=frame_chain +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_frame_chain.gen        = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chain
+
+TESTS += top_frame_chain_one_lane
+top_frame_chain_one_lane.f := dv/top/tb_top.f
+top_frame_chain_one_lane.top := tb_top
+top_frame_chain_one_lane.seed := 425
+top_frame_chain_one_lane.dut := anp_top
+top_frame_chain_one_lane.params := NUM_LANES=1
+top_frame_chain_one_lane.plusargs := +case=frame_chain +gap_pct=0 +ready_pct=50 +idle_zero +samp_rate
+top_frame_chain_one_lane.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_chain --build NUM_LANES=1
+
+TESTS += top_commit_at_start
+top_commit_at_start.f     := dv/top/tb_top.f
+top_commit_at_start.top   := tb_top
+top_commit_at_start.seed  := 426
+top_commit_at_start.dut   := anp_top
+top_commit_at_start.plusargs := +case=commit_at_start +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_commit_at_start.gen    = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_at_start
