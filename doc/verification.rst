@@ -93,6 +93,101 @@ After the reset, ``irq`` must stay low until IRQ_ENABLE is written, and
 after every reset an APB access is started and a beat is offered on
 ``s_chan`` and on ``s_samp``, where the following events allow it.
 
+With ``+idle_zero`` the checker also requires ``m_out_tlast`` and
+``m_out_tuser`` to be zero in every cycle in which ``m_out_tvalid`` is low,
+from the first reset on. With ``+samp_rate`` the testbench fails when
+``s_samp`` takes beats in two consecutive cycles. Both are set in the cases
+below.
+
+Specification cases
+~~~~~~~~~~~~~~~~~~~
+
+These cases were written against the interface specification for the rules
+that the cases above did not reach. Each row names the wrong behaviour that
+fails the case. Each case passes on the current RTL, run one at a time with
+``make test-NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Case
+     - Builds
+     - Fails when
+   * - ``top_frame_mix``
+     - default, one lane, hard output, 4-bit LLRs, no 256-QAM
+     - A group cut to one beat, a job cut to its first RE whose later samples
+       must be dropped as older, a pad RE, a job ending by count, a skipped
+       bank, a one-RE job and a second pad RE give a beat, a tlast, a pad
+       flag, a zero field, a statistics entry or a status bit other than the
+       model's in that build
+   * - ``top_frame_chain``
+     - default, one lane
+     - A pad RE followed by a skip, a pad RE followed by a drop, a slot
+       change whose beat carries tlast, or a new job's first beat after a
+       drop past beat 31 of the last group is handled otherwise than the
+       Framing and slot numbers rules say
+   * - ``top_mod_corners``
+     - default, one lane, hard output, 4-bit and 5-bit LLRs, KMAX 2, the
+       reduced build of ``top_small``
+     - K at 1, 2, 3, 7, 8, 31, 32 and KMAX, QPSK beside 256-QAM (64-QAM
+       without 256-QAM) in one vector, and the narrow flag on both sides of
+       its threshold give other LLRs or hard bits than the model
+   * - ``top_build_limits``
+     - default, reduced build
+     - A commit of K at KMAX is refused or one above it is accepted, or in
+       the reduced build SUBCARRIERS one above GROUP_SIZE x GROUPS_PER_BANK
+       is accepted
+   * - ``top_bank_full``
+     - default, reduced build
+     - A job of exactly GROUPS_PER_BANK groups (1,024 groups of 4093
+       subcarriers in the default build), in each bank, loses or misplaces a
+       group or ends with a framing error
+   * - ``top_partial_group``
+     - default
+     - A last group narrower than GROUP_SIZE, 255 symbols or 4,095
+       subcarriers (342 groups) give another group index, RE count or tlast
+   * - ``top_chan_fields``
+     - default
+     - The noise or last-group field of any beat but a group's first, channel
+       entries of unused antennas or layers, or samples of unused antennas
+       change the result. Also runs full-scale channel entries and noise
+       0xFFFF and 1
+   * - ``top_slot_boundary``
+     - default
+     - A sample 127 slots behind the READY bank is not dropped, one 128 ahead
+       does not discard it, or the comparison fails across the wrap from 255
+       to 0
+   * - ``top_skip_no_done``
+     - default
+     - A discarded bank sets ``JOB_DONE``, pushes a statistics entry or
+       emits a beat, or ``irq`` does not follow ``JOB_SKIPPED`` alone
+   * - ``top_job_id_wrap``
+     - default
+     - Job ids do not wrap from 255 to 0 on ``m_out``, in JOB_INFO or in
+       STAT_JOB, or a STAT_POP write with no byte strobe does not pop
+   * - ``top_stat_clip_saturation``
+     - default
+     - STAT_CLIP of one job of 4095 x 129 REs at K=1, whose 16,904,160
+       clipped LLRs exceed 24 bits, does not read 0xFFFFFF
+   * - ``top_commit_at_start``
+     - default
+     - A commit that completes in the cycle in which ``s_chan`` takes a
+       job's first beat configures that job instead of the next one, with an
+       armed set, without one, and when the commit is refused
+   * - ``top_enable_pause``
+     - default
+     - After a write that clears ENABLE, inside a channel group, inside a
+       job and in a write that also commits, either port takes more than
+       one beat or a ``tready`` is high from the third edge after the
+       access, or a held beat is lost or the commit does not configure the
+       next job
+
+STAT_SAT cannot reach its limit, because a job holds at most 4095 x 255 REs,
+fewer than 2^24. The idle, rate, pause and same-cycle commit checks were each
+seen to fail against a deliberately wrong expectation in the testbench or the
+case writer.
+
 Resets in traffic
 ~~~~~~~~~~~~~~~~~
 
