@@ -1220,14 +1220,16 @@ def case_chan_fields(sc):
              (cfg_of(k=16, layers=3, antennas=5, modulation=[0, 1, 2, 0], group_size=3, subcarriers=6,
                      symbols=1, bit_order=1), 1, 30),
              (cfg_of(k=4, layers=1, antennas=1, modulation=[top_modulation(sc), 0, 0, 0], group_size=1,
-                     subcarriers=3, symbols=2), noise_field(24), 24))
+                     subcarriers=3, symbols=2), noise_field(24), 24),
+             (cfg_of(k=8, layers=2, antennas=6, modulation=[1, 0, 0, 0], group_size=4, subcarriers=4,
+                     symbols=2, llr_scale=0), noise_field(12), 12))
     for n, (cfg, noise, snr_db) in enumerate(plans):
         sc.commit(cfg)
         channels = sc.job_channels(cfg)
         for g, h in enumerate(channels):
             chan_group_fields(sc, sc.h_ints(h), noise, 20 + n, int(g == len(channels) - 1), cfg)
         samp_fields(sc, cfg, 20 + n, channels, snr_db)
-    # full-scale channel entries of both signs
+    # full-scale channel entries of both signs, and LLR_SCALE 0 above
     cfg = cfg_of(k=8, modulation=[0, 1, 2, 3], group_size=4, subcarriers=4, symbols=2)
     sc.commit(cfg)
     h = [[(32767 if (a + l) % 2 else -32768, -32768 if a % 3 else 32767) for l in range(4)]
