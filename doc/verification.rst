@@ -151,8 +151,8 @@ fails the case. Each case passes on the current RTL, run one at a time with
      - default
      - The noise or last-group field of any beat but a group's first, channel
        entries of unused antennas or layers, or samples of unused antennas
-       change the result. Also runs full-scale channel entries and noise
-       0xFFFF and 1
+       change the result. Also runs full-scale channel entries, noise
+       0xFFFF and 1, and LLR_SCALE 0
    * - ``top_slot_boundary``
      - default
      - A sample 127 slots behind the READY bank is not dropped, one 128 ahead
