@@ -156,7 +156,10 @@ def shuf(items, count, seed):
 
 
 def draw(args):
-    units = read_units()
+    units = [unit for unit in read_units() if not args.unit or unit[0] == args.unit]
+    if not units:
+        print(f"{args.unit}: no such unit in {UNITS.relative_to(ROOT)}", file=sys.stderr)
+        return 1
     rows = read_rows(TABLE)
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates(units)
@@ -251,6 +254,8 @@ def run_one(row, timeout):
 
 def run(args):
     rows = [row for row in read_rows(TABLE) if row["status"] in args.status]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
     killed = not_killed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, row, args.timeout) for row in rows]
@@ -349,8 +354,10 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--unit", help="draw only lines of this unit")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--status", nargs="+", default=["ci"])
+    run_parser.add_argument("--id", nargs="+", help="run only these rows")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     apply_parser = commands.add_parser("apply")
@@ -366,8 +373,7 @@ def main():
     if args.command == "apply":
         return apply_copy(args)
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args) or 0
     return run(args)
 
 
