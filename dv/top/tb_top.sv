@@ -105,7 +105,6 @@ module tb_top #(
   bit reg_check;
   semaphore apb_lock = new(1);
   longint unsigned chan_take_cycle;
-  longint unsigned apb_done_cycle;
   longint unsigned release_cycle;
   int unsigned release_limit = 8;
 
@@ -305,7 +304,6 @@ module tb_top #(
       end
 
       if (s_chan_tvalid && s_chan_tready) chan_taken_cycle = cycle;
-      if (psel && penable && pready) apb_done_cycle = cycle;
 
       // the s_samp stage takes at most one beat every 2 cycles
       if (rst_n && s_samp_tvalid && s_samp_tready) begin
