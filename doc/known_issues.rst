@@ -18,10 +18,8 @@ not yet run, with its reason.
      - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
    * - The QR unit, the matrix store and the top are laid out at a reduced size
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 672,160 cells because the QR unit does not shrink with the build. The default build as a whole has not been laid out
-   * - The ``chan_ingest`` layout predates the framing marks
-     - The layout of ``anp_chan_ingest`` in the README and its equivalence proof were made on the ingest that still framed jobs itself. ``make pnr-chan_ingest`` and ``make equiv-chan_ingest`` have not been run on the current ingest, which only its synthesis has timed
    * - The routed netlist of the top level has not been proved equal to the RTL
-     - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
+     - ``make equiv`` fails for ``top_small``, which has no layout. The other 16 layouts are proved
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. The check has not been run with the reset given
    * - The gate-level test runs a reduced build, one case and no delays
