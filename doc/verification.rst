@@ -26,7 +26,7 @@ order and ends with the test count.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which takes about an hour and a half and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``

@@ -26,6 +26,13 @@ RUN_TIMEOUT = 900
 # than the runs, but the saturation test streams 16.7 million beats and is built optimized
 FAST_COMPILE = ['-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
 LONG_TESTS = {'back_out_pack_saturate'}
+# tests that the simulator runs but the coverage run leaves out, with the reason
+SKIPPED = {
+    'top_stat_clip_saturation':
+        'its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage '
+        'build of the top. The statistics saturation it reaches is counted by '
+        'back_out_pack_saturate',
+}
 VERILATOR_FLAGS = ['--binary', '--timing', '--assert', '--coverage-line', '--coverage-user',
                    '-Wno-fatal', '-Wno-lint', '-Wno-style']
 
@@ -413,6 +420,8 @@ def main():
     tests = read_tests(args.tests)
     if args.only:
         tests = [test for test in tests if test.name in args.only]
+    skipped = [test for test in tests if test.name in SKIPPED]
+    tests = [test for test in tests if test.name not in SKIPPED]
     if not tests:
         problems.append('no tests declared')
     configs = group_configs(tests)
@@ -439,6 +448,11 @@ def main():
     say(f'{len(configs)} builds, {len(tests)} tests, {elapsed / 60:.1f} minutes')
     for test in failed:
         say(f'FAIL {test.name}: {test.verdict}')
+    if skipped:
+        say('')
+        say('Tests not run in the coverage build:')
+        for test in skipped:
+            say(f'  {test.name}: {SKIPPED[test.name]}')
     if left_out:
         say('')
         say('Unit tests left out of the merge (they do not pass in Verilator):')
