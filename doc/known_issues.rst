@@ -28,8 +28,6 @@ not yet run, with its reason.
      - ``make synth`` reports the default build missing the clock by 24 ps (1.0%), within the 3% by which a layout departs from the estimate. The latest path lies in the level element of search level 6, from register ``mul_w`` to register ``grid_above``. The run names a higher effort or a build for speed as the usual remedy, which has not been tried
    * - Synthesis of the one-lane and 4-bit LLR builds has not been run to the end
      - Each full run needs about 11 GB of memory, and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time and these two did not finish in time. The back-end units have been synthesized on their own at LLR_W=4
-   * - The time of ``.ci/run`` on two cores has not been measured
-     - A run restricted to two cores was started on the shared build machine while layouts ran beside it and was stopped before it finished, so it gave no figure. On eight loaded cores the coverage step alone took over 25 minutes, most of it in Verilator builds of one testbench per parameter set (about 5 minutes each for the five builds of the register file testbench), so a two-core run can exceed the 60 minutes that leave room for the 120-minute limit
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
      - ``formal_sim_reorder``, ``formal_sim_reorder_small`` and ``formal_sim_config`` pass in the simulator (``make test``), but Verilator refuses two constructs of their checkers (a property local variable across a variable delay, and ``$past`` with a clock argument), so the coverage run lists them as not built and leaves them out. The units they exercise are counted through their own unit tests and the top-level cases
    * - The fill-side configuration proof names internal registers of the ingest

@@ -11,7 +11,16 @@ Checks in the per-landing run
 -----------------------------
 
 ``.ci/run`` runs ``make lint elab formal coverage mutants test`` in that
-order and ends with the test count.
+order and ends with the test count. Lint and elaboration run one make target
+per build, and the coverage and mutant runs size their worker pools by the
+cores the run may use.
+
+Restricted to two cores (``taskset -c 0,1``) on a clean clone with ``HOME``
+unset, ``.ci/run`` took 53 minutes with 137 tests, on a machine whose other
+six cores ran simulations and layouts. Lint and elaboration took 2 minutes,
+the proofs 11, coverage 35, the mutants 1 and the simulator tests 4. Coverage
+takes most of the time in its Verilator builds, one for each testbench and
+parameter set, which used 57 of the 70 processor minutes of that step.
 
 .. list-table::
    :header-rows: 1
