@@ -13,6 +13,8 @@ wall=${EQUIV_WALL_S:-3600}
 threads=${EQUIV_THREADS:-2}
 rss_gb=${EQUIV_RSS_GB:-8}
 clocks=${EQUIV_CLOCKS:-clk}
+reset=${EQUIV_RESET:-}
+reset_cycles=${EQUIV_RESET_CYCLES:-2}
 read -r -a libs <<< "${EQUIV_LIBS:?}"
 read -r -a params <<< "${EQUIV_PARAMS:-}"
 
@@ -82,6 +84,19 @@ quote_list() {
 }
 
 read -r -a clock_list <<< "$clocks"
+
+# a named reset, as NAME=VALUE words, becomes a map held for reset_cycles ticks
+reset_lines=""
+if [ -n "$reset" ]; then
+  read -r -a reset_list <<< "$reset"
+  reset_map=""
+  for item in "${reset_list[@]}"; do
+    [[ $item =~ ^([A-Za-z_][A-Za-z0-9_]*)=([01])$ ]] || finish 1 "reset $item is not NAME=0 or NAME=1"
+    reset_map+="${reset_map:+, }${BASH_REMATCH[1]}: ${BASH_REMATCH[2]}"
+  done
+  reset_lines="reset: {$reset_map}
+reset_cycles: $reset_cycles"
+fi
 cat > "$dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -101,6 +116,9 @@ threads: $threads
 report_json: report.json
 log_file: eqcheck.log
 EOF
+if [ -n "$reset_lines" ]; then
+  echo "$reset_lines" >> "$dir/job.yaml"
+fi
 
 # the outer limit only catches a run that ignores its own budget
 (cd "$dir" && timeout $((wall + 300)) eqcheck --config job.yaml > run.log 2>&1)
@@ -109,6 +127,9 @@ status=$?
 cells=$(grep -cE '^[[:space:]]*([A-Za-z0-9_]+_ASAP7_75t_[A-Z]+|fake(ram|regfile)[0-9a-z_]+)[[:space:]]' "$dir/in/netlist.v")
 macros=$(grep -cE '^[[:space:]]*fake(ram|regfile)[0-9a-z_]+[[:space:]]' "$dir/in/netlist.v")
 note="$cells instances, $macros macros, $physical physical-only dropped, golden_x $golden_x"
+if [ -n "$reset" ]; then
+  note+=", reset $reset for $reset_cycles cycles"
+fi
 case $status in
   0) finish 0 "equivalent, $note" ;;
   1) finish 1 "not equivalent, $note" ;;

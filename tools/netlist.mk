@@ -6,6 +6,11 @@ EQUIV_WALL_S ?= 3600
 EQUIV_THREADS ?= 2
 EQUIV_RSS_GB ?= 8
 EQUIV_CLOCKS ?= clk
+# checks of these tops start from a reset, so that registers re-encoded by
+# synthesis need not match the RTL in states that no reset reaches
+EQUIV_RESET_TOPS ?= anp_top
+EQUIV_RESET ?= rst_n=0
+EQUIV_RESET_CYCLES ?= 2
 EQUIV_LIBS := $(ASAP7_LIBS) $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 
 equiv_layouts := $(if $(wildcard $(EQUIV_LAYOUTS_FILE)), \
@@ -16,7 +21,9 @@ equiv_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(
 equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST='$(4)' \
   EQUIV_STAGES='$(5)' EQUIV_DIR='$(6)' EQUIV_DESIGN_LIST='$(DESIGN_LIST)' \
   EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
-  EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
+  EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' \
+  EQUIV_RESET='$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' \
+  EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' tools/equiv.sh
 
 # routed netlist against the RTL, and the layout's synthesized netlist on its own
 define equiv_rules
