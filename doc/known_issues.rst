@@ -19,9 +19,9 @@ not yet run, with its reason.
    * - The QR unit, the matrix store and the top are laid out at a reduced size
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the top level has not been proved equal to the RTL
-     - ``make equiv`` fails for ``top_small``, which has no layout. The other 15 layouts are proved
+     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 15 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
    * - The netlist of the gate-level test is not proved equal to the RTL
-     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. The check has not been run with the reset given
+     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - Synthesis misses 2.5 ns by 24 ps in its layout estimate

@@ -232,7 +232,10 @@ Two release steps check netlists. They are not part of the per-landing run.
 ``make equiv-NAME`` does so for one layout. The reference is built from the
 RTL with the layout's parameters. RAM macros are compared at their pins.
 Registers need not match one to one, but every start state of the netlist
-must behave as some start state of the RTL. The flow writes the
+must behave as some start state of the RTL. Checks of ``anp_top`` hold
+``rst_n`` low for the first two clock cycles, the two stages of the reset
+synchronizer, and compare the designs from there on, so a start state that
+no reset reaches is not compared. The unit checks name no reset. The flow writes the
 routed netlist without fill, tap and decap cells, and the check also leaves
 them out where a netlist holds them. Any other cell that the checker cannot
 read fails the check. Only a proof passes. A difference, no answer within
@@ -271,7 +274,9 @@ them known before the first output beat, because the output data register of
 answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB, so
 the netlist of the gate-level test is not proved equal to the RTL. The second
 run found no relation between the registers and asks for the reset to be
-named. Most of its units are proved in the layouts above.
+named. The check of the routed ``top_small`` netlist, with the reset named,
+also gave no answer (2,683 s, 10.2 GB peak), so no netlist of the top is
+proved. Most of its units are proved in the layouts above.
 
 The default build was not simulated at gate level. Its netlist has about
 1.8 million cells, and a synthesis of it was stopped when the build machine
