@@ -24,10 +24,8 @@ not yet run, with its reason.
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
-   * - Synthesis misses 2.5 ns by 24 ps in its layout estimate
-     - ``make synth`` reports the default build missing the clock by 24 ps (1.0%), within the 3% by which a layout departs from the estimate. The latest path lies in the level element of search level 6, from register ``mul_w`` to register ``grid_above``. The run names a higher effort or a build for speed as the usual remedy, which has not been tried
    * - Synthesis of the one-lane and 4-bit LLR builds has not been run to the end
-     - Each full run needs about 11 GB of memory, and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time and these two did not finish in time. The back-end units have been synthesized on their own at LLR_W=4
+     - Each full run needs about 12.5 GB of memory (the peak of the default build in ``make synth``), and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time and these two did not finish in time. The back-end units have been synthesized on their own at LLR_W=4
    * - The time of ``.ci/run`` on two cores has not been measured
      - A run restricted to two cores was started on the shared build machine while layouts ran beside it and was stopped before it finished, so it gave no figure. On eight loaded cores the coverage step alone took over 25 minutes, most of it in Verilator builds of one testbench per parameter set (about 5 minutes each for the five builds of the register file testbench), so a two-core run can exceed the 60 minutes that leave room for the 120-minute limit
    * - The fill-side configuration proof names internal registers of the ingest
@@ -48,8 +46,8 @@ not yet run, with its reason.
      - The first access after every reset is started in the first cycle after it, so the access and the reset do not overlap. An access cut by reset is covered by the unit test of the register file only
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
-     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
+   * - The hard-output and no-256-QAM synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
+     - ``make synth`` of the default build was run again on the current RTL (1,812,016 cells, 537,486 um2, the clock met with 69 ps to spare by the layout estimate), but ``SYNTH_BUILD=SOFT_OUTPUT=0`` and ``SYNTH_BUILD=QAM256=0`` have not. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit misses 2.5 ns by 3 ps (5 ps to spare before) on the path from the store read data to the rotation multipliers, which these logic changes do not touch and which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 179 ps to spare on the path from ``s_chan_tuser`` to the closed-slot register. Its job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run, whose latest path lies elsewhere
    * - The equivalence check takes an X of the RTL of the LLR generator and the matrix store as don't care
      - The equivalence checker's reference of ``anp_llr_gen`` holds an X from an index and that of ``anp_matrix_store`` an X constant, so ``make equiv-llr_gen`` and ``make equiv-matrix_store`` prove the routed netlists equal for every value such an X may take. Simulation and netlist can differ where the RTL gives X there. The ranges of these indices have not been made structural as they were in the QR unit and the rotation unit
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
