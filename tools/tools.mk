@@ -65,6 +65,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # one build a run, named by its parameter overrides (default, NUM_LANES=1, ...)
 SYNTH_BUILD ?= default
 SYNTH_THREADS ?= $(NPROC)
+SYNTH_EFFORT ?= medium
 synth_space := $(subst ,, )
 SYNTH_NAME := $(if $(filter anp_top,$(TOP)),,$(TOP)-)$(subst =,_,$(subst $(synth_space),-,$(strip $(SYNTH_BUILD))))
 SYNTH_PARAMS := $(if $(filter default,$(SYNTH_BUILD)),,$(addprefix -G ,$(SYNTH_BUILD)))
@@ -79,7 +80,8 @@ synth: $(DESIGN_LIST)
 	  $(foreach lib,$(ASAP7_LIBS),--lib $(lib)) \
 	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
 	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
-	  --sdc syn/anp.sdc --same-polarity --threads $(SYNTH_THREADS) -D ANP_SYNTH_MACROS \
+	  --sdc syn/anp.sdc --same-polarity --threads $(SYNTH_THREADS) --effort $(SYNTH_EFFORT) \
+  -D ANP_SYNTH_MACROS \
 	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/cells.txt \
 	  -o $(SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; exit 1; }
