@@ -21,9 +21,7 @@ not yet run, with its reason.
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
    * - The gate-level test runs a reduced build, one case and no delays
-     - The default build was not simulated at gate level, because its synthesis did not fit in the memory of the build machine beside the other runs. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
-   * - Synthesis of the one-lane and 4-bit LLR builds has not been run to the end
-     - Each full run needs about 12.5 GB of memory (the peak of the default build in ``make synth``), and runs on the shared build machine were stopped by the kernel when memory ran out, so they are run one at a time and these two did not finish in time. The back-end units have been synthesized on their own at LLR_W=4
+     - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
      - ``formal_sim_reorder``, ``formal_sim_reorder_small`` and ``formal_sim_config`` pass in the simulator (``make test``), but Verilator refuses two constructs of their checkers (a property local variable across a variable delay, and ``$past`` with a clock argument), so the coverage run lists them as not built and leaves them out. The units they exercise are counted through their own unit tests and the top-level cases
    * - The fill-side configuration proof names internal registers of the ingest
@@ -44,7 +42,7 @@ not yet run, with its reason.
      - ``top_apb_reset_access`` asserts ``rst_n`` in the setup and access phases of accesses after the traffic has drained, because the model restarts only from a drained block. No case cuts an access with jobs in flight
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The full-size synthesis figures predate the input stages, the split QR row RAMs and the narrower search lanes without 256-QAM
-     - The full ``make synth`` has not been run since. ``make synth TOP=anp_qr`` and ``make synth TOP=anp_rotate`` were run on the changed units and report no read past the end of an array. The QR unit meets 2.5 ns with 2 ps to spare (3 ps before) and grows by 576 registers, the second read register of each split RAM. The rotation unit meets 2.5 ns with 1 ps to spare on the path from the store read data to the rotation multipliers, which a unit run times from an input port with the full 750 ps input delay of the constraints. ``make synth TOP=anp_chan_ingest_frame`` meets 2.5 ns with 185 ps to spare on the path from the slot number in ``s_chan_tuser`` to the framing marks, which a unit run times with the full input and output delays of the constraints, and ``make synth TOP=anp_chan_ingest`` meets it with 373 ps to spare. The framing unit's job start also loads the register file's arm, active set and job id from the port, and that path is timed only by the full run
+   * - The hard-output and 4-bit LLR builds miss 2.5 ns in synthesis
+     - ``make synth SYNTH_BUILD=SOFT_OUTPUT=0`` misses the clock by 21 ps and ``make synth SYNTH_BUILD=LLR_W=4`` by 97 ps by the layout estimate, at medium effort on the current RTL. Both latest paths run in a level element of the search, from the product register ``mul_w``, which drives 31 threshold compares a side, to ``grid_above``. The logic is the same in every build, the default build meets the clock with 39 ps to spare, and the element laid out alone meets it with over 200 ps, so the misses come from how the whole design is synthesized. A second run at high effort was stopped because it needed over 19 GB of the shared machine's 23 GB while the CI run was going. Copying ``mul_w`` to share out the compares and registering the negated thresholds beside ``mul_rho_odd`` are the next steps. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_rotate``, ``TOP=anp_chan_ingest_frame`` and ``TOP=anp_chan_ingest`` meet 2.5 ns with 2, 1, 185 and 373 ps to spare
    * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
-     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet, and the full design without 256-QAM has not been synthesized
+     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet. The full design without 256-QAM meets the clock with 4 ps to spare (``make synth SYNTH_BUILD=QAM256=0``)
