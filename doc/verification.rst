@@ -16,11 +16,12 @@ per build, and the coverage and mutant runs size their worker pools by the
 cores the run may use.
 
 Restricted to two cores (``taskset -c 0,1``) on a clean clone with ``HOME``
-unset, ``.ci/run`` took 53 minutes with 137 tests, on a machine whose other
-six cores ran simulations and layouts. Lint and elaboration took 2 minutes,
-the proofs 11, coverage 35, the mutants 1 and the simulator tests 4. Coverage
-takes most of the time in its Verilator builds, one for each testbench and
-parameter set, which used 57 of the 70 processor minutes of that step.
+unset, ``.ci/run`` passed in 56 minutes with 171 tests, on a machine whose
+other six cores ran synthesis. Lint and elaboration took 1.5 minutes, the
+proofs 9, coverage 38, the mutants 1 and the simulator tests 7. Coverage
+takes most of the time in its 68 Verilator builds, one for each testbench and
+parameter set, which used 55 of the 75 processor minutes of that step. An
+earlier run of the same kind with 137 tests took 53 minutes.
 
 .. list-table::
    :header-rows: 1
