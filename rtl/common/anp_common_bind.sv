@@ -59,10 +59,11 @@ bind anp_skid anp_skid_chk #(
     .out_data (out_data)
 );
 
-// the checker sees the bits that upstream holds
+// upstream holds only the low bits of an offer, the stage holds all of its output
 bind anp_input_stage anp_input_stage_chk #(
-    .WIDTH(HELD_W),
-    .DEPTH(DEPTH)
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .HELD_W(HELD_W)
 ) u_input_stage_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -72,7 +73,7 @@ bind anp_input_stage anp_input_stage_chk #(
     .in_data   (in_data[HELD_W-1:0]),
     .out_valid (out_valid),
     .out_ready (out_ready),
-    .out_data  (out_data[HELD_W-1:0]),
+    .out_data  (out_data),
     .count     (count),
     .count_next(count_next)
 );

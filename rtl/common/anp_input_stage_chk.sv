@@ -1,6 +1,7 @@
 module anp_input_stage_chk #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 2,
+    parameter  int HELD_W  = WIDTH,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -8,7 +9,7 @@ module anp_input_stage_chk #(
     input logic               enable,
     input logic               in_valid,
     input logic               in_ready,
-    input logic [  WIDTH-1:0] in_data,
+    input logic [ HELD_W-1:0] in_data,
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
