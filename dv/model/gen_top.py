@@ -1700,17 +1700,14 @@ def case_frame_chain(sc):
 
 
 # A commit that completes in the cycle in which s_chan takes a job's first beat arms the job
-# after it, and that job takes the pending set as it was before the commit. The model takes the
-# beat first, and the stimulus lists the write ahead of the beat so that the testbench can start
-# both together.
+# after it, and that job takes the pending set as it was before the commit, so the model takes
+# the beat first.
 def commit_at_start(sc, cfg, slot, h, noise):
     sc.set_cfg(cfg)
     sc.run.do(('drain',))
-    first = len(sc.run.log)
     re, im = h[0][0]
-    sc.run.do(('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, noise | 1 << 16 | slot << 17, 0))
-    result = sc.run.do(('write', m.REG_CTRL, 3, 0xF))
-    sc.run.log[first:first + 2] = [(('meet', m.REG_CTRL, 3, 0xF), result), sc.run.log[first]]
+    beat = ('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, noise | 1 << 16 | slot << 17, 0)
+    sc.aligned(('write', m.REG_CTRL, 3, 0xF), beat, access_first=False)
     chan_tail(sc, h, noise, slot, 1, 1)
     sc.run.do(('drain',))
 
@@ -1845,12 +1842,10 @@ def write_case(name, folder, seed):
                 stim.append('%s 0 %03x 00000000 0 0' % (head, access[1]))
             else:
                 stim.append('%s 0 %03x %08x 0 %d' % (head, access[1], result[0], result[1]))
-        if index in sc.notes:
-            stim.append(sc.notes[index])
         elif kind == 'pause':
             stim.append('E %d 1' % event[1])
-        elif kind == 'meet':
-            stim.append('M %03x %08x %x %d' % (event[1], event[2], event[3], result))
+        if index in sc.notes:
+            stim.append(sc.notes[index])
     exp = []
     for beat in sc.run.block.out:
         data, user = m.pack_out(beat, build)

@@ -104,7 +104,6 @@ module tb_top #(
   bit bg_pop;
   bit reg_check;
   semaphore apb_lock = new(1);
-  longint unsigned chan_take_cycle;
   longint unsigned release_cycle;
   int unsigned release_limit = 8;
 
@@ -287,7 +286,7 @@ module tb_top #(
         if (psel && penable && pready && pwrite && paddr == 12'h014) irq_quiet = 1'b0;
         if (s_samp_tvalid && s_samp_tready) out_quiet = 1'b0;
         if (s_chan_tvalid && s_chan_tready && s_chan_tlast) chan_group_end_cycle = cycle;
-        if (s_chan_tvalid && s_chan_tready) chan_take_cycle = cycle;
+        if (s_chan_tvalid && s_chan_tready) chan_taken_cycle = cycle;
         if (psel && penable && pready) apb_done_cycle = cycle;
       end
       if (rst_n && released_cycles == 1) release_cycle = cycle;
@@ -302,8 +301,6 @@ module tb_top #(
                early_samp_line);
         errors++;
       end
-
-      if (s_chan_tvalid && s_chan_tready) chan_taken_cycle = cycle;
 
       // the s_samp stage takes at most one beat every 2 cycles
       if (rst_n && s_samp_tvalid && s_samp_tready) begin
@@ -411,8 +408,6 @@ module tb_top #(
         "S": count = $sscanf(line, "S %h %h %d", item.data, item.user, item.last) - 3;
         "W":
         count = $sscanf(line, "W %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
-        "M":
-        count = $sscanf(line, "M %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
         "R": count = $sscanf(line, "R %h %h %d", item.addr, item.word, item.result) - 3;
         "Q": count = $sscanf(line, "Q %d", item.result) - 1;
         "D": count = $sscanf(line, "D %d %d", item.result, item.timeout) - 2;
@@ -701,11 +696,11 @@ module tb_top #(
     if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
     u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
     apb_lock.put(1);
-    if (u_chan.accepted != chan_count + 1 || chan_take_cycle != apb_done_cycle) begin
+    if (u_chan.accepted != chan_count + 1 || chan_taken_cycle != apb_done_cycle) begin
       $error("line %0d: the access completed in cycle %0d, the job's first s_chan beat %s",
              item.line, apb_done_cycle,
              u_chan.accepted != chan_count + 1 ? "was not taken" : $sformatf
-             ("was taken in cycle %0d", chan_take_cycle));
+             ("was taken in cycle %0d", chan_taken_cycle));
       errors++;
     end
     $display("line %0d: %s 0x%03h completed in cycle %0d, with the s_chan beat of line %0d",
@@ -791,30 +786,7 @@ module tb_top #(
     end
   endtask
 
-  // the write completes in the cycle in which s_chan takes the beat listed after it, which the
-  // block must take as the first beat of a job while s_chan_tready is high
-  task automatic write_at_beat(input event_t item, input event_t beat);
-    int unsigned chan_before = u_chan.accepted;
-    logic [APB_DATA_W-1:0] rdata;
-    logic slverr;
-    if (beat.kind != "C") $fatal(1, "line %0d: no s_chan beat follows", item.line);
-    u_chan.push(beat.data[CHAN_DATA_W-1:0], beat.user, beat.last, 1'b1);
-    u_apb.access(1'b1, item.addr, item.word, item.strb, rdata, slverr);
-    if (slverr !== item.result[0]) begin
-      $error("line %0d: write 0x%03h: expected pslverr %0d, got %b", item.line, item.addr,
-             item.result, slverr);
-      errors++;
-    end
-    if (u_chan.accepted != chan_before + 1 || chan_taken_cycle != apb_done_cycle) begin
-      $error(
-          "line %0d: the write completed in cycle %0d and s_chan took %0d beats, the last in cycle %0d",
-          item.line, apb_done_cycle, u_chan.accepted - chan_before, chan_taken_cycle);
-      errors++;
-    end
-  endtask
-
   task automatic run_events();
-    int meet_index = -1;
     int chan_count = 0;
     int samp_count = 0;
     int chan_base = 0;
@@ -831,7 +803,6 @@ module tb_top #(
       case (item.kind)
         "C": begin
           if (n == early_index) early_guard = 1'b0;
-          else if (n == meet_index) meet_index = -1;
           else u_chan.push(item.data[CHAN_DATA_W-1:0], item.user, item.last);
           chan_count++;
         end
@@ -885,11 +856,6 @@ module tb_top #(
               end
             end
             "D": drain(item);
-            "M": begin
-              if (n + 1 >= events.size()) $fatal(1, "line %0d: no s_chan beat follows", item.line);
-              write_at_beat(item, events[n+1]);
-              meet_index = n + 1;
-            end
             "X": begin
               apb_lock.get(1);
               pulse_reset();
