@@ -183,7 +183,7 @@ Build parameters
      - LLR width on ``m_out``
    * - ``GROUPS_PER_BANK``
      - 1024
-     - a power of two
+     - a power of two up to 65536
      - Groups a job can hold. Reduced only for layout at reduced size
 
 Stream formats
@@ -498,6 +498,11 @@ A bank counts the groups written to it. A job is detected only after all its
 groups are in the bank, so jobs with fewer than 8 REs a group are limited by
 the QR unit's rate of one group every 32 cycles.
 
+When the first beats of the next job wait in the full ``s_chan`` stage for a
+bank, the bank stays FREE for exactly one cycle. In that cycle STATUS shows it
+FREE and the first beat leaves the stage. STATUS shows FILL from the next
+cycle, in which ``s_chan_tready`` rises.
+
 Framing and slot numbers
 ------------------------
 
@@ -592,7 +597,7 @@ Requests that meet
    * - IRQ_STATUS bit set by hardware and cleared by a write of one
      - The bit stays set
    * - Statistics push and pop
-     - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted
+     - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted and does not set ``STATS_OVF``. At an empty FIFO the pop does nothing and the new entry becomes the head
    * - A new job's first beat leaving the ``s_chan`` stage and the rotation unit freeing its bank
      - The ingest sees the bank FREE one cycle after the rotation unit frees it
    * - QR write and rotation read of the store

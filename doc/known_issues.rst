@@ -12,6 +12,8 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
+   * - The build with 65,536 groups a bank is not synthesized
+     - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator, but its matrix store is 64 times that of the default build, whose own store already misses timing (see below), so no synthesis or layout was tried
    * - The matrix store misses timing at the default build
      - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
    * - The QR unit, the matrix store and the top are laid out at a reduced size
@@ -38,8 +40,8 @@ not yet run, with its reason.
      - The model cannot say which beats in flight leave before a reset, so the ``top_reset_*`` cases check the beats that leave before it against the model's stream for that traffic and do not require the rest. The statistics of the cut jobs are never read. Every job started after the reset is checked bit for bit
    * - The state inside the block at a top-level reset is inferred from the ports
      - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. The testbench does not look inside the block, so a change of latency or buffering could move those states without a failure
-   * - An APB transfer cut by a top-level reset is tested with the block idle only
-     - ``top_apb_reset_access`` asserts ``rst_n`` in the setup and access phases of accesses after the traffic has drained, because the model restarts only from a drained block. No case cuts an access with jobs in flight
+   * - An APB transfer cut by a top-level reset in traffic is tested in one state of the block
+     - ``top_reset_access_traffic`` cuts accesses in both phases while both lanes hold vectors behind a held ``m_out``. No case cuts an access while a channel group is in the QR unit or a beat waits in an input stage, and the output of the jobs it cuts is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The hard-output and 4-bit LLR builds miss 2.5 ns in synthesis

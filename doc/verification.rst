@@ -30,9 +30,9 @@ earlier run of the same kind with 137 tests took 53 minutes.
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM and 4-bit LLRs. The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs and 65,536 groups a bank. The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``elab``
-     - The synthesis front end reads each of the five builds and refuses latches, combinational loops, undriven and multiply driven nets
+     - The synthesis front end reads each of the six builds and refuses latches, combinational loops, undriven and multiply driven nets
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
@@ -144,10 +144,33 @@ fails the case. Each case passes on the current RTL, run one at a time with
        without 256-QAM) in one vector, and the narrow flag on both sides of
        its threshold give other LLRs or hard bits than the model
    * - ``top_build_limits``
-     - default, reduced build
-     - A commit of K at KMAX is refused or one above it is accepted, or in
+     - default, reduced build, 65,536 groups a bank
+       (``top_build_limits_groups_max``)
+     - A commit of K at KMAX is refused or one above it is accepted, in
        the reduced build SUBCARRIERS one above GROUP_SIZE x GROUPS_PER_BANK
-       is accepted
+       is accepted, or BUILD reads other than the build, which at 65,536
+       groups is 0 in bits 31 to 16
+   * - ``top_stat_push_pop``
+     - default
+     - A STAT_POP write or a STAT_JOB read that completes at the edge that
+       enters a job's statistics entry, at an empty FIFO, with three and
+       with four entries, and with eight, gives other entries, STATS_VALID,
+       ``STATS_OVF`` or ``irq`` than the model, which takes the access
+       before the entry. A full FIFO with a pop must take the entry without
+       ``STATS_OVF``, and one with a read must drop it and set ``STATS_OVF``
+   * - ``top_bank_release``
+     - default
+     - For ten jobs whose first two beats wait in the ``s_chan`` stage for
+       the bank of the job two ahead, a STATUS read shows that bank FREE in
+       a cycle other than the one before ``s_chan_tready`` rises, or other
+       than FILL from the rise on
+   * - ``top_enable_edges``
+     - default
+     - A write that sets ENABLE with both stages empty, one that clears it
+       with both ports idle and one that sets it with a beat held in each
+       stage, each with a beat offered on both ports from the cycle after
+       the access, give a ``tready`` or a transfer other than the Input
+       stages section fixes in any of 20 cycles around the access
    * - ``top_bank_full``
      - default, reduced build
      - A job of exactly GROUPS_PER_BANK groups (1,024 groups of 4093
@@ -193,10 +216,25 @@ fails the case. Each case passes on the current RTL, run one at a time with
        access, or a held beat is lost or the commit does not configure the
        next job
 
+Four kinds of line in the event list serve these cases. ``L`` is an access
+that completes in the cycle after ``m_out`` takes a given beat. The testbench
+holds ``m_out_tready`` low while that beat waits, raises it for one cycle and
+starts the access in the same cycle, and fails the test if the two are not
+one cycle apart. ``F`` reads STATUS back to back while the first beats of a
+job wait for a bank, and checks every read against the cycle in which
+``s_chan_tready`` rises. Reads come every second cycle, so a read meets the
+FREE cycle in some jobs and falls on both sides of it in the others. The
+case alternates the start of the reads and fails unless both kinds occur,
+because one kind alone would pass a ``tready`` one cycle early or late. ``G``
+writes CTRL and offers the next beats of both streams from the cycle after
+the access, and ``U`` cuts an access with a reset in traffic (see Resets in
+traffic).
+
 STAT_SAT cannot reach its limit, because a job holds at most 4095 x 255 REs,
-fewer than 2^24. The idle, rate, pause and same-cycle commit checks were each
-seen to fail against a deliberately wrong expectation in the testbench or the
-case writer.
+fewer than 2^24. The idle, rate, pause and same-cycle commit checks, and those
+of the four cases above that use the new lines and of
+``top_build_limits_groups_max``, were each seen to fail against a deliberately
+wrong expectation in the testbench, the case writer or the model.
 
 Resets in traffic
 ~~~~~~~~~~~~~~~~~
@@ -230,6 +268,16 @@ state is not met when ``rst_n`` falls.
        job was open, before any sample, so both wait in the input stage for
        their bank. Then, in a second phase, ``s_samp`` held as in
        ``top_reset_samp``, so a sample waits in its input stage
+   * - ``top_reset_access_traffic``
+     - Four times a 240-RE job at K=32 with ``m_out`` held as in
+       ``top_reset_samp``, so both lanes hold vectors, and the next job's
+       channel. ``rst_n`` falls in the setup phase of a CFG1 write that is
+       held, in the access phase of a commit that is dropped, in the access
+       phase of a JOB_INFO read that is held and in the setup phase of a
+       pop that is dropped. A held access must complete once after the
+       reset with the value of the reset state, a dropped one must change
+       nothing, and the access after it starts in the first cycle after the
+       reset
 
 Before the reset, ``m_out`` beats must follow the model's stream for that
 traffic. At the reset, the testbench drops the stimulus beats not yet taken

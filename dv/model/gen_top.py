@@ -699,7 +699,7 @@ def case_stats_overflow(sc):
 def listed_beats(sc):
     listed = dict(chan=0, samp=0)
     for event, _ in reversed(sc.run.log):
-        if event[0] == 'cut':
+        if event[0] in ('cut', 'cut_access'):
             break
         if event[0] in listed:
             listed[event[0]] += 1
@@ -1374,6 +1374,249 @@ def case_apb_reset_access(sc):
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+# an access that completes in the cycle after m_out takes the last beat of the job that the
+# sample beat ends, so that it meets the job's statistics entry. The model takes the access
+# first, which gives the outcome that the specification fixes for a pop or a read in that cycle.
+def at_job_end(sc, access, beat):
+    sc.run.barrier('access at a job end')
+    result = sc.run.do(access)
+    sc.run.log.pop()
+    sc.run.do(beat)
+    sc.run.log.pop()
+    out = sc.run.block.out
+    if sc.run.samp or not out or not out[-1]['last']:
+        raise m.ScenarioError('the sample beat does not end a job')
+    sc.run.log.append((beat, None))
+    sc.run.log.append((('at_end', len(out) - 1) + access, result))
+
+
+def samp_beats(sc, cfg, slot, channels, snr_db):
+    total = cfg['subcarriers'] * cfg['symbols']
+    beats = []
+    for r in range(total):
+        group = (r % cfg['subcarriers']) // cfg['group_size']
+        beats.append(('samp', sc.sample(channels[group], cfg, snr_db), slot, int(r == total - 1)))
+    return beats
+
+
+def stat_entries(sc):
+    sc.run.do(('drain',))
+    sc.read(m.REG_IRQ_STATUS)
+    sc.read(m.REG_STATUS)
+    while sc.run.block.stats:
+        for addr in (m.REG_STAT_JOB, m.REG_STAT_CLIP, m.REG_STAT_SAT):
+            sc.read(addr)
+        sc.write(m.REG_STAT_POP, 0)
+    sc.read(m.REG_STAT_JOB)
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_MASK)
+
+
+def stat_job(sc, cfg, slot, access=None):
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, slot, channels, noise_field(12))
+    beats = samp_beats(sc, cfg, slot, channels, 12)
+    for beat in beats[:-1]:
+        sc.run.do(beat)
+    if access is None:
+        sc.run.do(beats[-1])
+    else:
+        at_job_end(sc, access, beats[-1])
+
+
+# a statistics entry meets a pop and a read of the head at an empty, a partly full and a full
+# FIFO, and a full FIFO without a pop drops the entry with STATS_OVF
+def case_stat_push_pop(sc):
+    sc.start()
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_STATS_OVF)
+    cfg = cfg_of(k=4, subcarriers=2, group_size=2, symbols=2, modulation=[0, 1, 0, 1], llr_scale=200)
+    sc.commit(cfg)
+    pop = ('write', m.REG_STAT_POP, 0, 0xF)
+    head = ('read', m.REG_STAT_JOB)
+    slot = iter(range(1, 200))
+
+    stat_job(sc, cfg, next(slot), pop)
+    stat_entries(sc)
+    stat_job(sc, cfg, next(slot), head)
+    stat_entries(sc)
+
+    for _ in range(3):
+        stat_job(sc, cfg, next(slot))
+    stat_job(sc, cfg, next(slot), pop)
+    stat_entries(sc)
+    for _ in range(3):
+        stat_job(sc, cfg, next(slot))
+    stat_job(sc, cfg, next(slot), head)
+    stat_entries(sc)
+
+    for _ in range(8):
+        stat_job(sc, cfg, next(slot))
+    stat_job(sc, cfg, next(slot), pop)
+    sc.run.do(('drain',))
+    sc.read(m.REG_IRQ_STATUS)
+    sc.run.do(('irq',))
+    stat_job(sc, cfg, next(slot), head)
+    sc.run.do(('irq',))
+    stat_entries(sc)
+    sc.check()
+
+
+# the first beats of each job wait in the s_chan stage for the bank of the job two ahead, and
+# the testbench checks the cycle in which s_chan_tready rises against STATUS read back to back
+def case_bank_release(sc):
+    sc.start()
+    cfg = cfg_of(k=8, modulation=[1, 2, 0, 1], group_size=4, subcarriers=4, symbols=16)
+    sc.commit(cfg)
+    noise = noise_field(22)
+    jobs = [sc.job_channels(cfg) for _ in range(12)]
+    for n in (0, 1):
+        sc.send_chan(cfg, n + 1, jobs[n], noise)
+    sc.send_samp(cfg, 1, jobs[0], 22)
+    for n in range(2, len(jobs)):
+        beats = m.chan_beats(sc.h_ints(jobs[n][0]), noise, n + 1, 1)
+        for beat in beats[:2]:
+            sc.run.do(beat)
+        sc.run.log.append((('release', n % 2, n // 2 % 2), None))
+        for beat in beats[2:]:
+            sc.run.do(beat)
+        sc.send_samp(cfg, n, jobs[n - 1], 22)
+    sc.send_samp(cfg, len(jobs), jobs[-1], 22)
+    sc.check()
+
+
+# ENABLE cleared or set by an access, with the next beats of each stream offered from the cycle
+# after it. The model takes the beat that the specification lets in after a clear ahead of it.
+def enable_edge(sc, value, beats):
+    mark = len(sc.run.log)
+    chan = [beat for beat in beats if beat[0] == 'chan']
+    samp = [beat for beat in beats if beat[0] == 'samp']
+    if value:
+        sc.run.block.write(m.REG_CTRL, value)
+        sc.run.advance()
+        for beat in beats:
+            sc.run.do(beat)
+    else:
+        firsts = chan[:1] + samp[:1]
+        for beat in firsts:
+            sc.run.do(beat)
+        if sc.run.chan or sc.run.samp:
+            raise m.ScenarioError('a beat offered with the clear was not taken')
+        sc.run.block.write(m.REG_CTRL, value)
+        for beat in beats:
+            if beat not in firsts:
+                sc.run.do(beat)
+    entries = sc.run.log[mark:]
+    del sc.run.log[mark:]
+    sc.run.log.append((('edge', value, len(chan), len(samp)), None))
+    sc.run.log.extend(entries)
+
+
+def case_enable_edges(sc):
+    sc.start()
+    cfg = cfg_of(k=8, modulation=[2, 1, 1, 0], group_size=4, subcarriers=4, symbols=4)
+    sc.commit(cfg)
+    noise = noise_field(22)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise)
+    samples = samp_beats(sc, cfg, 1, first, 22)
+    chan = m.chan_beats(sc.h_ints(second[0]), noise, 2, 1)
+    for beat in samples[:2]:
+        sc.run.do(beat)
+    sc.run.do(('drain',))
+    sc.write(m.REG_CTRL, 0)
+
+    # set with both stages empty, the second job's first beat and a mid-job sample waiting
+    enable_edge(sc, 1, [chan[0], samples[2]])
+    sc.run.do(chan[1])
+    sc.run.do(samples[3])
+    sc.run.do(('drain',))
+
+    # cleared with idle ports, then set with a beat held in each stage and one more offered
+    enable_edge(sc, 0, [chan[2], samples[4], chan[3], samples[5]])
+    enable_edge(sc, 1, [])
+    for beat in chan[4:]:
+        sc.run.do(beat)
+    for beat in samples[6:]:
+        sc.run.do(beat)
+    sc.send_samp(cfg, 2, second, 22)
+    sc.check()
+    sc.read(m.REG_CTRL)
+
+
+# rst_n falls in the setup or the access phase of an access while both lanes hold vectors
+# behind a held m_out. The model runs the traffic ahead to its end and restarts, and a held
+# access completes after the reset.
+def reset_in_traffic_access(sc, start, phase, hold, access, samp=0, stall=0):
+    listed = listed_beats(sc)
+    samp_at = start['samp'] + samp if samp else 0
+    if samp_at > listed['samp']:
+        raise m.ScenarioError('reset waits for %d s_samp beats, %d listed' % (samp_at, listed['samp']))
+    sc.run.barrier('reset')
+    cut_at = len(sc.run.block.out)
+    sc.run.block.reset()
+    result = None
+    if hold:
+        result = sc.run.do(access)
+        sc.run.log.pop()
+    sc.run.log.append((('cut_access', 0, samp_at, stall, 0, phase, hold) + access, (cut_at, result)))
+
+
+def traffic_to_cut(sc, slot):
+    cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, slot, running, noise_field(20))
+    sc.send_samp(cfg, slot, running, 20)
+    later = sc.job_channels(cfg)
+    sc.send_chan(cfg, slot + 1, later, noise_field(20))
+    return start
+
+
+def fresh_jobs(sc, slot):
+    cfg = cfg_of(k=16, modulation=[2] * 4, subcarriers=8, symbols=2)
+    sc.write(m.REG_CTRL, 1)
+    sc.commit(cfg)
+    for n in range(2):
+        clean_job(sc, slot + n, cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_reset_access_traffic(sc):
+    sc.start()
+    small = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(small)
+    clean_job(sc, 1, small)
+    sc.check()
+    cfg1 = m.pack_cfg(cfg_of(subcarriers=8, symbols=3))[1]
+
+    # a shadow write held from its setup phase completes after the reset
+    start = traffic_to_cut(sc, 2)
+    reset_in_traffic_access(sc, start, 0, 1, ('write', m.REG_CFG1, cfg1, 0xF), samp=60, stall=32)
+    sc.read(m.REG_CFG1)
+    read_after_reset(sc)
+    fresh_jobs(sc, 4)
+
+    # a commit cut in its access phase is dropped, and a read follows at once
+    start = traffic_to_cut(sc, 10)
+    reset_in_traffic_access(sc, start, 1, 0, ('write', m.REG_CTRL, 3, 0xF), samp=60, stall=32)
+    read_after_reset(sc)
+    sc.read(m.REG_COMMIT_ERR)
+    fresh_jobs(sc, 12)
+
+    # a JOB_INFO read held from its access phase returns the reset value
+    start = traffic_to_cut(sc, 20)
+    reset_in_traffic_access(sc, start, 1, 1, ('read', m.REG_JOB_INFO), samp=60, stall=32)
+    read_after_reset(sc)
+    fresh_jobs(sc, 22)
+
+    # a pop cut in its setup phase is dropped with a statistics entry in the FIFO
+    start = traffic_to_cut(sc, 30)
+    reset_in_traffic_access(sc, start, 0, 0, ('write', m.REG_STAT_POP, 0, 0xF), samp=60, stall=32)
+    read_after_reset(sc)
+    fresh_jobs(sc, 32)
+
+
 # the largest modulation and K of the build
 def top_modulation(sc):
     return 3 if sc.run.block.build['qam256'] else 2
@@ -1844,6 +2087,26 @@ def write_case(name, folder, seed):
                 stim.append('%s 0 %03x %08x 0 %d' % (head, access[1], result[0], result[1]))
         elif kind == 'pause':
             stim.append('E %d 1' % event[1])
+        elif kind == 'at_end':
+            if event[2] == 'write':
+                stim.append('L %d 1 %03x %08x %x %d' % (event[1], event[3], event[4], event[5], result))
+            else:
+                stim.append('L %d 0 %03x %08x 0 %d' % (event[1], event[3], result[0], result[1]))
+        elif kind == 'release':
+            stim.append('F %d %d' % event[1:3])
+        elif kind == 'edge':
+            stim.append('G %d %d %d' % event[1:4])
+        elif kind == 'cut_access':
+            access = event[7:]
+            head = 'U %d %d %d %d %d %d' % event[1:7]
+            result = result[1]
+            if access[0] == 'write':
+                stim.append('%s 1 %03x %08x %x %d' % (head, access[1], access[2], access[3],
+                                                      result or 0))
+            elif result is None:
+                stim.append('%s 0 %03x 00000000 0 0' % (head, access[1]))
+            else:
+                stim.append('%s 0 %03x %08x 0 %d' % (head, access[1], result[0], result[1]))
         if index in sc.notes:
             stim.append(sc.notes[index])
     exp = []
@@ -1854,6 +2117,8 @@ def write_case(name, folder, seed):
     for event, result in reversed(sc.run.log):
         if event[0] == 'cut':
             exp.insert(result, 'X')
+        elif event[0] == 'cut_access':
+            exp.insert(result[0], 'X')
     (folder / (name + '.stim')).write_text('\n'.join(stim) + '\n')
     (folder / (name + '.exp')).write_text('\n'.join(exp) + '\n')
     return len(sc.run.block.out)

@@ -16,6 +16,9 @@ module tb_top #(
   localparam longint unsigned TRAFFIC_TIMEOUT = 20000;
   localparam int CHAN_GROUP_BEATS = 32;
   localparam longint unsigned QR_INTERVAL = 32;
+  localparam int BANK_FREE = 0;
+  localparam int BANK_FILL = 1;
+  localparam int BANK_READY = 2;
 
   typedef struct {
     byte kind;
@@ -38,6 +41,14 @@ module tb_top #(
     int reasons;
     bit has_reasons;
   } event_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit chan_ready;
+    bit samp_ready;
+    bit chan_taken;
+    bit samp_taken;
+  } sample_t;
 
   logic clk;
   logic rst_n;
@@ -98,6 +109,12 @@ module tb_top #(
   longint unsigned chan_taken_cycle = 0;
   longint unsigned apb_done_cycle = 0;
   longint unsigned samp_taken_cycle = 0;
+  longint unsigned out_taken_cycle = 0;
+  bit recording = 1'b0;
+  sample_t samples[$];
+  bit pushed_early[int];
+  int unsigned release_gaps[2];
+  int unsigned release_checks = 0;
 
   int unsigned bg_pct = 0;
   int unsigned bg_error_pct = 0;
@@ -288,6 +305,11 @@ module tb_top #(
         if (s_chan_tvalid && s_chan_tready && s_chan_tlast) chan_group_end_cycle = cycle;
         if (s_chan_tvalid && s_chan_tready) chan_taken_cycle = cycle;
         if (psel && penable && pready) apb_done_cycle = cycle;
+        if (m_out_tvalid && m_out_tready) out_taken_cycle = cycle;
+        if (recording) begin
+          samples.push_back('{cycle, s_chan_tready, s_samp_tready, s_chan_tvalid && s_chan_tready,
+                            s_samp_tvalid && s_samp_tready});
+        end
       end
       if (rst_n && released_cycles == 1) release_cycle = cycle;
 
@@ -477,6 +499,35 @@ module tb_top #(
         count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
                         item.irq_high) - 4;
         "E": count = $sscanf(line, "E %d %h", item.timeout, item.word) - 2;
+        "L":
+        count = $sscanf(
+            line,
+            "L %d %d %h %h %h %d",
+            item.chan_at,
+            item.write,
+            item.addr,
+            item.word,
+            item.strb,
+            item.result
+        ) - 6;
+        "F": count = $sscanf(line, "F %d %d", item.result, item.timeout) - 2;
+        "G": count = $sscanf(line, "G %d %d %d", item.word, item.chan_at, item.samp_at) - 3;
+        "U":
+        count = $sscanf(
+            line,
+            "U %d %d %d %d %d %d %d %h %h %h %d",
+            item.chan_at,
+            item.samp_at,
+            item.stall,
+            item.irq_high,
+            item.cut_phase,
+            item.hold,
+            item.write,
+            item.addr,
+            item.word,
+            item.strb,
+            item.result
+        ) - 11;
         default: count = -1;
       endcase
       if (count != 0) $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
@@ -542,7 +593,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"S", "D", "X", "Y", "A", "Z"}) break;
+      if (events[n].kind inside {"S", "D", "X", "Y", "A", "Z", "L", "F", "G", "U"}) break;
       if (is_commit(events[n]) && n + 1 < events.size() && events[n+1].kind != "C") break;
     end
     if (index >= 0) begin
@@ -563,7 +614,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"D", "Q", "X", "Y", "A", "Z"}) break;
+      if (events[n].kind inside {"D", "Q", "X", "Y", "A", "Z", "L", "F", "G", "U"}) break;
       if (events[n].kind == "C") chan_seen = 1'b1;
       else if (chan_seen) break;
     end
@@ -657,7 +708,20 @@ module tb_top #(
 
     traffic_resets++;
     check_traffic_state(item, chan_base, samp_base, samp_listed);
-    pulse_reset();
+    // the beat offered at the reset goes back to its driver, which must not offer it again while a
+    // held access completes
+    if (item.kind == "U") begin
+      fork
+        cut_access(item);
+        begin
+          @(negedge rst_n);
+          #1 u_chan.flush();
+          u_samp.flush();
+        end
+      join
+    end else begin
+      pulse_reset();
+    end
     u_out.hold = 1'b0;
     u_chan.flush();
     u_samp.flush();
@@ -728,9 +792,14 @@ module tb_top #(
   endtask
 
   task automatic reset_access(input event_t item);
+    apb_lock.get(1);
+    cut_access(item);
+    apb_lock.put(1);
+  endtask
+
+  task automatic cut_access(input event_t item);
     logic [APB_DATA_W-1:0] rdata;
     logic slverr;
-    apb_lock.get(1);
     if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
     if (item.hold) begin
       fork
@@ -754,7 +823,184 @@ module tb_top #(
       u_apb.setup(item.write, item.addr, item.word, item.strb);
       cut_reset(item);
     end
+  endtask
+
+  // the access completes in the cycle after the one in which m_out takes beat chan_at, which
+  // m_out holds back until the access starts
+  task automatic end_access(input event_t item, input int chan_count, input int samp_count);
+    longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    if (u_out.received > item.chan_at) begin
+      $fatal(1, "line %0d: m_out beat %0d has left before its access", item.line, item.chan_at);
+    end
+    u_out.stop_at = item.chan_at;
+    wait_streams(chan_count, samp_count);
+    apb_lock.get(1);
+    while (!(int'(u_out.received) == item.chan_at && m_out_tvalid === 1'b1)) begin
+      @(negedge clk);
+      if (cycle > limit) $fatal(1, "line %0d: m_out beat %0d never came", item.line, item.chan_at);
+    end
+    u_out.release_once = 1'b1;
+    @(negedge clk);
+    u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
     apb_lock.put(1);
+    $display("line %0d: %s 0x%03h completed in cycle %0d, m_out beat %0d left in cycle %0d",
+             item.line, item.write ? "write" : "read", item.addr, apb_done_cycle, item.chan_at,
+             out_taken_cycle);
+    if (int'(u_out.received) != item.chan_at + 1 || out_taken_cycle + 1 != apb_done_cycle) begin
+      $error("line %0d: the access did not complete in the cycle after m_out beat %0d", item.line,
+             item.chan_at);
+      errors++;
+    end
+    if (slverr !== item.result[0] || (!item.write && rdata !== item.word)) begin
+      $error("line %0d: %s 0x%03h at the job end: expected %08h pslverr %0d, got %08h pslverr %b",
+             item.line, item.write ? "write" : "read", item.addr, item.word, item.result, rdata,
+             slverr);
+      errors++;
+    end
+  endtask
+
+  // the first two beats of a job wait in the full s_chan stage for bank result. STATUS is read
+  // back to back until the bank has left READ. If s_chan_tready rises in cycle r, the bank must
+  // be FREE in cycle r-1 alone, so no read before it shows FREE and every read from r on shows
+  // FILL. Reads come every two cycles, so each check sees either the FREE cycle or the
+  // cycles on both sides of it, and the end of the test requires both kinds.
+  task automatic release_check(input event_t item, input int chan_count);
+    longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
+    longint unsigned read_at[$];
+    int state_of[$];
+    int after = 0;
+    bit busy = 1'b0;
+    longint unsigned rise_at = 0;
+    bit free_seen = 1'b0;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    while (u_chan.accepted < chan_count) @(negedge clk);
+    apb_lock.get(1);
+    repeat (item.timeout) @(negedge clk);
+    samples.delete();
+    recording = 1'b1;
+    while (after < 3) begin
+      u_apb.access(1'b0, 12'h00C, '0, '0, rdata, slverr);
+      read_at.push_back(apb_done_cycle);
+      state_of.push_back(int'(rdata[2+2*item.result+:2]));
+      if (state_of[$] >= BANK_READY) busy = 1'b1;
+      else if (busy || after > 0) after++;
+      if (cycle > limit) $fatal(1, "line %0d: bank %0d never left READ", item.line, item.result);
+    end
+    recording = 1'b0;
+    apb_lock.put(1);
+    release_checks++;
+    foreach (samples[n]) begin
+      if (samples[n].chan_taken) break;
+      if (samples[n].chan_ready) begin
+        rise_at = samples[n].cycle;
+        break;
+      end
+    end
+    if (state_of[0] == BANK_FREE || samples[0].chan_ready || rise_at == 0) begin
+      $error(
+          "line %0d: bank %0d state %0d at the first read, s_chan_tready %b then and rose in cycle %0d",
+          item.line, item.result, state_of[0], samples[0].chan_ready, rise_at);
+      errors++;
+      return;
+    end
+    foreach (read_at[n]) begin
+      bit ahead = read_at[n] + 1 < rise_at;
+      int want = read_at[n] + 1 == rise_at ? BANK_FREE : BANK_FILL;
+      if (read_at[n] + 1 == rise_at) free_seen = 1'b1;
+      if (ahead ? state_of[n] == BANK_FREE : state_of[n] != want) begin
+        $error("line %0d: bank %0d state %0d in cycle %0d, s_chan_tready rose in cycle %0d",
+               item.line, item.result, state_of[n], read_at[n], rise_at);
+        errors++;
+      end
+    end
+    release_gaps[free_seen]++;
+    $display("line %0d: s_chan_tready rose in cycle %0d, bank %0d FREE %s", item.line, rise_at,
+             item.result, free_seen ? "read in the cycle before" : "between two reads");
+  endtask
+
+  function automatic int sample_at(input longint unsigned at);
+    foreach (samples[n]) if (samples[n].cycle == at) return n;
+    return -1;
+  endfunction
+
+  // the access that sets or clears ENABLE completes in cycle c, and the next chan_at s_chan and
+  // samp_at s_samp beats are offered from the cycle after it. Cleared, a port takes the beat
+  // offered first in cycle c+1 and no other, with tready low from c+2. Set, a port with a beat
+  // waiting takes it in cycle c+2 and not before.
+  task automatic enable_edge(input event_t item, input int index, input int chan_count,
+                             input int samp_count);
+    int chan_left = item.chan_at;
+    int samp_left = item.samp_at;
+    bit offered[2];
+    bit ready;
+    bit taken;
+    longint unsigned done_at;
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+    // beats that wait for ENABLE are not waited for
+    if (!item.word[0]) wait_streams(chan_count, samp_count);
+    apb_lock.get(1);
+    repeat (4) @(negedge clk);
+    if ((item.chan_at > 0 && (u_chan.beats.size() != 0 || s_chan_tvalid)) ||
+        (item.samp_at > 0 && (u_samp.beats.size() != 0 || s_samp_tvalid))) begin
+      $fatal(1, "line %0d: a stream still offers a beat", item.line);
+    end
+    offered = '{item.chan_at > 0 || s_chan_tvalid, item.samp_at > 0 || s_samp_tvalid};
+    samples.delete();
+    recording = 1'b1;
+    fork
+      u_apb.access(1'b1, 12'h008, item.word, 4'hF, rdata, slverr);
+      begin
+        @(negedge clk);
+        for (int n = index + 1; n < events.size() && (chan_left > 0 || samp_left > 0); n++) begin
+          if (events[n].kind == "C" && chan_left > 0) begin
+            u_chan.push(events[n].data[CHAN_DATA_W-1:0], events[n].user, events[n].last, 1'b1);
+            pushed_early[n] = 1'b1;
+            chan_left--;
+          end else if (events[n].kind == "S" && samp_left > 0) begin
+            u_samp.push(events[n].data, events[n].user[SAMP_USER_W-1:0], events[n].last, 1'b1);
+            pushed_early[n] = 1'b1;
+            samp_left--;
+          end
+        end
+      end
+    join
+    done_at = apb_done_cycle;
+    repeat (20) @(negedge clk);
+    recording = 1'b0;
+    apb_lock.put(1);
+    $display("line %0d: CTRL %0d written in cycle %0d", item.line, item.word, done_at);
+    for (longint unsigned at = done_at - 1; at <= done_at + 18; at++) begin
+      int n = sample_at(at);
+      if (n < 0) $fatal(1, "line %0d: cycle %0d not recorded", item.line, at);
+      for (int port = 0; port < 2; port++) begin
+        string name = port == 0 ? "s_chan" : "s_samp";
+        bit want_ready;
+        bit want_taken;
+        ready = port == 0 ? samples[n].chan_ready : samples[n].samp_ready;
+        taken = port == 0 ? samples[n].chan_taken : samples[n].samp_taken;
+        if (item.word[0]) begin
+          want_ready = at >= done_at + 2 ? ready : 1'b0;
+          want_taken = offered[port] && at == done_at + 2;
+          if (offered[port] && at == done_at + 2) want_ready = 1'b1;
+          if (at > done_at + 2) want_taken = taken;
+        end else begin
+          want_ready = at <= done_at + 1 ? ready : 1'b0;
+          if (offered[port] && at == done_at + 1) want_ready = 1'b1;
+          want_taken = offered[port] && at == done_at + 1;
+          if (at < done_at + 1) want_taken = taken;
+        end
+        if (ready !== want_ready || taken !== want_taken) begin
+          $error(
+              "line %0d: %s in cycle %0d (CTRL written in %0d): tready %b taken %b, expected %b %b",
+              item.line, name, at, done_at, ready, taken, want_ready, want_taken);
+          errors++;
+        end
+      end
+    end
   endtask
 
   // the access ahead cleared ENABLE, so each port may take one more beat and both tready
@@ -803,16 +1049,21 @@ module tb_top #(
       case (item.kind)
         "C": begin
           if (n == early_index) early_guard = 1'b0;
-          else u_chan.push(item.data[CHAN_DATA_W-1:0], item.user, item.last);
+          else if (!pushed_early.exists(n))
+            u_chan.push(item.data[CHAN_DATA_W-1:0], item.user, item.last);
           chan_count++;
         end
         "S": begin
           if (n == early_samp_index) early_samp_guard = 1'b0;
-          else u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
+          else if (!pushed_early.exists(n))
+            u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
           samp_count++;
         end
         "E": pause_inputs(item);
-        "Y": begin
+        "L": end_access(item, chan_count, samp_count);
+        "F": release_check(item, chan_count);
+        "G": enable_edge(item, n, chan_count, samp_count);
+        "Y", "U": begin
           apb_lock.get(1);
           reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base);
           apb_lock.put(1);
@@ -1085,6 +1336,16 @@ module tb_top #(
     if (reg_check && bg_pop) sweep_stats();
 
     if (measure) report_measures();
+    if (release_checks > 0) begin
+      $display(
+          "bank release: the FREE cycle fell between two reads %0d times and on a read %0d times",
+          release_gaps[0], release_gaps[1]);
+      if (release_gaps[0] == 0 || release_gaps[1] == 0) begin
+        $error(
+            "bank release: the reads met the rise at one offset only, which cannot tell a cycle early or late");
+        errors++;
+      end
+    end
     u_regs.report();
     errors += u_regs.errors;
     if (ready_changes > 0)

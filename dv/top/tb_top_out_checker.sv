@@ -32,6 +32,8 @@ module tb_top_out_checker #(
   int unsigned errors;
   longint unsigned cycle;
   bit hold;
+  int stop_at;
+  bit release_once;
   int unsigned phase_end[$];
   bit phase_job[int];
   bit after_cut;
@@ -145,6 +147,8 @@ module tb_top_out_checker #(
     cycle = 0;
     stalled = 1'b0;
     hold = 1'b0;
+    stop_at = -1;
+    release_once = 1'b0;
     after_cut = 1'b0;
     cut_beats = 0;
     void'($value$plusargs("ready_pct=%d", ready_pct));
@@ -206,7 +210,14 @@ module tb_top_out_checker #(
         stalled = 1'b0;
       end
 
+      // a beat held for an access at its edge is released for exactly one cycle
       #1 next_ready = $urandom_range(99) < ready_pct && !hold;
+      if (stop_at >= 0 && int'(received) == stop_at) next_ready = 1'b0;
+      if (release_once) begin
+        next_ready = 1'b1;
+        release_once = 1'b0;
+        stop_at = -1;
+      end
       if (next_ready != tready) changed_at = $time;
       tready <= next_ready;
     end

@@ -770,3 +770,46 @@ top_commit_at_start.seed  := 426
 top_commit_at_start.dut   := anp_top
 top_commit_at_start.plusargs := +case=commit_at_start +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
 top_commit_at_start.gen    = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_at_start
+
+# statistics push and pop in one cycle, bank release, ENABLE edges, the largest bank and resets
+# that cut an access with jobs in flight
+TESTS += top_stat_push_pop
+top_stat_push_pop.f       := dv/top/tb_top.f
+top_stat_push_pop.top     := tb_top
+top_stat_push_pop.seed    := 427
+top_stat_push_pop.dut     := anp_top
+top_stat_push_pop.plusargs := +case=stat_push_pop +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_stat_push_pop.gen      = python3 dv/top/gen_case.py $(TEST_DIR) --case stat_push_pop
+
+TESTS += top_bank_release
+top_bank_release.f        := dv/top/tb_top.f
+top_bank_release.top      := tb_top
+top_bank_release.seed     := 428
+top_bank_release.dut      := anp_top
+top_bank_release.plusargs := +case=bank_release +gap_pct=0 +ready_pct=100 +idle_zero +samp_rate
+top_bank_release.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case bank_release
+
+TESTS += top_enable_edges
+top_enable_edges.f        := dv/top/tb_top.f
+top_enable_edges.top      := tb_top
+top_enable_edges.seed     := 429
+top_enable_edges.dut      := anp_top
+top_enable_edges.plusargs := +case=enable_edges +gap_pct=0 +ready_pct=80 +idle_zero +samp_rate
+top_enable_edges.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case enable_edges
+
+TESTS += top_build_limits_groups_max
+top_build_limits_groups_max.f := dv/top/tb_top.f
+top_build_limits_groups_max.top := tb_top
+top_build_limits_groups_max.seed := 430
+top_build_limits_groups_max.dut := anp_top
+top_build_limits_groups_max.params := GROUPS_PER_BANK=65536
+top_build_limits_groups_max.plusargs := +case=build_limits +gap_pct=10 +ready_pct=90 +idle_zero +samp_rate
+top_build_limits_groups_max.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case build_limits --build GROUPS_PER_BANK=65536
+
+TESTS += top_reset_access_traffic
+top_reset_access_traffic.f := dv/top/tb_top.f
+top_reset_access_traffic.top := tb_top
+top_reset_access_traffic.seed := 431
+top_reset_access_traffic.dut := anp_top
+top_reset_access_traffic.plusargs := +case=reset_access_traffic +gap_pct=10 +ready_pct=80
+top_reset_access_traffic.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_traffic
