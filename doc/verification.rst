@@ -161,7 +161,7 @@ fails the case. Each case passes on the current RTL, run one at a time with
    * - ``top_bank_release``
      - default
      - For ten jobs whose first two beats wait in the ``s_chan`` stage for
-       the bank of the job two ahead, a STATUS read shows that bank FREE in
+       the bank of the job two before, a STATUS read shows that bank FREE in
        a cycle other than the one before ``s_chan_tready`` rises, or other
        than FILL from the rise on
    * - ``top_enable_edges``

@@ -1460,7 +1460,7 @@ def case_stat_push_pop(sc):
     sc.check()
 
 
-# the first beats of each job wait in the s_chan stage for the bank of the job two ahead, and
+# the first beats of each job wait in the s_chan stage for the bank of the job two before, and
 # the testbench checks the cycle in which s_chan_tready rises against STATUS read back to back
 def case_bank_release(sc):
     sc.start()
