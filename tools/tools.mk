@@ -58,7 +58,9 @@ ASAP7_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-ASAP7_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+ASAP7_MACROS := fakeram_32x46 fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_64x25 \
+  fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+  fakeram_256x64 fakeram_256x128 fakeram7_256x256 fakeram_512x8 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
