@@ -1,11 +1,5 @@
 +define+ANP_SYNTH_MACROS
-rtl/common/models/fakeram7_128x64.sv
-rtl/common/models/fakeram7_2048x39.sv
-rtl/common/models/fakeram7_256x32.sv
-rtl/common/models/fakeram7_64x256.sv
-rtl/common/models/fakeregfile_128x64.sv
-rtl/common/models/fakeregfile_32x46.sv
-rtl/common/models/fakeregfile_64x64.sv
+-f rtl/common/models/models.f
 rtl/anp_pkg.sv
 rtl/common/anp_reset_sync.sv
 rtl/common/anp_ram_sp.sv

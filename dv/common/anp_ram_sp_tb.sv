@@ -1,7 +1,9 @@
 module anp_ram_sp_tb #(
-    parameter int WIDTH  = 24,
-    parameter int DEPTH  = 37,
-    parameter int CYCLES = 20000
+    parameter int WIDTH       = 24,
+    parameter int DEPTH       = 37,
+    parameter int CYCLES      = 20000,
+    parameter int MACRO_DEPTH = 0,
+    parameter int MACRO_WIDTH = 0
 );
 
   localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -32,6 +34,17 @@ module anp_ram_sp_tb #(
       .wdata(wdata),
       .rdata(rdata)
   );
+
+  // macro shape picked by the wrapper, unchecked at MACRO_DEPTH 0
+  if (MACRO_DEPTH > 0) begin : g_macro_check
+    initial begin
+      if (u_dut.g_macros.MACRO_DEPTH != MACRO_DEPTH || u_dut.g_macros.MACRO_WIDTH != MACRO_WIDTH) begin
+        $error("macro %0dx%0d, expected %0dx%0d", u_dut.g_macros.MACRO_DEPTH,
+               u_dut.g_macros.MACRO_WIDTH, MACRO_DEPTH, MACRO_WIDTH);
+        errors++;
+      end
+    end
+  end
 
   initial begin
     clk = 1'b0;

@@ -770,3 +770,20 @@ top_commit_at_start.seed  := 426
 top_commit_at_start.dut   := anp_top
 top_commit_at_start.plusargs := +case=commit_at_start +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
 top_commit_at_start.gen    = python3 dv/top/gen_case.py $(TEST_DIR) --case commit_at_start
+
+# default build with the RAMs on macro models
+TESTS += top_random_4layer_macros
+top_random_4layer_macros.f        := dv/top/tb_top_macros.f
+top_random_4layer_macros.top      := tb_top
+top_random_4layer_macros.seed     := 427
+top_random_4layer_macros.dut      := anp_top
+top_random_4layer_macros.plusargs := +case=random_4layer +gap_pct=10 +ready_pct=90
+top_random_4layer_macros.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case random_4layer
+
+TESTS += top_back_to_back_macros
+top_back_to_back_macros.f        := dv/top/tb_top_macros.f
+top_back_to_back_macros.top      := tb_top
+top_back_to_back_macros.seed     := 428
+top_back_to_back_macros.dut      := anp_top
+top_back_to_back_macros.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
+top_back_to_back_macros.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back

@@ -19,6 +19,48 @@ module anp_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // register-file macros, sizes from the platform LEF in units of 10 nm
+  typedef struct packed {
+    int depth;
+    int width;
+    int size_x;
+    int size_y;
+  } macro_shape_t;
+
+  localparam int MACROS = 3;
+  // placement halo of 2 um on every side
+  localparam int HALO = 400;
+
+  function automatic macro_shape_t macro_shape(int index);
+    case (index)
+      0:       return '{depth: 32, width: 46, size_x: 608, size_y: 1680};
+      1:       return '{depth: 64, width: 64, size_x: 836, size_y: 2800};
+      default: return '{depth: 128, width: 64, size_x: 836, size_y: 3360};
+    endcase
+  endfunction
+
+  function automatic longint tiling_area(int index);
+    macro_shape_t shape;
+    int tiles;
+    int tile_area;
+    shape = macro_shape(index);
+    tiles = ((WIDTH + shape.width - 1) / shape.width) * ((DEPTH + shape.depth - 1) / shape.depth);
+    tile_area = (shape.size_x + HALO) * (shape.size_y + HALO);
+    return longint'(tiles) * longint'(tile_area);
+  endfunction
+
+  // least area, the first of equals
+  function automatic int least_area_macro();
+    int best;
+    best = 0;
+    for (int index = 1; index < MACROS; index++) begin
+      if (tiling_area(index) < tiling_area(best)) begin
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -34,9 +76,10 @@ module anp_ram_1r1w #(
       end
     end
   end else begin : g_macros
-    // macro shape by depth, tiled over width and depth
-    localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
-    localparam int MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int MACRO = least_area_macro();
+    localparam macro_shape_t SHAPE = macro_shape(MACRO);
+    localparam int MACRO_DEPTH = SHAPE.depth;
+    localparam int MACRO_WIDTH = SHAPE.width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -85,43 +128,47 @@ module anp_ram_1r1w #(
       assign row_read_en[row]  = read_en && (read_row == ROW_WIDTH'(row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_DEPTH == 32) begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write_en[row]),
-              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read_en[row]),
-              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write_en[row]),
-              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read_en[row]),
-              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (row_write_en[row]),
-              .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (row_read_en[row]),
-              .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
-              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end
+        case (MACRO)
+          0: begin : g_fakeregfile_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_write_en[row]),
+                .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_read_en[row]),
+                .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          1: begin : g_fakeregfile_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_write_en[row]),
+                .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_read_en[row]),
+                .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          2: begin : g_fakeregfile_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_write_en[row]),
+                .waddr_in (write_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .wdata_in (write_data_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_read_en[row]),
+                .raddr_in (read_addr_full[MACRO_ADDR_WIDTH-1:0]),
+                .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+        endcase
       end
     end
   end

@@ -18,6 +18,60 @@ module anp_ram_sp #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // one-port macros, sizes from the platform LEF in units of 10 nm
+  typedef struct packed {
+    int depth;
+    int width;
+    int size_x;
+    int size_y;
+  } macro_shape_t;
+
+  localparam int MACROS = 15;
+  // placement halo of 2 um on every side
+  localparam int HALO = 400;
+
+  function automatic macro_shape_t macro_shape(int index);
+    case (index)
+      0:       return '{depth: 32, width: 46, size_x: 608, size_y: 1120};
+      1:       return '{depth: 64, width: 20, size_x: 532, size_y: 1120};
+      2:       return '{depth: 64, width: 21, size_x: 551, size_y: 1120};
+      3:       return '{depth: 64, width: 22, size_x: 589, size_y: 1120};
+      4:       return '{depth: 64, width: 25, size_x: 1311, size_y: 600};
+      5:       return '{depth: 64, width: 28, size_x: 1463, size_y: 600};
+      6:       return '{depth: 64, width: 256, size_x: 3325, size_y: 4680};
+      7:       return '{depth: 128, width: 64, size_x: 1672, size_y: 2160};
+      8:       return '{depth: 256, width: 32, size_x: 836, size_y: 4200};
+      9:       return '{depth: 256, width: 34, size_x: 893, size_y: 4200};
+      10:      return '{depth: 256, width: 64, size_x: 1672, size_y: 4200};
+      11:      return '{depth: 256, width: 128, size_x: 1672, size_y: 8400};
+      12:      return '{depth: 256, width: 256, size_x: 3325, size_y: 8400};
+      13:      return '{depth: 512, width: 8, size_x: 418, size_y: 4200};
+      default: return '{depth: 2048, width: 39, size_x: 2033, size_y: 16660};
+    endcase
+  endfunction
+
+  function automatic longint tiling_area(int index);
+    macro_shape_t shape;
+    int tiles;
+    int tile_area;
+    shape = macro_shape(index);
+    tiles = ((WIDTH + shape.width - 1) / shape.width) * ((DEPTH + shape.depth - 1) / shape.depth);
+    tile_area = (shape.size_x + HALO) * (shape.size_y + HALO);
+    return longint'(tiles) * longint'(tile_area);
+  endfunction
+
+  // least area, the first of equals
+  function automatic int least_area_macro();
+    int best;
+    best = 0;
+    for (int index = 1; index < MACROS; index++) begin
+      if (tiling_area(index) < tiling_area(best)) begin
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -33,10 +87,10 @@ module anp_ram_sp #(
       end
     end
   end else begin : g_macros
-    // macro shape by depth, tiled over width and depth
-    localparam int MACRO_DEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 128) ? 128 : (DEPTH <= 256) ? 256 : 2048;
-    localparam int MACRO_WIDTH = (MACRO_DEPTH == 64) ? 256 :
-                                 (MACRO_DEPTH == 128) ? 64 : (MACRO_DEPTH == 256) ? 32 : 39;
+    localparam int MACRO = least_area_macro();
+    localparam macro_shape_t SHAPE = macro_shape(MACRO);
+    localparam int MACRO_DEPTH = SHAPE.depth;
+    localparam int MACRO_WIDTH = SHAPE.width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -81,43 +135,158 @@ module anp_ram_sp #(
       assign row_en[row] = en && (row_addr == ROW_WIDTH'(row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_DEPTH == 64) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en[row]),
-              .we_in  (we),
-              .addr_in(word_addr),
-              .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (MACRO_DEPTH == 128) begin : g_128x64
-          fakeram7_128x64 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en[row]),
-              .we_in  (we),
-              .addr_in(word_addr),
-              .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (MACRO_DEPTH == 256) begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en[row]),
-              .we_in  (we),
-              .addr_in(word_addr),
-              .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en[row]),
-              .we_in  (we),
-              .addr_in(word_addr),
-              .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end
+        case (MACRO)
+          0: begin : g_fakeram_32x46
+            fakeram_32x46 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          1: begin : g_fakeram_64x20
+            fakeram_64x20 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          2: begin : g_fakeram7_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          3: begin : g_fakeram_64x22
+            fakeram_64x22 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          4: begin : g_fakeram7_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          5: begin : g_fakeram7_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          6: begin : g_fakeram7_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          7: begin : g_fakeram7_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          8: begin : g_fakeram7_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          9: begin : g_fakeram7_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          10: begin : g_fakeram_256x64
+            fakeram_256x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          11: begin : g_fakeram_256x128
+            fakeram_256x128 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          12: begin : g_fakeram7_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          13: begin : g_fakeram_512x8
+            fakeram_512x8 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+          14: begin : g_fakeram7_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en[row]),
+                .we_in  (we),
+                .addr_in(word_addr),
+                .wd_in  (wdata_full[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
+        endcase
       end
     end
   end

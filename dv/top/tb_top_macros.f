@@ -1,0 +1,3 @@
++define+ANP_SYNTH_MACROS
+-f rtl/common/models/models.f
+-f dv/top/tb_top.f
