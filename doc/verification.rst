@@ -55,6 +55,16 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
+shapes that make the wrappers pick every macro of their tables except
+``fakeram7_64x256``, which never gives the least area. Each test checks every
+read against a plain array in the testbench and the picked macro shape against
+the one that a separate calculation of the tiling areas gives
+(``MACRO_DEPTH``, ``MACRO_WIDTH``). The shapes include those of the matrix
+store at 1,024, 256 and 64 groups a bank and of the dispatcher's result
+buffer. The top-level cases ``top_random_4layer_macros`` and
+``top_back_to_back_macros`` run the default build on the macro models.
+
 Every other reset in the input stage tests falls and rises between two rising
 edges, and ``in_ready`` must then be low at the next edge. The checkers of the
 input stage and the queue mark such a pulse with a flop of their own and end
