@@ -813,3 +813,20 @@ top_reset_access_traffic.seed := 431
 top_reset_access_traffic.dut := anp_top
 top_reset_access_traffic.plusargs := +case=reset_access_traffic +gap_pct=10 +ready_pct=80
 top_reset_access_traffic.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_traffic
+
+# default build with the RAMs on macro models
+TESTS += top_random_4layer_macros
+top_random_4layer_macros.f        := dv/top/tb_top_macros.f
+top_random_4layer_macros.top      := tb_top
+top_random_4layer_macros.seed     := 427
+top_random_4layer_macros.dut      := anp_top
+top_random_4layer_macros.plusargs := +case=random_4layer +gap_pct=10 +ready_pct=90
+top_random_4layer_macros.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case random_4layer
+
+TESTS += top_back_to_back_macros
+top_back_to_back_macros.f        := dv/top/tb_top_macros.f
+top_back_to_back_macros.top      := tb_top
+top_back_to_back_macros.seed     := 428
+top_back_to_back_macros.dut      := anp_top
+top_back_to_back_macros.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
+top_back_to_back_macros.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back
