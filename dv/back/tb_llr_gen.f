@@ -8,6 +8,7 @@ rtl/back/anp_llr_soft.sv
 rtl/back/anp_llr_gen.sv
 rtl/back/anp_dispatch.sv
 rtl/back/anp_out_pack.sv
+rtl/common/anp_chk_reset.sv
 rtl/common/anp_reset_sync_chk.sv
 rtl/common/anp_ram_sp_chk.sv
 rtl/common/anp_ram_1r1w_chk.sv

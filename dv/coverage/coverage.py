@@ -268,7 +268,7 @@ def span(text, line):
 
 def in_scope(path):
     return (path.startswith('rtl/') and path.endswith('.sv') and
-            not path.endswith(('_chk.sv', '_bind.sv')) and
+            not path.endswith(('_chk.sv', '_bind.sv', '/anp_chk_reset.sv')) and
             not path.startswith('rtl/common/models/'))
 
 

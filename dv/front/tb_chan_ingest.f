@@ -10,6 +10,7 @@ rtl/front/anp_chan_ingest_frame.sv
 rtl/front/anp_matrix_store.sv
 rtl/front/anp_rotate_mult.sv
 rtl/front/anp_rotate.sv
+rtl/common/anp_chk_reset.sv
 rtl/common/anp_reset_sync_chk.sv
 rtl/common/anp_ram_sp_chk.sv
 rtl/common/anp_ram_1r1w_chk.sv

@@ -11,6 +11,7 @@ rtl/qr/anp_qr_rsqrt.sv
 rtl/qr/anp_qr_scale.sv
 rtl/qr/anp_qr_step.sv
 rtl/qr/anp_qr.sv
+rtl/common/anp_chk_reset.sv
 rtl/common/anp_reset_sync_chk.sv
 rtl/common/anp_ram_sp_chk.sv
 rtl/common/anp_ram_1r1w_chk.sv

@@ -1,6 +1,7 @@
 rtl/anp_pkg.sv
 rtl/regs/anp_regs_stats.sv
 rtl/regs/anp_regs.sv
+rtl/common/anp_chk_reset.sv
 rtl/regs/anp_regs_chk.sv
 rtl/regs/anp_regs_stats_chk.sv
 rtl/regs/anp_regs_bind.sv

@@ -24,6 +24,14 @@ module anp_dispatch_chk
     input logic    [NUM_LANES-1:0]               lane_release
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   // sequence numbers follow each vector from dispatch to the packer
   int unsigned dispatch_seq;
   int unsigned expected_seq;
@@ -95,18 +103,15 @@ module anp_dispatch_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // handshakes
   a_rot_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       rot_disp_valid && !disp_rot_ready |=> rot_disp_valid && $stable(
       rot_disp_vec
   ));
 
   a_pack_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       disp_pack_valid && !pack_disp_ready |=> disp_pack_valid && $stable(
       disp_pack_res
   ) && $stable(
@@ -114,74 +119,73 @@ module anp_dispatch_chk
   ));
 
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(disp_lane_valid));
+  assert property (@(posedge clk) disable iff (!chk_rst_n) $onehot0(disp_lane_valid));
 
   a_dispatch_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       |disp_lane_valid |-> rot_disp_valid && disp_rot_ready && disp_lane_vec == rot_disp_vec);
 
   a_no_dispatch_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       rot_disp_valid && disp_rot_ready |-> |disp_lane_valid);
 
   // lane rules
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_lane_ready :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         disp_lane_valid[lane] |-> lane_disp_ready[lane]);
 
     a_k_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         disp_lane_valid[lane] |-> rot_disp_vec.ctx.k >= last_k_q[lane] || lane_disp_empty[lane]);
 
     a_credit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_q[lane] <= CREDIT_W'(RESULT_DEPTH));
+    assert property (@(posedge clk) disable iff (!chk_rst_n) credit_q[lane] <= CREDIT_W'(RESULT_DEPTH));
 
     a_credit_needed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         disp_lane_valid[lane] |-> credit_q[lane] != '0);
 
     a_credit_balance :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_balanced[lane]);
+    assert property (@(posedge clk) disable iff (!chk_rst_n) credit_balanced[lane]);
 
     a_fifo_range :
-    assert property (@(posedge clk) disable iff (!rst_n) stored_q[lane] <= CREDIT_W'(RESULT_DEPTH));
+    assert property (@(posedge clk) disable iff (!chk_rst_n) stored_q[lane] <= CREDIT_W'(RESULT_DEPTH));
 
     a_fifo_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         llr_disp_valid[lane] && !lane_release[lane] |-> stored_q[lane] != CREDIT_W'(RESULT_DEPTH));
 
     a_fifo_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_release[lane] |-> stored_q[lane] != '0);
 
     a_result_expected :
-    assert property (@(posedge clk) disable iff (!rst_n) !result_unexpected_q[lane]);
+    assert property (@(posedge clk) disable iff (!chk_rst_n) !result_unexpected_q[lane]);
 
     a_release_expected :
-    assert property (@(posedge clk) disable iff (!rst_n) !release_unexpected_q[lane]);
+    assert property (@(posedge clk) disable iff (!chk_rst_n) !release_unexpected_q[lane]);
   end
 
   if (NUM_LANES > 1) begin : g_choice
     a_lane_zero_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         disp_lane_valid[1] |-> !(lane_disp_ready[0] && credit_q[0] != '0
         && (rot_disp_vec.ctx.k >= last_k_q[0] || lane_disp_empty[0])));
   end
 
   // results leave in dispatch order
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       disp_pack_valid && pack_disp_ready |-> out_head_known && out_head_seq == expected_seq);
 
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !disp_pack_valid && disp_lane_valid == '0);
+  assert property (@(posedge clk) !chk_rst_n |-> !disp_pack_valid && disp_lane_valid == '0);
 
   c_credits_out :
-  cover property (@(posedge clk) disable iff (!rst_n) credit_q[0] == '0);
+  cover property (@(posedge clk) disable iff (!chk_rst_n) credit_q[0] == '0);
 
   c_held :
-  cover property (@(posedge clk) disable iff (!rst_n) disp_pack_valid && !pack_disp_ready);
-  /* verilator lint_on SYNCASYNCNET */
+  cover property (@(posedge clk) disable iff (!chk_rst_n) disp_pack_valid && !pack_disp_ready);
 
 endmodule

@@ -20,6 +20,14 @@ module anp_llr_gen_chk
     input logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   // cycles from the last pair to the result
   localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
   localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
@@ -70,69 +78,65 @@ module anp_llr_gen_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // list framing
   a_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && list_open_q |-> !lane_llr_first);
 
   a_open_needs_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && !list_open_q |-> lane_llr_first);
 
   a_ml_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad |-> !entry_key[0].invalid);
 
   a_list_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid |-> pair_sorted && list_sorted);
 
   if (SOFT_OUTPUT && LLR_W < LLR_W_DEF) begin : g_clip
     a_clip_fits :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_llr_valid && lane_llr_first |-> lane_llr_ctx.llr_clip <= LLR_CLIP_W'(CLIP_LIMIT));
   end
 
   // one result per list at a fixed latency
   a_result_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && lane_llr_last |-> ##LATENCY llr_disp_valid);
 
   a_result_count :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_disp_valid |-> results_out < lists_in);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) llr_disp_valid |-> results_out < lists_in);
 
   // result content
   a_pad_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       llr_disp_valid && llr_disp_res.pad |->
       llr_disp_llr == '0 && llr_disp_res.hard == '0 && llr_disp_res.clip_count == '0
       && !llr_disp_res.ped_sat);
 
   a_hard_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       llr_disp_valid && !SOFT_OUTPUT |-> llr_disp_llr == '0 && llr_disp_res.clip_count == '0);
 
   for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
     if (!SLOT_MASK[slot]) begin : g_slot
       a_reserved_zero :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
           llr_disp_valid |-> !llr_disp_res.hard[slot] && llr_disp_llr[slot] == '0);
     end
   end
 
   a_clip_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       llr_disp_valid |-> llr_disp_res.clip_count <= 6'(NUM_BITS));
 
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !llr_disp_valid);
+  assert property (@(posedge clk) !chk_rst_n |-> !llr_disp_valid);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && lane_llr_last ##1 lane_llr_valid && lane_llr_first);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

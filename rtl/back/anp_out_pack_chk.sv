@@ -21,6 +21,14 @@ module anp_out_pack_chk
     input logic    [  JOB_ID_W-1:0]            pack_regs_stat_job_id
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
   localparam int unsigned HARD_LSB = SOFT_OUTPUT ? NUM_BITS * LLR_W : 0;
 
@@ -32,18 +40,15 @@ module anp_out_pack_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // handshakes
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       disp_pack_valid && !pack_disp_ready |=> disp_pack_valid && $stable(
       disp_pack_res
   ));
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       m_out_tvalid && !m_out_tready |=>
       m_out_tvalid && $stable(
       m_out_tdata
@@ -54,55 +59,54 @@ module anp_out_pack_chk
   ));
 
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !m_out_tvalid && !pack_regs_stat_valid);
+  assert property (@(posedge clk) !chk_rst_n |-> !m_out_tvalid && !pack_regs_stat_valid);
 
   a_idle_framing_zero :
   assert property (@(posedge clk) !m_out_tvalid |-> !m_out_tlast && m_out_tuser == '0);
 
   // beat content
   a_reserved_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       m_out_tvalid |-> m_out_tuser[OUT_USER_W-1:11] == '0);
 
   a_pad_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       m_out_tvalid && m_out_tuser[10] |-> m_out_tdata == '0 && !m_out_tuser[9] && !m_out_tuser[8]);
 
   // the packer passes reserved slots through, so the dispatcher must give them as zero
   for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
     if (!SLOT_MASK[slot]) begin : g_slot
       a_reserved_in :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
           disp_pack_valid |-> !disp_pack_res.hard[slot] && disp_pack_llr[slot] == '0);
 
       a_reserved_slot :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
           m_out_tvalid |-> !m_out_tdata[HARD_LSB+slot]);
 
       if (SOFT_OUTPUT) begin : g_llr
         a_reserved_llr :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!chk_rst_n)
             m_out_tvalid |-> m_out_tdata[slot*LLR_W+:LLR_W] == '0);
       end
     end
   end
 
   a_hard_unclipped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       m_out_tvalid && !SOFT_OUTPUT |-> !m_out_tuser[9]);
 
   // statistics follow each job's last beat
   a_stat_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       m_out_tvalid && m_out_tready && m_out_tlast |=> pack_regs_stat_valid);
 
   a_stat_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_regs_stat_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pack_regs_stat_valid |-> $past(
       m_out_tvalid && m_out_tready && m_out_tlast
   ) && pack_regs_stat_job_id == last_job_q);
 
   c_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_out_tvalid && !m_out_tready);
-  /* verilator lint_on SYNCASYNCNET */
+  cover property (@(posedge clk) disable iff (!chk_rst_n) m_out_tvalid && !m_out_tready);
 
 endmodule

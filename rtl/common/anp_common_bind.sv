@@ -65,15 +65,14 @@ bind anp_input_stage anp_input_stage_chk #(
     .DEPTH (DEPTH),
     .HELD_W(HELD_W)
 ) u_input_stage_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .enable    (enable),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .in_data   (in_data[HELD_W-1:0]),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out_data  (out_data),
-    .count     (count),
-    .count_next(count_next)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .enable   (enable),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data[HELD_W-1:0]),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
 );

@@ -13,81 +13,70 @@ module anp_input_stage_chk #(
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
-    input logic [COUNT_W-1:0] count,
-    input logic [COUNT_W-1:0] count_next
+    input logic [COUNT_W-1:0] count
 );
 
+  logic chk_rst_n;
   logic in_fire;
   logic out_fire;
   logic [COUNT_W:0] held_q;
-  logic reset_free_q;
+  logic [COUNT_W:0] held_next;
 
-  assign in_fire  = in_valid && in_ready;
-  assign out_fire = out_valid && out_ready;
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
+  assign in_fire   = in_valid && in_ready;
+  assign out_fire  = out_valid && out_ready;
+  assign held_next = held_q + (COUNT_W + 1)'(in_fire) - (COUNT_W + 1)'(out_fire);
 
   // beats held, counted from the ports alone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + (COUNT_W + 1)'(in_fire) - (COUNT_W + 1)'(out_fire);
+      held_q <= held_next;
     end
   end
 
-  // low at the first edge after a reset, also after a pulse that fell between two edges.
-  // In Verilator disable iff acts only at the clock, so an attempt that spans such a pulse
-  // is ended by this flop instead.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_free_q <= 1'b0;
-    end else begin
-      reset_free_q <= 1'b1;
-    end
-  end
-
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
-  // ready low through reset and the first cycle after it
+  // ready low through reset and at the first edge after it
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready);
+  assert property (@(posedge clk) !chk_rst_n |-> !in_ready);
 
-  a_ready_after_reset :
-  assert property (@(posedge clk) rst_n && !reset_free_q |-> !in_ready);
-
-  // ready is the registered room and enable of the cycle before
+  // ready from enable and the room left after the transfers of the cycle before
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) reset_free_q |-> in_ready == $past(
-      enable && (count_next < COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!chk_rst_n) in_ready == $past(
+      enable && (held_next < (COUNT_W + 1)'(DEPTH))
   ));
 
-  a_ready_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !in_ready);
-
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> count < COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      in_fire |-> held_q < (COUNT_W + 1)'(DEPTH));
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q == (COUNT_W + 1)'(count));
+  assert property (@(posedge clk) disable iff (!chk_rst_n) held_q == (COUNT_W + 1)'(count));
 
   // upstream holds an offer until it is taken
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> !reset_free_q || (in_valid && $stable(
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
       in_data
-  )));
+  ));
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> !reset_free_q || (out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
       out_data
-  )));
+  ));
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH));
+  cover property (@(posedge clk) disable iff (!chk_rst_n) held_q == (COUNT_W + 1)'(DEPTH));
 
-  c_take_while_full :
-  cover property (@(posedge clk) disable iff (!rst_n) in_fire && out_fire);
-  /* verilator lint_on SYNCASYNCNET */
+  // a beat taken in the cycle after a full stage hands one over
+  c_take_after_full :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      held_q == (COUNT_W + 1)'(DEPTH) && out_fire ##1 in_fire);
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/common/anp_chk_reset.sv
 rtl/common/anp_reset_sync_chk.sv
 rtl/common/anp_ram_sp_chk.sv
 rtl/common/anp_ram_1r1w_chk.sv

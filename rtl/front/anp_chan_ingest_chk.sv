@@ -33,6 +33,14 @@ module anp_chan_ingest_chk
     input logic                          out_room
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   logic [4:0] expected_beat_q;
   mtag_t previous_tag_q;
   logic qr_fire;
@@ -69,7 +77,7 @@ module anp_chan_ingest_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!chk_rst_n);
 
   // known outputs
   a_controls_known :

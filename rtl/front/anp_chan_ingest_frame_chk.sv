@@ -12,10 +12,18 @@ module anp_chan_ingest_frame_chk
     input logic       [4:0] beat_q
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_controls_known :
+  default disable iff (!chk_rst_n); a_controls_known :
   assert property (!$isunknown(frame_regs_job_start));
 
   a_mark_known :

@@ -28,10 +28,18 @@ module anp_matrix_store_chk
     input logic        [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!chk_rst_n);
 
   // known controls
   a_controls_known :

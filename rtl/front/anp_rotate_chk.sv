@@ -33,10 +33,18 @@ module anp_rotate_chk
     input logic                                        next_bank_q
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!chk_rst_n);
 
   // known outputs
   a_controls_known :

@@ -16,6 +16,14 @@ module anp_qr_chk
     input grp_entry_t                 qr_store_entry
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   localparam int unsigned GROUP_BEATS = NUM_ANT * NUM_LAYERS;
   localparam int unsigned MAX_LATENCY = 300;
   localparam int unsigned MAX_PENDING = 16;
@@ -91,12 +99,9 @@ module anp_qr_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // upstream handshake
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid
       && $stable(
       ingest_qr_data
@@ -107,53 +112,53 @@ module anp_qr_chk
   ));
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       beat_accept |-> ingest_qr_beat == beat_expected_q);
 
   a_group_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       beat_accept && (ingest_qr_beat != '0) |->
       ingest_qr_noise == group_noise_q && ingest_qr_tag == group_tag_q);
 
   // layers and antennas of the tag's bank, as the commit checks them
   a_desc_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       beat_accept && (ingest_qr_beat == '0) |->
       store_qr_desc[ingest_qr_tag.bank].cfg.layers inside {[1 : NUM_LAYERS]}
       && store_qr_desc[ingest_qr_tag.bank].cfg.antennas inside {[1 : NUM_ANT]});
 
   // the unit never stalls the ingest, so a group can follow every 32 cycles
   a_ready_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> qr_ingest_ready);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) qr_ingest_ready);
 
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !qr_ingest_ready && !qr_store_valid);
+  assert property (@(posedge clk) !chk_rst_n |-> !qr_ingest_ready && !qr_store_valid);
 
   // entries
   a_entry_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid |=> !qr_store_valid [* GROUP_BEATS - 1]);
 
   a_entry_once :
-  assert property (@(posedge clk) disable iff (!rst_n) qr_store_valid |-> tag_match);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) qr_store_valid |-> tag_match);
 
   a_entry_timely :
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < MAX_LATENCY);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) oldest_age < MAX_LATENCY);
 
   a_pending_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q < (PTR_W + 1)'(MAX_PENDING));
+  assert property (@(posedge clk) disable iff (!chk_rst_n) count_q < (PTR_W + 1)'(MAX_PENDING));
 
   a_diag_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid |-> qr_store_entry.r_diag[0][R_W-1] == 1'b0
       && qr_store_entry.r_diag[1][R_W-1] == 1'b0 && qr_store_entry.r_diag[2][R_W-1] == 1'b0
       && qr_store_entry.r_diag[3][R_W-1] == 1'b0);
 
   a_perm_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) qr_store_valid |-> perm_unique);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) qr_store_valid |-> perm_unique);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) !$isunknown(
       qr_ingest_ready
   ) && !$isunknown(
       qr_store_valid
@@ -166,9 +171,7 @@ module anp_qr_chk
   ));
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid ##(GROUP_BEATS) qr_store_valid);
-
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

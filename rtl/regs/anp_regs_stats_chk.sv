@@ -18,21 +18,26 @@ module anp_regs_stats_chk #(
     input logic [   COUNT_W-1:0] count_q
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   logic full;
   logic empty;
 
   assign full  = (count_q == COUNT_W'(DEPTH));
   assign empty = (count_q == '0);
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // occupancy
   a_count_max :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!chk_rst_n) count_q <= COUNT_W'(DEPTH));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count_q == $past(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) ##1 count_q == $past(
       count_q
   ) + COUNT_W'($past(
       push
@@ -41,36 +46,36 @@ module anp_regs_stats_chk #(
   )));
 
   a_reset_empty :
-  assert property (@(posedge clk) !rst_n |-> empty);
+  assert property (@(posedge clk) !chk_rst_n |-> empty);
 
   // push and pop
   a_push_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> pack_stats_valid);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) push |-> pack_stats_valid);
 
   a_push_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_stats_valid && !full |-> push);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pack_stats_valid && !full |-> push);
 
   a_push_full_with_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       pack_stats_valid && full && apb_stats_pop |-> push && pop);
 
   a_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       stats_irq_overflow == (pack_stats_valid && full && !apb_stats_pop));
 
   a_pop_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) pop == (apb_stats_pop && !empty));
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pop == (apb_stats_pop && !empty));
 
   // head
   a_head_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) stats_apb_valid == !empty);
+  assert property (@(posedge clk) disable iff (!chk_rst_n) stats_apb_valid == !empty);
 
   a_empty_head_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       empty |-> stats_apb_job_id == '0 && stats_apb_clip == '0 && stats_apb_sat == '0);
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop |=> $stable(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) !empty && !pop |=> $stable(
       stats_apb_job_id
   ) && $stable(
       stats_apb_clip
@@ -79,11 +84,9 @@ module anp_regs_stats_chk #(
   ));
 
   c_full_push_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) full && push && pop);
+  cover property (@(posedge clk) disable iff (!chk_rst_n) full && push && pop);
 
   c_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) stats_irq_overflow);
-
-  /* verilator lint_on SYNCASYNCNET */
+  cover property (@(posedge clk) disable iff (!chk_rst_n) stats_irq_overflow);
 
 endmodule

@@ -18,6 +18,14 @@ module anp_level_pe_chk
     input surv_t    [2*CHILDREN-1:0] pe_sort_block
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   // parents delayed to line up with their children
   logic             beat_valid    [LATENCY+1];
   logic             parent_invalid[LATENCY+1] [2];
@@ -47,28 +55,25 @@ module anp_level_pe_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // the grid of a build without 256-QAM has no room for its points
   if (!QAM256) begin : g_no_qam256
     a_no_qam256 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_pe_valid && lane_pe_first && lane_pe_ctx.used
         |-> lane_pe_ctx.modulation != MOD_QAM256)
     else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pe_sort_valid))
+  assert property (@(posedge clk) disable iff (!chk_rst_n) !$isunknown(pe_sort_valid))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid == beat_valid[LATENCY])
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pe_sort_valid == beat_valid[LATENCY])
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pe_sort_valid |-> !$isunknown(
       {pe_sort_first, pe_sort_last, pe_sort_k}
   ))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
@@ -78,13 +83,13 @@ module anp_level_pe_chk
       localparam int COLUMN = side * CHILDREN + rank;
 
       a_child_known :
-      assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> !$isunknown(
+      assert property (@(posedge clk) disable iff (!chk_rst_n) pe_sort_valid |-> !$isunknown(
           pe_sort_block[COLUMN]
       ))
       else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
       a_child_ped_grows :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
           pe_sort_valid && !pe_sort_block[COLUMN].key.invalid |->
           !parent_invalid[LATENCY][side]
           && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side])
@@ -92,13 +97,11 @@ module anp_level_pe_chk
 
       if (rank > 0) begin : g_order
         a_half_sorted :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!chk_rst_n)
             pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key)
         else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
   end
-
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

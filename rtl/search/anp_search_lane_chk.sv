@@ -20,6 +20,14 @@ module anp_search_lane_chk
     input logic  [NUM_LEVELS:1] boundary_underflow
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   localparam int DEPTH = 64;
   localparam int POINTER_W = $clog2(DEPTH);
 
@@ -153,73 +161,68 @@ module anp_search_lane_chk
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // acceptance
   a_take_k_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       take |-> take_k >= K_W'(1) && take_k <= K_W'(KMAX))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       take && taken_before |-> since_take >= 8'(required_gap))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_ready_after_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       taken_before && since_take >= 8'(required_gap) |-> lane_disp_ready)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_smaller_k_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       take && take_k < previous_k |-> lane_disp_empty)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_disp_empty == (outstanding == '0))
+  assert property (@(posedge clk) disable iff (!chk_rst_n) lane_disp_empty == (outstanding == '0))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_context_room :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_overflow == '0)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) boundary_overflow == '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_context_present :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_underflow == '0)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) boundary_underflow == '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   // output framing
   a_out_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_llr_valid |-> outstanding != '0)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) lane_llr_valid |-> outstanding != '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_out_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid |-> lane_llr_first == (out_index == '0))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_out_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid |-> lane_llr_last == (out_index + K_W'(1) == out_pairs))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_out_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid && !lane_llr_last |=> lane_llr_valid)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_rst_n) !$isunknown(
       {lane_llr_valid, lane_disp_ready, lane_disp_empty}
   ))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   // path metrics along the lane
   a_ped_grows :
-  assert property (@(posedge clk) disable iff (!rst_n) ped_error == '0)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) ped_error == '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
-
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -19,6 +19,14 @@ module anp_survivor_sorter_chk #(
     input logic                               merge_handover_valid
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   localparam int DEPTH = 16;
   localparam int POINTER_W = $clog2(DEPTH);
   localparam int BLOCK = 2 * CHILDREN;
@@ -226,109 +234,104 @@ module anp_survivor_sorter_chk #(
     end
   end
 
-  // disable iff samples the reset as a plain condition, which is intended
-  /* verilator lint_off SYNCASYNCNET */
-
   // input rules
   a_input_k_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       pe_sort_valid |-> pe_sort_k >= K_W'(1) && pe_sort_k <= K_W'(KMAX))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_halves_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) pe_sort_valid |-> halves_sorted)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) pe_sort_valid |-> halves_sorted)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       pe_sort_valid && !input_open |-> pe_sort_first)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       input_open |-> pe_sort_valid && !pe_sort_first && pe_sort_k == input_k)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_block_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       pe_sort_valid |->
       pe_sort_last == (pe_sort_first ? input_pairs == K_W'(1) : input_blocks_left == K_W'(1)))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_smaller_k_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       vector_in && pe_sort_k < previous_k |-> vectors_in_flight == '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) vectors_in_flight < (POINTER_W + 1)'(DEPTH))
+  assert property (@(posedge clk) disable iff (!chk_rst_n) vectors_in_flight < (POINTER_W + 1)'(DEPTH))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   // output framing
   a_output_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && !sort_out_last |=> sort_out_valid && !sort_out_first)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_starts_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && output_index == '0 |-> sort_out_first)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) sort_out_valid |-> vectors_in_flight != '0)
+  assert property (@(posedge clk) disable iff (!chk_rst_n) sort_out_valid |-> vectors_in_flight != '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid |-> sort_out_last == (output_index + K_W'(1) == output_pairs))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_odd_k_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && sort_out_last && output_k[0] |-> sort_out_entry[1][ENTRY_W-1])
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       merge_handover_valid |-> !sort_out_valid || sort_out_last)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   // output order
   a_output_pair_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid |-> output_key[0] <= output_key[1])
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_stream_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && !sort_out_first |-> previous_key <= output_key[0])
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   // output content against the probe
   a_output_k_smallest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && sort_out_last |-> total_below == expected_below)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && sort_out_last && !output_probe.entry[ENTRY_W-1]
       |-> total_same <= output_probe.same)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_nothing_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && sort_out_last && !output_probe.entry[ENTRY_W-1]
       && output_probe.at_most <= output_k_count |-> total_same == output_probe.same)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
       sort_out_valid && sort_out_last && !output_probe.entry[ENTRY_W-1]
       && output_probe.below + output_probe.tie_group <= output_k_count |-> total_same != '0)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
-
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

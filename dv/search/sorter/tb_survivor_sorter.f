@@ -1,5 +1,6 @@
 rtl/anp_pkg.sv
 rtl/search/anp_search_chk_pkg.sv
+rtl/common/anp_chk_reset.sv
 rtl/search/anp_batcher_merge.sv
 rtl/search/anp_feedback_merge.sv
 rtl/search/anp_survivor_sorter.sv
