@@ -56,10 +56,133 @@ the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
 Every other reset in the input stage tests falls and rises between two rising
-edges, and ``in_ready`` must then be low at the next edge. The checkers of the
-input stage and the queue mark such a pulse with a flop of their own and end
-every property attempt that spans it, because Verilator applies
-``disable iff`` only at the clock edge.
+edges, and ``in_ready`` must then be low at the next edge.
+
+Bound checkers
+--------------
+
+Most units have a checker module (``anp_UNIT_chk.sv``) beside them, bound
+into every instance by the bind file of the area. The checkers and the bind files are named only in the checker lists
+(``rtl/AREA/AREA_chk.f``), so synthesis never reads them. They run in every
+simulator test and in the Verilator coverage builds, whose report lists their
+cover points.
+
+Reset handling
+~~~~~~~~~~~~~~
+
+Every checker that has a reset takes it from its own instance of
+``anp_chk_reset`` (``rtl/common/anp_chk_reset.sv``, in the common checker
+list). Its output ``chk_rst_n`` falls with ``rst_n``, is still low at the
+first rising edge after ``rst_n`` is high again and rises at the falling edge
+after that one. A pulse of ``rst_n`` that falls and rises between two rising
+edges therefore gives one rising edge with ``chk_rst_n`` low.
+
+Properties are disabled with ``disable iff (!chk_rst_n)``, and the checks of
+reset values are written as ``!chk_rst_n |-> ...``, so they also hold at the
+first edge after a reset and catch a register that misses a short pulse.
+``rst_n`` itself is read only by the checkers' own registers.
+
+The release is placed on the falling edge because the two simulators read
+``disable iff`` at different times. Verilator reads it only at the clock edge,
+so ``disable iff (!rst_n)`` misses a pulse between two edges and an attempt
+that spans the pulse fails on the reset values. The simulator reads it after
+the updates of the edge, so a register that rises at the first edge would not
+disable the attempts that start at that edge, among them those that compare
+with a ``$past`` value from before the reset. Both simulators see a signal
+that changes at the falling edge alike.
+
+Input stage and queue
+~~~~~~~~~~~~~~~~~~~~~
+
+The input stage checker counts the beats held from the accepted and the
+handed-over beats at the ports, and states the ready rule of the Input stages
+section of the interface specification with that count. It reads the stage's
+own count only to compare it with its own. The queue checker counts its
+entries from the push and pop handshakes in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``a_ready_rule``
+     - ``in_ready`` in cycle t+1 equals ``enable`` in cycle t and fewer than
+       DEPTH beats held after the transfers of cycle t
+   * - ``a_ready_in_reset``
+     - ``in_ready`` is low while ``chk_rst_n`` is low
+   * - ``a_no_overflow``
+     - A beat is accepted only while fewer than DEPTH beats are held
+   * - ``a_count_matches``
+     - The stage's count equals the beats held. In the queue checker, the
+       queue's count equals its entries
+   * - ``a_no_push_full``, ``a_no_pop_empty``
+     - The queue takes a push only while it holds fewer than DEPTH entries and
+       gives a pop only while it holds one
+   * - ``a_push_held``
+     - A push that the queue refuses is offered again in the next cycle with
+       the same data
+   * - ``c_take_after_full``
+     - Cover: a beat is accepted in the cycle after a full stage handed one
+       over, which the ready rule allows only through the room left after the
+       hand-over
+
+The earlier ready rule compared ``in_ready`` with the stage's own next count,
+so it repeated the design and passed with a count that ignored hand-overs.
+``a_no_push_full`` and ``a_no_pop_empty`` compared the handshakes with the
+full and empty flags that the queue derives from the same count, which
+``a_ready_full`` and ``a_valid_empty`` already tie to it, so they could not
+fail. Every user of the queue in the block (the input stage, the context queue
+of the search lane, the order and output queues of the dispatcher, and the
+context and result queues of the rotation unit) pushes without reading
+``push_ready``, so a refused push there is a lost entry, which
+``a_push_held`` reports. The queue's own testbench holds every refused offer.
+
+The cover point ``c_take_while_full`` was removed. It counted a take and a
+hand-over in the same cycle, which the one-entry stage never shows because it
+takes a beat only when it is empty, while a take into a full stage, which its
+name describes, is what ``a_no_overflow`` forbids.
+
+Each of these checks was seen to fail on a deliberate bug in a copy of the
+tree, in the unit test named. Where the bug needs a reset pulse between two
+edges and the testbench has none, the copy's testbench adds five such pulses
+while a beat is held, and the same testbench on the correct RTL fails no
+checker. The last column names the checker's first failures in the simulator
+and, where it was run, in Verilator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Bug
+     - Test
+     - First failing check
+   * - The stage's next count ignores a hand-over, so ``in_ready`` rises one
+       cycle late after a full stage hands a beat over
+     - ``common_input_stage``
+     - ``a_ready_rule``. The earlier checker reported nothing
+   * - ``in_ready`` from the count before the transfers of the cycle
+     - ``common_input_stage``
+     - ``a_ready_rule``, ``a_no_overflow``, then ``a_push_held`` of the queue
+   * - ``push_ready`` high when the queue is full
+     - ``common_fifo_depth5``
+     - ``a_no_push_full`` and ``a_ready_full``
+   * - The ready register of the stage reset only at a clock edge, so a pulse
+       between two edges leaves ``in_ready`` high
+     - ``common_input_stage``
+     - ``a_ready_in_reset`` at the first edge after a pulse, in both
+       simulators
+   * - The output valid register of the skid buffer reset only at a clock
+       edge
+     - ``common_skid``, ``back_out_pack``
+     - ``a_reset_idle`` of the skid checker and of the output packer checker
+       at the first edge after each pulse. The earlier checkers, which read
+       ``!rst_n`` at the edge, reported none of the pulses
+   * - None in the RTL. ``a_out_stable`` of the input stage disabled by
+       ``!rst_n`` instead of ``!chk_rst_n``
+     - ``common_input_stage`` in Verilator
+     - ``a_out_stable`` at the first short pulse, an attempt that spans it.
+       With ``chk_rst_n`` the test passes
 
 Top-level tests
 ---------------
