@@ -68,6 +68,9 @@ module tb_matrix_store #(
   grp_entry_t model_mem[NUM_BANKS][GROUPS_PER_BANK];
   grp_entry_t expected_read;
   bit expected_read_valid;
+  grp_entry_t pending_read;
+  bit pending_read_valid;
+  bit read_seen;
 
   // driver plan per bank
   int plan_groups[NUM_BANKS];
@@ -123,6 +126,7 @@ module tb_matrix_store #(
       reads_done[bank]   = 0;
     end
     expected_read_valid = 1'b0;
+    pending_read_valid  = 1'b0;
   endtask
 
   task automatic idle_inputs();
@@ -151,9 +155,14 @@ module tb_matrix_store #(
       model_reset();
     end else begin
       bank_state_e next_state[NUM_BANKS];
-      expected_read_valid = rot_store_rd_valid;
+      expected_read_valid = pending_read_valid;
+      if (pending_read_valid) begin
+        expected_read = pending_read;
+        read_seen = 1'b1;
+      end
+      pending_read_valid = rot_store_rd_valid;
       if (rot_store_rd_valid) begin
-        expected_read = model_mem[rot_store_rd_bank][rot_store_rd_group];
+        pending_read = model_mem[rot_store_rd_bank][rot_store_rd_group];
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         next_state[bank] = model_state[bank];
@@ -223,8 +232,11 @@ module tb_matrix_store #(
           errors++;
         end
       end
+      // the entry holds until the next read completes, also across a reset
       if (expected_read_valid) begin
         reads_checked++;
+      end
+      if (read_seen) begin
         if (store_rot_rd_entry !== expected_read) begin
           $error("cycle %0d read data differs", cycle);
           errors++;

@@ -78,6 +78,8 @@ module tb_rotate;
   int bank_count[NUM_BANKS];
   int bank_first[NUM_BANKS];
   int next_job;
+  grp_entry_t read_entry;
+  bit read_valid;
 
   int errors;
   int cycle;
@@ -200,17 +202,25 @@ module tb_rotate;
     end
   end
 
-  // entry reads, one cycle
-  always @(posedge clk) begin
+  // entry reads, two cycles, the entry held until the next read completes
+  always @(posedge clk or negedge rst_n) begin
     int index;
     index = bank_first[rot_store_rd_bank] + int'(rot_store_rd_group);
-    if (rot_store_rd_valid) begin
-      if (int'(rot_store_rd_group) >= bank_count[rot_store_rd_bank]) begin
-        $error("cycle %0d read of group %0d beyond the written count", cycle, rot_store_rd_group);
-        errors++;
-        store_rot_rd_entry <= 'x;
-      end else begin
-        store_rot_rd_entry <= entries[index];
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= rot_store_rd_valid;
+      if (read_valid) begin
+        store_rot_rd_entry <= read_entry;
+      end
+      if (rot_store_rd_valid) begin
+        if (int'(rot_store_rd_group) >= bank_count[rot_store_rd_bank]) begin
+          $error("cycle %0d read of group %0d beyond the written count", cycle, rot_store_rd_group);
+          errors++;
+          read_entry <= 'x;
+        end else begin
+          read_entry <= entries[index];
+        end
       end
     end
   end

@@ -31,7 +31,9 @@ module anp_matrix_store
   localparam int ADDR_W = (GROUPS_PER_BANK > 1) ? $clog2(GROUPS_PER_BANK) : 1;
 
   logic [GRP_ENTRY_W-1:0] bank_rdata[NUM_BANKS];
+  logic read_valid_q;
   logic read_bank_q;
+  grp_entry_t read_entry_q;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     bank_state_e state_q;
@@ -165,6 +167,21 @@ module anp_matrix_store
     end
   end
 
-  assign store_rot_rd_entry = bank_rdata[read_bank_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= rot_store_rd_valid;
+    end
+  end
+
+  // read entry register, held until the next read
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      read_entry_q <= bank_rdata[read_bank_q];
+    end
+  end
+
+  assign store_rot_rd_entry = read_entry_q;
 
 endmodule

@@ -75,6 +75,14 @@ module anp_matrix_store_chk
   assert property (rot_store_free |->
       store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
 
+  // read data is registered, so the entry changes only two cycles after a read
+  a_entry_held :
+  assert property (!$past(
+      rot_store_rd_valid, 2
+  ) |-> store_rot_rd_entry === $past(
+      store_rot_rd_entry
+  ));
+
   a_no_write_and_read :
   assert property (qr_store_valid && rot_store_rd_valid |-> qr_store_bank != rot_store_rd_bank);
 

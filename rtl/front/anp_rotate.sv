@@ -106,6 +106,7 @@ module anp_rotate
   logic symbol_en;
 
   // first pipeline stage
+  logic fetch_q;
   logic issued_q;
   logic second_q;
   cplx16_t [NUM_ANT-1:0] y_s1;
@@ -176,8 +177,8 @@ module anp_rotate
   assign slot_equal = (slot_ahead == '0);
   assign job_slot_match = (beat_slot == job_desc_q.slot);
 
-  // one issue every two cycles, and only with room for the result
-  assign issue_ok = !issued_q && (ctx_count < COUNT_W'(FIFO_DEPTH));
+  // one issue every two cycles, none while an entry is fetched, and only with room for the result
+  assign issue_ok = !issued_q && !fetch_q && (ctx_count < COUNT_W'(FIFO_DEPTH));
   assign active = regs_rot_enable && s_samp_tvalid;
 
   always_comb begin
@@ -282,7 +283,17 @@ module anp_rotate
   end
 
   // entry read
-  assign rot_store_rd_valid = issue_re && !zero_group;
+  // the store registers its read data, so the entry of a new group is read in the cycle after
+  // the group counter moves, ahead of the next issue. The first RE of a job therefore waits a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q <= 1'b0;
+    end else begin
+      fetch_q <= group_en;
+    end
+  end
+
+  assign rot_store_rd_valid = fetch_q && job_open_q && !zero_group;
   assign rot_store_rd_bank  = job_bank_q;
   assign rot_store_rd_group = GROUP_W'(group_q);
 
@@ -322,7 +333,7 @@ module anp_rotate
     end
   end
 
-  // entry stays on the read port for both phases
+  // the store holds the entry until the next fetch
   assign entry_s1 = zero_s1 ? zero_entry() : store_rot_rd_entry;
 
   // context in detection order

@@ -29,6 +29,7 @@ module anp_rotate_chk
     input logic                                        job_open_q,
     input logic                                        job_slot_match,
     input logic                                        issued_q,
+    input logic                                        fetch_q,
     input logic                                        job_end,
     input logic                                        next_bank_q
 );
@@ -78,10 +79,14 @@ module anp_rotate_chk
   a_stage_needs_enable :
   assert property (rot_samp_enable |-> regs_rot_enable);
 
-  // with the stage enabled, a beat of the open job waits only behind the previous issue
+  // with the stage enabled, a beat of the open job waits only behind the previous issue or a fetch
   a_stage_enable_takes :
   assert property (rot_samp_enable && job_open_q && s_samp_tvalid && job_slot_match && !issued_q
-      |-> s_samp_tready);
+      && !fetch_q |-> s_samp_tready);
+
+  // the first RE of a job waits for the fetch of its entry
+  a_fetch_after_start :
+  assert property (rot_store_start |=> fetch_q && !s_samp_tready);
 
   // the RE that ends a job lowers the stage's ready unless the next bank is READY
   a_end_holds_stage :
