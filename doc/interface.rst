@@ -109,10 +109,12 @@ sent, and to the first beats of a new job, at most two, which wait until the
 next bank is FREE. The full stage then holds ``s_chan``. Beats that the
 framing rules drop leave the stage at one a cycle whatever the bank states.
 On ``s_samp`` a beat waits while the rotation unit starts a job, discards a
-bank or closes a job with a pad RE. The RE that ends a job by count or by
-``tlast`` lowers ``s_samp_tready`` in the next cycle unless the next bank is
-READY, so the first sample of a job whose channel is still in the QR unit
-waits at the source. A sample that ends a job by its slot number waits in the
+bank or closes a job with a pad RE. The first sample of a job leaves the stage
+at the earliest in the second cycle after the cycle in which it starts the
+job, because the rotation unit reads the job's first group entry in between.
+The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
+the next cycle unless the next bank is READY, so the first sample of a job
+whose channel is still in the QR unit waits at the source. A sample that ends a job by its slot number waits in the
 stage while the pad RE is issued.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept

@@ -12,12 +12,10 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - The matrix store misses timing at the default build
-     - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
-   * - The QR unit, the matrix store and the top are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+   * - The QR unit and the top are laid out at a reduced size
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the top level has not been proved equal to the RTL
-     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 16 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
+     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 15 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
    * - The gate-level test runs a reduced build, one case and no delays

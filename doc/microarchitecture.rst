@@ -137,15 +137,24 @@ shift ranges, so 256-QAM adds only the constant 5026 to the constant select.
 Rotation and store
 ------------------
 
-The rotation unit reads one group entry per RE (``rot_store_rd_valid``, bank,
-group, data one cycle later). It starts a job with ``rot_store_start`` and
+The rotation unit starts a job with ``rot_store_start`` and
 ``rot_store_start_bank`` (READY to READ), copies ``store_bank_desc`` into its
 own registers, and frees the bank with ``rot_store_free`` and
 ``rot_store_free_bank`` when the job's last RE has left it, or when it
-discards a READY bank. It reads ``store_bank_count`` to give groups beyond
-the written count the zero entry. The rotation unit emits ``vec_t`` (the four
-rotated observations and the vector context ``vctx_t``) with valid and ready,
-at most one every 2 cycles.
+discards a READY bank. It emits ``vec_t`` (the four rotated observations and
+the vector context ``vctx_t``) with valid and ready, at most one every 2
+cycles.
+
+The store registers the read data after its bank select, so an entry reaches
+``store_rot_rd_entry`` two cycles after its read (``rot_store_rd_valid``, bank,
+group) and stays there until the next read arrives. The rotation unit
+therefore reads an entry only in the cycle after its group counter moves,
+which is the cycle after a job start or after the RE that ends a group or a
+symbol, and issues no RE in that cycle. An RE issued in cycle t finds its entry
+in the register in cycles t+1 and t+2, when the multiplier takes rows 0 and 1
+and then rows 2 and 3, and the first RE of a job issues at the earliest in
+the second cycle after the job start. Groups beyond the written count
+(``store_bank_count``) are not read, and their REs take the zero entry.
 
 Dispatch, lanes and reorder
 ---------------------------
