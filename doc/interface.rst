@@ -114,8 +114,8 @@ at the earliest in the second cycle after the cycle in which it starts the
 job, because the rotation unit reads the job's first group entry in between.
 The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
 the next cycle unless the next bank is READY, so the first sample of a job
-whose channel is still in the QR unit waits at the source. A sample that ends a job by its slot number waits in the
-stage while the pad RE is issued.
+whose channel is still in the QR unit waits at the source. A sample that ends
+a job by its slot number waits in the stage while the pad RE is issued.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When

@@ -28,8 +28,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan and placement
 # The default-size matrix store is almost all macros. At 45% its die of 594 um
 # had a clock tree latency of up to 0.81 ns, which the hold buffers of every
-# input path must match, and an input path then missed setup at WC by 99 ps.
-# A smaller die shortens the tree.
+# input path must match. An input path then missed setup at WC by 99 ps, and
+# the read register hold by 7 ps. A smaller die shortens the tree.
 ifeq ($(DESIGN_NICKNAME),matrix_store_full)
 export CORE_UTILIZATION = 60
 endif
