@@ -46,9 +46,13 @@ module anp_level_pe
   localparam int THRESHOLD_W = RHO_W + POINT_W;
   localparam int STEP_W = R_W + POINT_W;
   localparam int E_W = U_W + 1;
-  localparam int SQUARE_W = 2 * E_W;
   localparam int BIAS_W = BETA_W + 2 * POINT_W;
-  localparam int DELTA_W = SQUARE_W + 1;
+  localparam int FIT_W = (PED_SHIFT + PED_W + 1) / 2 + 1;
+  localparam int LOW_W = FIT_W / 2;
+  localparam int HIGH_W = FIT_W - LOW_W;
+  localparam int HALVES_W = 2 * HIGH_W - 1 + 2 * LOW_W;
+  localparam int CROSS_W = HIGH_W + LOW_W;
+  localparam int TOTAL_W = ((BIAS_W > HALVES_W) ? BIAS_W : HALVES_W) + 2;
   localparam int MAGNITUDES = POINTS / 2;
   localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
   localparam int GRID = 2 * POINTS - 1;
@@ -286,22 +290,33 @@ module anp_level_pe
   end
 
   // w = v0 * r, grid constants beside
-  logic signed [        W_W-1:0] mul_w          [         2];
-  logic signed [        U_W-1:0] mul_v0         [         2];
-  logic signed [        U_W-1:0] mul_u_im       [         2];
-  logic        [THRESHOLD_W-1:0] mul_rho_odd    [MAGNITUDES];
-  logic        [     STEP_W-1:0] mul_step_odd   [MAGNITUDES];
+  // each copy of w takes one half of the compares, and keep stops synthesis from joining them
+  (* keep *)
+  logic signed [        W_W-1:0] mul_w_below      [         2];
+  (* keep *)
+  logic signed [        W_W-1:0] mul_w_above      [         2];
+  logic signed [        U_W-1:0] mul_v0           [         2];
+  logic signed [        U_W-1:0] mul_u_im         [         2];
+  logic        [THRESHOLD_W-1:0] mul_rho_odd      [MAGNITUDES];
+  logic signed [  THRESHOLD_W:0] mul_minus_rho_odd[MAGNITUDES];
+  logic        [     STEP_W-1:0] mul_step_odd     [MAGNITUDES];
   logic                          mul_used;
   logic                          mul_narrow;
   mod_e                          mul_modulation;
   logic        [     BETA_W-1:0] mul_beta;
+  logic        [THRESHOLD_W-1:0] axis_rho_odd     [MAGNITUDES];
+
+  for (genvar magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin : g_rho_odd
+    assign axis_rho_odd[magnitude] = stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[AXIS_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
-        mul_w[side]    <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
-        mul_v0[side]   <= axis_v0[side];
-        mul_u_im[side] <= axis_u_im[side];
+        mul_w_below[side] <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
+        mul_w_above[side] <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
+        mul_v0[side]      <= axis_v0[side];
+        mul_u_im[side]    <= axis_u_im[side];
       end
     end
   end
@@ -309,7 +324,8 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[AXIS_STAGE] && stage_first[AXIS_STAGE]) begin
       for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        mul_rho_odd[magnitude]  <= stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
+        mul_rho_odd[magnitude] <= axis_rho_odd[magnitude];
+        mul_minus_rho_odd[magnitude] <= -$signed({1'b0, axis_rho_odd[magnitude]});
         mul_step_odd[magnitude] <= stage_params[AXIS_STAGE].r_diag * STEP_W'(2 * magnitude + 1);
       end
       mul_used       <= stage_params[AXIS_STAGE].used;
@@ -320,22 +336,25 @@ module anp_level_pe
   end
 
   // threshold compares and errors of every grid point
-  logic        [       GRID-1:0] grid_above      [         2];
-  logic signed [        E_W-1:0] grid_error      [         2] [POINTS];
-  logic signed [        U_W-1:0] grid_u_im       [         2];
-  logic        [     BIAS_W-1:0] grid_beta_square[MAGNITUDES];
+  logic        [       GRID-1:0] grid_above          [         2];
+  logic signed [        E_W-1:0] grid_error          [         2] [POINTS];
+  logic signed [        U_W-1:0] grid_u_im           [         2];
+  logic        [     BIAS_W-1:0] grid_beta_square    [MAGNITUDES];
   logic        [     BIAS_W-1:0] grid_beta_top;
   logic                          grid_used;
   logic                          grid_narrow;
   mod_e                          grid_modulation;
-  logic        [THRESHOLD_W-1:0] grid_threshold  [    POINTS];
+  logic        [THRESHOLD_W-1:0] grid_threshold      [    POINTS];
+  logic signed [  THRESHOLD_W:0] grid_minus_threshold[    POINTS];
 
-  // rho * t for t = 0..POINTS-1, even t from a shifted odd multiple
+  // rho * t and -rho * t for t = 0..POINTS-1, even t from a shifted odd multiple
   assign grid_threshold[0] = '0;
+  assign grid_minus_threshold[0] = '0;
   for (genvar t = 1; t < POINTS; t++) begin : g_threshold
     localparam int SHIFT = (t % 8 == 0) ? 3 : (t % 4 == 0) ? 2 : (t % 2 == 0) ? 1 : 0;
     localparam int ODD_PART = t >> SHIFT;
     assign grid_threshold[t] = mul_rho_odd[(ODD_PART-1)/2] << SHIFT;
+    assign grid_minus_threshold[t] = mul_minus_rho_odd[(ODD_PART-1)/2] <<< SHIFT;
   end
 
   always_ff @(posedge clk) begin
@@ -343,10 +362,9 @@ module anp_level_pe
       for (int side = 0; side < 2; side++) begin
         for (int t = -(POINTS - 1); t < POINTS; t++) begin
           if (t < 0) begin
-            grid_above[side][t+POINTS-1] <= mul_w[side] >
-                -$signed({{(W_W - THRESHOLD_W) {1'b0}}, grid_threshold[-t]});
+            grid_above[side][t+POINTS-1] <= mul_w_below[side] > W_W'(grid_minus_threshold[-t]);
           end else begin
-            grid_above[side][t+POINTS-1] <= mul_w[side] >
+            grid_above[side][t+POINTS-1] <= mul_w_above[side] >
                 $signed({{(W_W - THRESHOLD_W) {1'b0}}, grid_threshold[t]});
           end
         end
@@ -455,26 +473,43 @@ module anp_level_pe
     end
   end
 
-  // squared error and bias of each child
-  logic                       square_valid[2] [CHILDREN];
-  logic        [ POINT_W-1:0] square_point[2] [CHILDREN];
-  logic        [SQUARE_W-1:0] square_error[2] [CHILDREN];
-  logic        [  BIAS_W-1:0] square_bias [2] [CHILDREN];
-  logic signed [     U_W-1:0] square_u_im [2];
+  // squared error in parts, and parent PED plus bias, of each child
+  // an error outside FIT_W bits has a square of 2^34 or more, which saturates the PED by itself,
+  // so only FIT_W bits are squared, as high * high, high * low and low * low
+  logic                       square_valid [2] [CHILDREN];
+  logic        [ POINT_W-1:0] square_point [2] [CHILDREN];
+  logic                       square_over  [2] [CHILDREN];
+  logic        [HALVES_W-1:0] square_halves[2] [CHILDREN];
+  logic signed [ CROSS_W-1:0] square_cross [2] [CHILDREN];
+  logic        [ TOTAL_W-1:0] square_base  [2] [CHILDREN];
+  logic signed [     U_W-1:0] square_u_im  [2];
   logic                       square_used;
 
   always_ff @(posedge clk) begin
     if (stage_valid[SELECT_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
         for (int rank = 0; rank < CHILDREN; rank++) begin
-          logic [POINT_W-1:0] point;
-          logic [POINT_W-2:0] magnitude;
+          logic        [ POINT_W-1:0] point;
+          logic        [ POINT_W-2:0] magnitude;
+          logic signed [     E_W-1:0] error;
+          logic signed [  HIGH_W-1:0] high;
+          logic        [   LOW_W-1:0] low;
+          logic        [2*HIGH_W-2:0] high_square;
+          logic        [ 2*LOW_W-1:0] low_square;
           point = select_point[side][rank];
           magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+          error = select_error[side][rank];
+          high = error[FIT_W-1:LOW_W];
+          low = error[LOW_W-1:0];
+          high_square = high * high;
+          low_square = low * low;
           square_valid[side][rank] <= select_valid[side][rank];
           square_point[side][rank] <= point;
-          square_error[side][rank] <= select_error[side][rank] * select_error[side][rank];
-          square_bias[side][rank]  <= select_bias[magnitude];
+          square_over[side][rank] <= !(&error[E_W-1:FIT_W-1]) && (|error[E_W-1:FIT_W-1]);
+          square_halves[side][rank] <= {high_square, low_square};
+          square_cross[side][rank] <= high * $signed({1'b0, low});
+          square_base[side][rank]   <= TOTAL_W'(select_bias[magnitude])
+              + (TOTAL_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
         end
         square_u_im[side] <= select_u_im[side];
       end
@@ -499,22 +534,22 @@ module anp_level_pe
     assign slot   = {stage_pair[SQUARE_STAGE], 1'(side)};
 
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
-      // the low PED_SHIFT bits of delta fall below the PED unit
+      logic signed [   TOTAL_W-1:0] middle;
+      // the low PED_SHIFT bits of total fall below the PED unit
       /* verilator lint_off UNUSEDSIGNAL */
-      logic    [   DELTA_W-1:0] delta;
+      logic        [   TOTAL_W-1:0] total;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic    [     PED_W-1:0] increment;
-      logic    [       PED_W:0] sum;
-      logic    [     PED_W-1:0] ped;
-      logic    [  SYMBOL_W-1:0] symbol;
-      symbol_t [NUM_LAYERS-1:0] x;
-      child_t                   child;
+      logic        [     PED_W-1:0] ped;
+      logic        [  SYMBOL_W-1:0] symbol;
+      symbol_t     [NUM_LAYERS-1:0] x;
+      child_t                       child;
 
-      assign delta = DELTA_W'(square_error[side][rank]) + DELTA_W'(square_bias[side][rank]);
-      assign increment = (|delta[DELTA_W-1:PED_SHIFT+PED_W]) ? PED_MAX
-          : delta[PED_SHIFT+PED_W-1:PED_SHIFT];
-      assign sum = {1'b0, parent.ped} + {1'b0, increment};
-      assign ped = sum[PED_W] ? PED_MAX : sum[PED_W-1:0];
+      // e^2 = high^2 * 2^(2 LOW_W) + 2 high low * 2^LOW_W + low^2
+      // one clamp of PED + (e^2 + bias) / 2^PED_SHIFT equals clamping the increment and then the sum
+      assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
+      assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
+      assign ped = (square_over[side][rank] || (|total[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+          : total[PED_SHIFT+PED_W-1:PED_SHIFT];
       assign symbol = {
         ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1
       };
