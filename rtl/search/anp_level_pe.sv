@@ -290,11 +290,7 @@ module anp_level_pe
   end
 
   // w = v0 * r, grid constants beside
-  // each copy of w takes one half of the compares, and keep stops synthesis from joining them
-  (* keep *)
-  logic signed [        W_W-1:0] mul_w_below      [         2];
-  (* keep *)
-  logic signed [        W_W-1:0] mul_w_above      [         2];
+  logic signed [        W_W-1:0] mul_w            [         2];
   logic signed [        U_W-1:0] mul_v0           [         2];
   logic signed [        U_W-1:0] mul_u_im         [         2];
   logic        [THRESHOLD_W-1:0] mul_rho_odd      [MAGNITUDES];
@@ -313,10 +309,9 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[AXIS_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
-        mul_w_below[side] <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
-        mul_w_above[side] <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
-        mul_v0[side]      <= axis_v0[side];
-        mul_u_im[side]    <= axis_u_im[side];
+        mul_w[side]    <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
+        mul_v0[side]   <= axis_v0[side];
+        mul_u_im[side] <= axis_u_im[side];
       end
     end
   end
@@ -362,9 +357,9 @@ module anp_level_pe
       for (int side = 0; side < 2; side++) begin
         for (int t = -(POINTS - 1); t < POINTS; t++) begin
           if (t < 0) begin
-            grid_above[side][t+POINTS-1] <= mul_w_below[side] > W_W'(grid_minus_threshold[-t]);
+            grid_above[side][t+POINTS-1] <= mul_w[side] > W_W'(grid_minus_threshold[-t]);
           end else begin
-            grid_above[side][t+POINTS-1] <= mul_w_above[side] >
+            grid_above[side][t+POINTS-1] <= mul_w[side] >
                 $signed({{(W_W - THRESHOLD_W) {1'b0}}, grid_threshold[t]});
           end
         end
