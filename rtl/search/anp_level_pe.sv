@@ -157,6 +157,11 @@ module anp_level_pe
     axis_offset = POINT_W'((COUNT_W'(POINTS) - grid_points(modulation)) >> 1);
   endfunction
 
+  // (2m + 1)^2 for magnitude m
+  function automatic int odd_square(input int magnitude);
+    odd_square = (2 * magnitude + 1) * (2 * magnitude + 1);
+  endfunction
+
   // valid ranks, min(cap, P)
   function automatic logic [RANKS_W-1:0] rank_count(input mod_e modulation, input logic narrow);
     logic [COUNT_W-1:0] points;
@@ -334,8 +339,7 @@ module anp_level_pe
   logic        [       GRID-1:0] grid_above          [         2];
   logic signed [        E_W-1:0] grid_error          [         2] [POINTS];
   logic signed [        U_W-1:0] grid_u_im           [         2];
-  logic        [     BIAS_W-1:0] grid_beta_square    [MAGNITUDES];
-  logic        [     BIAS_W-1:0] grid_beta_top;
+  logic        [     BIAS_W-1:0] grid_bias           [MAGNITUDES];
   logic                          grid_used;
   logic                          grid_narrow;
   mod_e                          grid_modulation;
@@ -379,17 +383,15 @@ module anp_level_pe
 
   always_ff @(posedge clk) begin
     if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+      // beta * (S^2 - m^2) for odd m, taken modulo 2^BIAS_W where m lies past S
       for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        grid_beta_square[magnitude] <= mul_beta
-            * BIAS_W'((2 * magnitude + 1) * (2 * magnitude + 1));
+        case (mul_modulation)
+          MOD_QPSK:  grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
+          MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
+          MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
+          default:   grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
+        endcase
       end
-      // beta * S^2 picked here, so the select stage holds only the subtract
-      case (mul_modulation)
-        MOD_QPSK:  grid_beta_top <= mul_beta * BIAS_W'(1);
-        MOD_QAM16: grid_beta_top <= mul_beta * BIAS_W'(9);
-        MOD_QAM64: grid_beta_top <= mul_beta * BIAS_W'(49);
-        default:   grid_beta_top <= mul_beta * BIAS_W'(TOP_SQUARE);
-      endcase
       grid_used       <= mul_used;
       grid_narrow     <= mul_narrow;
       grid_modulation <= mul_modulation;
@@ -462,7 +464,7 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
       for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        select_bias[magnitude] <= grid_beta_top - grid_beta_square[magnitude];
+        select_bias[magnitude] <= grid_bias[magnitude];
       end
       select_used <= grid_used;
     end
