@@ -177,6 +177,51 @@ final list. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
 each parent's children sorted by key, with the parent slot and child rank
 filled in. Levels 0 and 1 have 8 children a parent, the others 4.
 
+The element takes 6 cycles, or 9 at the real levels from 2 on, where three
+cancellation stages (``anp_level_cancel``) form the axis value from ``z`` and
+the symbols already detected. Its own stages are listed below, P being the
+number of grid points an axis (16, or 8 without 256-QAM).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Stage
+     - Registers
+     - Work
+   * - Input
+     - ``stage_parent``, ``stage_params``
+     - Parents, control and the layer's context are taken
+   * - Multiply
+     - ``mul_w``, ``mul_rho_odd``, ``mul_minus_rho_odd``, ``mul_step_odd``
+     - ``w = v0 * r``, and on a vector's first beat the odd multiples of
+       ``rho`` and ``r`` and the negated multiples of ``rho``
+   * - Grid
+     - ``grid_above``, ``grid_error``, ``grid_bias``
+     - ``w`` is compared with the 2P - 1 thresholds ``rho * t``, whose
+       negative half comes from the negated multiples, and the error of every
+       grid point is formed. On a first beat each odd magnitude m gets its
+       bias ``beta * (S^2 - m^2)`` as one product
+   * - Select
+     - ``select_point``, ``select_error``, ``select_bias``
+     - Nearest point, child order and the error of each child
+   * - Square
+     - ``square_over``, ``square_halves``, ``square_cross``,
+       ``square_base``
+     - The error's square in three parts, and the parent PED placed above
+       ``PED_SHIFT`` plus the bias
+   * - Output
+     - ``out_held``
+     - Parts summed, one clamp at ``PED_MAX``, child entries formed
+
+The square stage squares only the low 18 bits of the error, split into a
+signed high and an unsigned low half of 9 bits each, and flags an error
+outside that range, because its square of at least 2^34 saturates the PED on
+its own. The high and low squares take disjoint bits, so the output stage adds
+three words and clamps the sum once. The child PED is the same as that of a
+full square with the increment and the sum clamped one after the other, for
+every input.
+
 The build without 256-QAM (``QAM256`` = 0) sizes the search for 64-QAM.
 Symbols are odd values from -7 to 7 and take 4 bits an axis instead of 5.
 The elements, the cancellation products and the sorters hold them at that
