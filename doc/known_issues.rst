@@ -45,4 +45,4 @@ not yet run, with its reason.
    * - The hard-output and 4-bit LLR builds miss 2.5 ns in synthesis
      - ``make synth SYNTH_BUILD=SOFT_OUTPUT=0`` misses the clock by 21 ps and ``make synth SYNTH_BUILD=LLR_W=4`` by 97 ps by the layout estimate, at medium effort on the RTL before the last change to the level element. Both latest paths run in a level element of the search, from the product register ``mul_w``, which drives 31 threshold compares a side, to ``grid_above``. The logic is the same in every build, the default build meets the clock with 39 ps to spare, and the element laid out alone meets it with over 200 ps, so the misses come from how the whole design is synthesized. A second run of each at high effort (``SYNTH_EFFORT=high``, 20 GB) still misses, by 7 ps and 16 ps, on the same path. The negated thresholds now come from registers beside ``mul_rho_odd``, which takes a negation off that path, but the two builds have not been synthesized again, because the search lane without 256-QAM still misses the clock on its own (next row). Two copies of ``mul_w``, each driving half of the compares and marked ``keep``, stayed apart in synthesis, but the lane's latest path then ended at a copy, 109 ps short in the default build, against 16 ps to spare for the single register. The copies were therefore dropped. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_rotate``, ``TOP=anp_chan_ingest_frame`` and ``TOP=anp_chan_ingest`` meet 2.5 ns with 2, 1, 185 and 373 ps to spare
    * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
-     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare. The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. In two attempts the square left the latest path, first to the output stage (95 ps short, with a second clamp after the sum), then to the multiply stage. The misses are believed to come from the synthesis tool's timing of the whole lane at KMAX 32, because the same logic meets the clock in the default lane, but they are not explained yet. The full design without 256-QAM met the clock with 4 ps to spare before these changes (``make synth SYNTH_BUILD=QAM256=0``)
+     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare. The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. In two attempts the square left the latest path, first to the output stage (95 ps short, while the parent PED was still added after the clamp of the increment), then to the multiply stage. The misses are believed to come from the synthesis tool's timing of the whole lane at KMAX 32, because the same logic meets the clock in the default lane, but they are not explained yet. The full design without 256-QAM met the clock with 4 ps to spare before these changes (``make synth SYNTH_BUILD=QAM256=0``)
