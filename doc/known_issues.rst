@@ -42,7 +42,7 @@ not yet run, with its reason.
      - ``top_reset_access_traffic`` cuts accesses in both phases while both lanes hold vectors behind a held ``m_out``. No case cuts an access while a channel group is in the QR unit or a beat waits in an input stage, and the output of the jobs it cuts is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The hard-output and 4-bit LLR builds miss 2.5 ns in synthesis
-     - ``make synth SYNTH_BUILD=SOFT_OUTPUT=0`` misses the clock by 21 ps and ``make synth SYNTH_BUILD=LLR_W=4`` by 97 ps by the layout estimate, at medium effort on the RTL before the last change to the level element. Both latest paths run in a level element of the search, from the product register ``mul_w``, which drives 31 threshold compares a side, to ``grid_above``. The logic is the same in every build, the default build meets the clock with 39 ps to spare, and the element laid out alone meets it with over 200 ps, so the misses come from how the whole design is synthesized. A second run of each at high effort (``SYNTH_EFFORT=high``, 20 GB) still misses, by 7 ps and 16 ps, on the same path. The negated thresholds now come from registers beside ``mul_rho_odd``, which takes a negation off that path, but the two builds have not been synthesized again, because the search lane without 256-QAM still misses the clock on its own (next row). Two copies of ``mul_w``, each driving half of the compares and marked ``keep``, stayed apart in synthesis, but the lane's latest path then ended at a copy, 109 ps short in the default build, against 16 ps to spare for the single register. The copies were therefore dropped. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 2, 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
+   * - The 4-bit LLR build misses 2.5 ns in synthesis by 88 ps
+     - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 88 ps by the layout estimate, at medium effort on the current RTL. The latest path runs in the first column step of the QR unit, from the pass register ``prod_pass2_q``, which selects the accumulator form of every layer, through that select and a three-operand add to ``sum_im_q``. The QR unit is the same logic in every build, and the default and no-256-QAM builds end on the same path with 19 and 35 ps to spare. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Copies of ``prod_pass2_q`` for each layer, or the accumulator base chosen a stage earlier, are the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 2, 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
    * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
-     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare. The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. In two attempts the square left the latest path, first to the output stage (95 ps short, while the parent PED was still added after the clamp of the increment), then to the multiply stage. The misses are believed to come from the synthesis tool's timing of the whole lane at KMAX 32, because the same logic meets the clock in the default lane, but they are not explained yet. The full design without 256-QAM met the clock with 4 ps to spare before these changes (``make synth SYNTH_BUILD=QAM256=0``)
+     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. A register copy of ``r_diag`` for the two products, apart from the constant products of the grid, is the next step
