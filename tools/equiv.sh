@@ -6,7 +6,8 @@ set -u
 name=${EQUIV_NAME:?}
 top=${EQUIV_TOP:?}
 netlist=${EQUIV_NETLIST:?}
-stages=${EQUIV_STAGES:?}
+stages=${EQUIV_STAGES:-}
+reference=${EQUIV_REFERENCE:-}
 dir=${EQUIV_DIR:?}
 design_list=${EQUIV_DESIGN_LIST:?}
 wall=${EQUIV_WALL_S:-3600}
@@ -40,19 +41,25 @@ mkdir -p "$dir/in"
 for input in "$netlist" "$design_list" "${libs[@]}"; do
   [ -f "$input" ] || finish 1 "missing $input"
 done
-[ -d "$stages" ] || finish 1 "missing stages folder $stages"
+[ -z "$stages" ] || [ -d "$stages" ] || finish 1 "missing stages folder $stages"
 
-# reference
-ref_args=(ref --top "$top" -D ANP_SYNTH_MACROS)
-for param in "${params[@]}"; do
-  ref_args+=(-G "$param")
-done
-for lib in "${libs[@]}"; do
-  ref_args+=(--lib "$lib")
-done
-ref_args+=(--findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$design_list")
-if ! gatesyn "${ref_args[@]}" > "$dir/ref.log" 2>&1; then
-  finish 1 "reference not written"
+# reference, or one written beforehand with black boxes
+if [ -n "$reference" ]; then
+  for file in ref.v ref.v.boxes ref.findings; do
+    cp "$reference/$file" "$dir/in/$file" || finish 1 "missing $reference/$file"
+  done
+else
+  ref_args=(ref --top "$top" -D ANP_SYNTH_MACROS)
+  for param in "${params[@]}"; do
+    ref_args+=(-G "$param")
+  done
+  for lib in "${libs[@]}"; do
+    ref_args+=(--lib "$lib")
+  done
+  ref_args+=(--findings "$dir/in/ref.findings" -o "$dir/in/ref.v" -f "$design_list")
+  if ! gatesyn "${ref_args[@]}" > "$dir/ref.log" 2>&1; then
+    finish 1 "reference not written"
+  fi
 fi
 
 # fill, tap and decap cells have no pins and no logic, but no_guess refuses any cell it drops
@@ -67,7 +74,11 @@ awk -v out="$dir/physical.txt" '
 touch "$dir/physical.txt"
 physical=$(awk '{ n += $2 } END { print n + 0 }' "$dir/physical.txt")
 
-cp -r "$stages" "$dir/in/stages"
+hints=""
+if [ -n "$stages" ]; then
+  cp -r "$stages" "$dir/in/stages"
+  hints="hints: ['in/stages']"
+fi
 
 # an x of the reference (such as an array read past its end) may take any value
 golden_x=free
@@ -109,7 +120,7 @@ golden_x: $golden_x
 coarse_cells: true
 no_guess: true
 clock: $(quote_list "${clock_list[@]}")
-hints: ['in/stages']
+$hints
 budget_wall_s: $wall
 budget_rss_gb: $rss_gb
 threads: $threads

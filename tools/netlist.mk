@@ -13,6 +13,11 @@ EQUIV_RESET ?= rst_n=0
 EQUIV_RESET_CYCLES ?= 2
 EQUIV_LIBS := $(ASAP7_LIBS) $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 
+EQUIV_HIERARCHY_FILE ?= syn/pnr/hierarchy.txt
+EQUIV_UNIT_WALL_S ?= 1800
+EQUIV_JOBS ?= 1
+EQUIV_DEPTH ?= 2
+
 equiv_layouts := $(if $(wildcard $(EQUIV_LAYOUTS_FILE)), \
   $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(EQUIV_LAYOUTS_FILE)))
 equiv_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(EQUIV_LAYOUTS_FILE))
@@ -25,6 +30,21 @@ equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST
   EQUIV_RESET='$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' \
   EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' tools/equiv.sh
 
+# modules that a layout keeps, on any number of lines
+equiv_kept = $(strip $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $$1 = ""; print }' $(EQUIV_HIERARCHY_FILE)))
+
+# a netlist that keeps these modules is proved unit by unit, see tools/equiv_units.py
+# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) kept modules, $(6) work folder
+equiv_units_run = EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
+  EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' \
+  python3 tools/equiv_units.py --name '$(1)' --top '$(2)' --params '$(3)' --netlist '$(4)' \
+  --kept '$(5)' --dir '$(6)' --libs '$(EQUIV_LIBS)' --design-list '$(DESIGN_LIST)' \
+  --reset '$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' --top-wall $(EQUIV_WALL_S) \
+  --unit-wall $(EQUIV_UNIT_WALL_S) --jobs $(EQUIV_JOBS) --max-depth $(EQUIV_DEPTH)
+
+# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) stages folder, $(6) work folder, $(7) kept modules
+equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6)),$(call equiv_run,$(1),$(2),$(3),$(4),$(5),$(6)))
+
 # routed netlist against the RTL, and the layout's synthesized netlist on its own
 define equiv_rules
 equiv_top.$(1) := $$(call equiv_field,$(1),print $$$$2)
@@ -32,13 +52,14 @@ equiv_params.$(1) := $$(filter-out -,$$(call equiv_field,$(1),$$$$1 = $$$$2 = ""
 equiv_routed.$(1) := $(EQUIV_PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 equiv_synth.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/$$(equiv_top.$(1)).v
 equiv_stages.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/stages
+equiv_kept.$(1) := $$(call equiv_kept,$(1))
 
 .PHONY: equiv-$(1) equiv-synth-$(1)
 equiv-$(1): $(DESIGN_LIST)
-	@$$(call equiv_run,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1))
+	@$$(call equiv_any,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1),$$(equiv_kept.$(1)))
 
 equiv-synth-$(1): $(DESIGN_LIST)
-	@$$(call equiv_run,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth)
+	@$$(call equiv_any,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth,$$(equiv_kept.$(1)))
 endef
 
 $(foreach layout,$(equiv_layouts),$(eval $(call equiv_rules,$(layout))))
@@ -65,6 +86,9 @@ GATE_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
   $(ASAP7_DIR)/verilog/stdcell/empty.v
 
 GATE_LAYOUT ?= top_small
+# the same modules as the layout keep their boundaries
+gate_kept := $(call equiv_kept,$(GATE_LAYOUT))
+gate_synth_hier := $(if $(gate_kept),$(foreach module,$(gate_kept),--keep $(module)) --in-place)
 
 .PHONY: gate-synth gate-equiv gate-test gate-test-rtl gate-test-routed
 gate-synth: $(DESIGN_LIST)
@@ -77,13 +101,13 @@ gate-synth: $(DESIGN_LIST)
 	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
 	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
 	  --sdc syn/anp.sdc --same-polarity --threads $(EQUIV_THREADS) -D ANP_SYNTH_MACROS \
-	  --stages $(GATE_SYNTH_DIR)/stages --stat $(GATE_SYNTH_DIR)/cells.txt \
+	  $(gate_synth_hier) --stages $(GATE_SYNTH_DIR)/stages --stat $(GATE_SYNTH_DIR)/cells.txt \
 	  -o $(GATE_SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(GATE_SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(GATE_SYNTH_DIR)/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(GATE_SYNTH_DIR)/synth.log; cat $(GATE_SYNTH_DIR)/time.txt
 
 gate-equiv: $(DESIGN_LIST)
-	@$(call equiv_run,gate,$(TOP),$(GATE_PARAMS),$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_SYNTH_DIR)/stages,$(GATE_DIR)/equiv)
+	@$(call equiv_any,gate,$(TOP),$(GATE_PARAMS),$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_SYNTH_DIR)/stages,$(GATE_DIR)/equiv,$(gate_kept))
 
 gate_run = GATE_NETLIST='$(1)' GATE_OUT='$(2)' GATE_TOP='$(TOP)' GATE_PARAMS='$(GATE_PARAMS)' \
   GATE_CASE='$(GATE_CASE)' GATE_SEED='$(GATE_SEED)' GATE_PLUSARGS='$(GATE_PLUSARGS)' \

@@ -1,6 +1,7 @@
 # layouts under OpenROAD-flow-scripts, with gatesyn netlists and laypnr as the flow's OpenROAD
 
 PNR_LAYOUTS_FILE := syn/pnr/layouts.txt
+PNR_HIERARCHY_FILE := syn/pnr/hierarchy.txt
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_SDC := $(CURDIR)/syn/anp.sdc
 PNR_CORES ?= 4
@@ -10,6 +11,9 @@ PNR_FLOW_TARGET ?= finish
 layout_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(PNR_LAYOUTS_FILE))
 PNR_LAYOUTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(PNR_LAYOUTS_FILE))
 
+# modules kept by a layout, on any number of lines
+pnr_kept = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $$1 = ""; print }' $(PNR_HIERARCHY_FILE))
+
 # the layouts' own make calls get none of this make's variables
 pnr_clean_env = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES
 
@@ -18,6 +22,11 @@ pnr_top.$(1) := $$(call layout_field,$(1),print $$$$2)
 pnr_params.$(1) := $$(filter-out -,$$(call layout_field,$(1),$$$$1 = $$$$2 = ""; print))
 pnr_dir.$(1) := $(abspath $(BUILD))/pnr/$(1)
 pnr_netlist.$(1) := $$(pnr_dir.$(1))/synth/$$(pnr_top.$(1)).v
+pnr_kept.$(1) := $$(strip $$(call pnr_kept,$(1)))
+# kept modules are built where they stand with the ports of the text, and the
+# router keeps their ports (link_design -hier, set_opt_config -keep_module_ports 1)
+pnr_synth_hier.$(1) := $$(if $$(pnr_kept.$(1)),$$(foreach module,$$(pnr_kept.$(1)),--keep $$(module)) --in-place)
+pnr_flow_hier.$(1) := $$(if $$(pnr_kept.$(1)),PRE_FLOORPLAN_TCL=$(CURDIR)/tools/keep_modules.tcl)
 
 .PHONY: pnr-synth-$(1) pnr-$(1)
 pnr-synth-$(1): $(DESIGN_LIST)
@@ -29,7 +38,7 @@ pnr-synth-$(1): $(DESIGN_LIST)
 	  $$(foreach macro,$$(ASAP7_MACROS),--lib $$(ASAP7_DIR)/lib/NLDM/$$(macro).lib) \
 	  $$(foreach cell,$$(ASAP7_DONT_USE),--dont-use '$$(cell)') \
 	  --sdc $(PNR_SDC) --same-polarity --threads $(PNR_CORES) -D ANP_SYNTH_MACROS \
-	  --stages $$(pnr_dir.$(1))/synth/stages --stat $$(pnr_dir.$(1))/synth/cells.txt \
+	  $$(pnr_synth_hier.$(1)) --stages $$(pnr_dir.$(1))/synth/stages --stat $$(pnr_dir.$(1))/synth/cells.txt \
 	  -o $$(pnr_netlist.$(1)) -f $(DESIGN_LIST) > $$(pnr_dir.$(1))/synth/synth.log 2>&1 \
 	  || { tail -40 $$(pnr_dir.$(1))/synth/synth.log; exit 1; }
 	@grep -h "FLOW-04[012]" $$(pnr_dir.$(1))/synth/synth.log || tail -5 $$(pnr_dir.$(1))/synth/synth.log
@@ -42,7 +51,7 @@ pnr-$(1): pnr-synth-$(1)
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$$(pnr_dir.$(1)) DESIGN_NICKNAME=$(1) DESIGN_NAME=$$(pnr_top.$(1)) \
 	  SYNTH_NETLIST_FILES=$$(pnr_netlist.$(1)) SDC_FILE=$(PNR_SDC) \
-	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TARGET) \
+	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) $$(pnr_flow_hier.$(1)) $(PNR_FLOW_TARGET) \
 	  > $$(pnr_dir.$(1))/flow.log 2>&1 \
 	  || { tail -30 $$(pnr_dir.$(1))/flow.log; exit 1; }
 	@cat $$(pnr_dir.$(1))/time.txt
