@@ -23,6 +23,15 @@ export MACRO_PLACE_HALO = 2 2
 # the macros have no GDS of their own, so their cells stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*
 
+# unit boundaries kept from synthesis to the final netlist, so that the
+# routed top can be proved unit by unit
+ifneq ($(filter $(DESIGN_NICKNAME),top_small),)
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+# the repair after the clock tree runs in hold.tcl, after a report of hold slack by endpoint
+export SKIP_CTS_REPAIR_TIMING = 1
+endif
+
 # floorplan and placement
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
