@@ -80,7 +80,7 @@ class Netlist:
                     text = list(text)
                     text[0] = MODULE_RE.sub(
                         lambda m: m.group(0).replace(m.group(1), new_top, 1), text[0], count=1)
-                    for child, instance, number in self.children[module]:
+                    for child, instance, number in self.children[module] if box_types else []:
                         line = text[number - first]
                         match = INSTANCE_RE.match(line)
                         text[number - first] = line.replace(match.group(1), box_types[instance], 1)
@@ -116,6 +116,7 @@ class Runner:
         self.netlist = Netlist(args.netlist)
         self.kept_rtl = args.kept.split()
         self.libs = args.libs.split()
+        self.split = args.split.split()
         if args.top not in self.netlist.spans:
             sys.exit(f"no module {args.top} in {args.netlist}")
 
@@ -193,7 +194,7 @@ class Runner:
             "EQUIV_DIR": os.path.join(folder, "check"),
             "EQUIV_DESIGN_LIST": self.args.design_list,
             "EQUIV_LIBS": self.args.libs,
-            "EQUIV_RESET": self.args.reset if job.path == "" else "",
+            "EQUIV_RESET": self.reset_of(job.module),
             "EQUIV_WALL_S": str(self.args.top_wall if job.path == "" else self.args.unit_wall),
         })
         # the stages of synthesis are of the whole design and name no unit on its own
@@ -206,6 +207,17 @@ class Runner:
                 verdict = source.read().strip()
         return self.finish(job, status, verdict, start)
 
+    # synthesis of the whole top takes the reset as applied at the start, so every
+    # part is compared from the reset too, where its module has the reset input
+    def reset_of(self, module):
+        first, last = self.netlist.spans[module]
+        header = "".join(self.netlist.lines[first:last][:40])
+        header = header[:header.find(";")]
+        names = [item.split("=")[0] for item in self.args.reset.split()]
+        if all(re.search(r"\b" + re.escape(name) + r"\b", header) for name in names):
+            return self.args.reset
+        return ""
+
     def finish(self, job, status, verdict, start):
         job.status = status
         job.verdict = verdict
@@ -213,7 +225,8 @@ class Runner:
         return job
 
     def no_answer(self, job):
-        return job.status != 0 and ("no answer" in job.verdict or "timed out" in job.verdict)
+        return job.status != 0 and any(
+            word in job.verdict for word in ("no answer", "timed out", "not checked whole"))
 
     def prove(self):
         root = Job("", self.args.top, self.args.top, self.args.params.split(), True, 0)
@@ -221,7 +234,13 @@ class Runner:
         pending = root.child_jobs
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
             while pending:
-                finished = list(pool.map(self.run, pending))
+                # modules named by --split skip the whole check, which gave no answer before
+                skipped = [job for job in pending if job.rtl_module in self.split
+                           and job.depth < self.args.max_depth and self.netlist.children[job.module]]
+                for job in skipped:
+                    job.status, job.verdict = 2, "not checked whole (split)"
+                finished = list(pool.map(self.run, [job for job in pending if job not in skipped]))
+                finished += skipped
                 done += finished
                 pending = []
                 for job in finished:
@@ -275,6 +294,7 @@ def main():
     parser.add_argument("--unit-wall", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--max-depth", type=int, default=2)
+    parser.add_argument("--split", default="")
     args = parser.parse_args()
     args.dir = os.path.realpath(args.dir)
     shutil.rmtree(args.dir, ignore_errors=True)
