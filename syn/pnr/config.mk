@@ -30,6 +30,8 @@ export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 # the repair after the clock tree runs in hold.tcl, after a report of hold slack by endpoint
 export SKIP_CTS_REPAIR_TIMING = 1
+# hold uncertainty in ps once the tree is built, see hold.tcl
+export HOLD_CLOCK_UNCERTAINTY ?= 10
 endif
 
 # floorplan and placement

@@ -53,6 +53,15 @@ proc instance_count {} {
   return [llength [[ord::get_db_block] getInsts]]
 }
 
+# hold uncertainty after the clock tree
+# The constraints set one clock uncertainty for setup and hold before there is
+# a tree. Once the tree is built its skew is timed, and jitter does not move
+# the launch and capture of the same edge apart, so hold keeps only the value
+# given here, beside the repair margin.
+if {[env_var_exists_and_non_empty HOLD_CLOCK_UNCERTAINTY]} {
+  set_clock_uncertainty -hold $::env(HOLD_CLOCK_UNCERTAINTY) [all_clocks]
+}
+
 if {[env_var_equals SKIP_CTS_REPAIR_TIMING 1]} {
   set endpoints [write_hold_endpoints [file join $::env(REPORTS_DIR) 4_hold_endpoints.tsv] \
     $::env(HOLD_SLACK_MARGIN)]

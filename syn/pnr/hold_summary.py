@@ -15,8 +15,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("endpoints", help="4_hold_endpoints.tsv of a layout")
     parser.add_argument("--buffers", help="4_hold_buffers.txt of the same layout")
-    parser.add_argument("--uncertainty", type=float, default=50.0,
-                        help="hold uncertainty of the constraints in ps")
     parser.add_argument("--margin", type=float, default=20.0, help="repair margin in ps")
     args = parser.parse_args()
 
@@ -37,6 +35,9 @@ def main():
     # a path of one gate or none is two or four points (start, its net, the gate, the end)
     def kind(row):
         start, end = row["start_kind"], row["end_kind"]
+        same = row["startpoint"].rsplit("/", 1)[0] == row["endpoint"].rsplit("/", 1)[0]
+        if start == "register" and end == "data" and same:
+            return "register to itself"
         if start == "register" and end == "data" and int(row["points"]) <= 4:
             return "register to register, one gate or none"
         return f"{start} to {end}"
@@ -61,14 +62,13 @@ def main():
         worst = min(r["slack"] for r in rows if unit_of(r["endpoint"]) == unit)
         print(f"{unit:44} {count:8} {worst:8.1f}")
 
-    # the same endpoints with less of the clock uncertainty counted against hold
+    # the same endpoints with less clock uncertainty counted against hold
     print()
-    print("endpoints that the repair would have to reach, by the hold uncertainty")
-    for uncertainty in sorted({args.uncertainty, 25.0, 10.0, 0.0}, reverse=True):
-        shift = args.uncertainty - uncertainty
-        count = sum(row["slack"] + shift < args.margin for row in rows)
-        below = sum(row["slack"] + shift < 0 for row in rows)
-        print(f"  {uncertainty:5.0f} ps: {count} within the margin, {below} below 0")
+    print("endpoints that the repair would have to reach with less hold uncertainty")
+    for lower in (0.0, 25.0, 40.0, 50.0):
+        count = sum(row["slack"] + lower < args.margin for row in rows)
+        below = sum(row["slack"] + lower < 0 for row in rows)
+        print(f"  {lower:4.0f} ps less: {count} within the margin, {below} below 0")
 
     if args.buffers:
         print()
