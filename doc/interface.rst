@@ -109,11 +109,13 @@ sent, and to the first beats of a new job, at most two, which wait until the
 next bank is FREE. The full stage then holds ``s_chan``. Beats that the
 framing rules drop leave the stage at one a cycle whatever the bank states.
 On ``s_samp`` a beat waits while the rotation unit starts a job, discards a
-bank or closes a job with a pad RE. The RE that ends a job by count or by
-``tlast`` lowers ``s_samp_tready`` in the next cycle unless the next bank is
-READY, so the first sample of a job whose channel is still in the QR unit
-waits at the source. A sample that ends a job by its slot number waits in the
-stage while the pad RE is issued.
+bank or closes a job with a pad RE. The first sample of a job leaves the stage
+at the earliest in the second cycle after the cycle in which it starts the
+job, because the rotation unit reads the job's first group entry in between.
+The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
+the next cycle unless the next bank is READY, so the first sample of a job
+whose channel is still in the QR unit waits at the source. A sample that ends
+a job by its slot number waits in the stage while the pad RE is issued.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When
@@ -183,7 +185,7 @@ Build parameters
      - LLR width on ``m_out``
    * - ``GROUPS_PER_BANK``
      - 1024
-     - a power of two
+     - a power of two up to 65536
      - Groups a job can hold. Reduced only for layout at reduced size
 
 Stream formats
@@ -498,6 +500,11 @@ A bank counts the groups written to it. A job is detected only after all its
 groups are in the bank, so jobs with fewer than 8 REs a group are limited by
 the QR unit's rate of one group every 32 cycles.
 
+When the first beats of the next job wait in the full ``s_chan`` stage for a
+bank, the bank stays FREE for exactly one cycle. In that cycle STATUS shows it
+FREE and the first beat leaves the stage. STATUS shows FILL from the next
+cycle, in which ``s_chan_tready`` rises.
+
 Framing and slot numbers
 ------------------------
 
@@ -592,7 +599,7 @@ Requests that meet
    * - IRQ_STATUS bit set by hardware and cleared by a write of one
      - The bit stays set
    * - Statistics push and pop
-     - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted
+     - The pop removes the old head and the push enters the new entry, so the count is unchanged. A push into a full FIFO in the cycle of a pop is accepted and does not set ``STATS_OVF``. At an empty FIFO the pop does nothing and the new entry becomes the head
    * - A new job's first beat leaving the ``s_chan`` stage and the rotation unit freeing its bank
      - The ingest sees the bank FREE one cycle after the rotation unit frees it
    * - QR write and rotation read of the store

@@ -12,12 +12,12 @@ not yet run, with its reason.
      - Reason
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
-   * - The matrix store misses timing at the default build
-     - At 1,024 groups a bank the layout (``make pnr-matrix_store_full``) holds 80 macros of 2,048 x 39 bits in a die of 778 um. It routes with no DRC violation and no unrouted net, but its best run misses setup at WC by 418 ps and hold at BC by 1.3 ps. The setup path runs from the bank select register ``read_bank_q`` through the read data mux to ``store_rot_rd_entry``, after a clock tree latency of 0.71 to 1.14 ns, against an output delay that counts from the ideal clock. The first run missed by 1,807 ps at clock tree synthesis; the second, after the RAM wrapper stopped fanning one row-select register out to every data bit, gave the figure above. Registering the read data inside the store, which the rotation unit would then see a cycle later, or port delays referenced to the block's own clock tree, are the next steps
-   * - The QR unit, the matrix store and the top are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The matrix store passes at 256 groups a bank (98 macros of 256 x 32 bits). The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+   * - The build with 65,536 groups a bank is not synthesized
+     - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
+   * - The QR unit and the top are laid out at a reduced size
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the top level has not been proved equal to the RTL
-     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 16 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
+     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 15 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
    * - The netlist of the gate-level test is not proved equal to the RTL
      - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
    * - The gate-level test runs a reduced build, one case and no delays
@@ -38,11 +38,11 @@ not yet run, with its reason.
      - The model cannot say which beats in flight leave before a reset, so the ``top_reset_*`` cases check the beats that leave before it against the model's stream for that traffic and do not require the rest. The statistics of the cut jobs are never read. Every job started after the reset is checked bit for bit
    * - The state inside the block at a top-level reset is inferred from the ports
      - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. The testbench does not look inside the block, so a change of latency or buffering could move those states without a failure
-   * - An APB transfer cut by a top-level reset is tested with the block idle only
-     - ``top_apb_reset_access`` asserts ``rst_n`` in the setup and access phases of accesses after the traffic has drained, because the model restarts only from a drained block. No case cuts an access with jobs in flight
+   * - An APB transfer cut by a top-level reset in traffic is tested in one state of the block
+     - ``top_reset_access_traffic`` cuts accesses in both phases while both lanes hold vectors behind a held ``m_out``. No case cuts an access while a channel group is in the QR unit or a beat waits in an input stage, and the output of the jobs it cuts is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The hard-output and 4-bit LLR builds miss 2.5 ns in synthesis
-     - ``make synth SYNTH_BUILD=SOFT_OUTPUT=0`` misses the clock by 21 ps and ``make synth SYNTH_BUILD=LLR_W=4`` by 97 ps by the layout estimate, at medium effort on the current RTL. Both latest paths run in a level element of the search, from the product register ``mul_w``, which drives 31 threshold compares a side, to ``grid_above``. The logic is the same in every build, the default build meets the clock with 39 ps to spare, and the element laid out alone meets it with over 200 ps, so the misses come from how the whole design is synthesized. A second run of each at high effort (``SYNTH_EFFORT=high``, 20 GB) still misses, by 7 ps and 16 ps, on the same path. Copying ``mul_w`` to share out the compares and registering the negated thresholds beside ``mul_rho_odd`` are the next steps. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_rotate``, ``TOP=anp_chan_ingest_frame`` and ``TOP=anp_chan_ingest`` meet 2.5 ns with 2, 1, 185 and 373 ps to spare
-   * - The search lane without 256-QAM misses 2.5 ns by 252 ps when synthesized on its own
-     - The latest path is the square of a child's error in a level element, a 23 by 23-bit product that is the same logic in both builds. Each element of that build meets the clock when synthesized on its own (6 to 8 ps to spare), the same lane at KMAX 8 meets it with 9 ps to spare, and the default lane misses by 7 ps on another path. The miss is therefore believed to come from the synthesis tool's timing of the whole lane at KMAX 32, but it is not explained yet. The full design without 256-QAM meets the clock with 4 ps to spare (``make synth SYNTH_BUILD=QAM256=0``)
+     - ``make synth SYNTH_BUILD=SOFT_OUTPUT=0`` misses the clock by 21 ps and ``make synth SYNTH_BUILD=LLR_W=4`` by 97 ps by the layout estimate, at medium effort on the RTL before the last change to the level element. Both latest paths run in a level element of the search, from the product register ``mul_w``, which drives 31 threshold compares a side, to ``grid_above``. The logic is the same in every build, the default build meets the clock with 39 ps to spare, and the element laid out alone meets it with over 200 ps, so the misses come from how the whole design is synthesized. A second run of each at high effort (``SYNTH_EFFORT=high``, 20 GB) still misses, by 7 ps and 16 ps, on the same path. The negated thresholds now come from registers beside ``mul_rho_odd``, which takes a negation off that path, but the two builds have not been synthesized again, because the search lane without 256-QAM still misses the clock on its own (next row). Two copies of ``mul_w``, each driving half of the compares and marked ``keep``, stayed apart in synthesis, but the lane's latest path then ended at a copy, 109 ps short in the default build, against 16 ps to spare for the single register. The copies were therefore dropped. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 2, 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
+   * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
+     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare. The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. In two attempts the square left the latest path, first to the output stage (95 ps short, with a second clamp after the sum), then to the multiply stage. The misses are believed to come from the synthesis tool's timing of the whole lane at KMAX 32, because the same logic meets the clock in the default lane, but they are not explained yet. The full design without 256-QAM met the clock with 4 ps to spare before these changes (``make synth SYNTH_BUILD=QAM256=0``)

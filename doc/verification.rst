@@ -30,9 +30,9 @@ earlier run of the same kind with 137 tests took 53 minutes.
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM and 4-bit LLRs. The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs and 65,536 groups a bank. The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``elab``
-     - The synthesis front end reads each of the five builds and refuses latches, combinational loops, undriven and multiply driven nets
+     - The synthesis front end reads each of the six builds and refuses latches, combinational loops, undriven and multiply driven nets
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
@@ -55,11 +55,144 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
+shapes that make the wrappers pick every macro of their tables except
+``fakeram7_64x256``, which never gives the least area. Each test checks every
+read against a plain array in the testbench and the picked macro shape against
+the one that a separate calculation of the tiling areas gives
+(``MACRO_DEPTH``, ``MACRO_WIDTH``). The shapes include those of the matrix
+store at 1,024, 256 and 64 groups a bank and of the dispatcher's result
+buffer. The top-level cases ``top_random_4layer_macros`` and
+``top_back_to_back_macros`` run the default build on the macro models.
+
 Every other reset in the input stage tests falls and rises between two rising
-edges, and ``in_ready`` must then be low at the next edge. The checkers of the
-input stage and the queue mark such a pulse with a flop of their own and end
-every property attempt that spans it, because Verilator applies
-``disable iff`` only at the clock edge.
+edges, and ``in_ready`` must then be low at the next edge.
+
+Bound checkers
+--------------
+
+Most units have a checker module (``anp_UNIT_chk.sv``) beside them, bound
+into every instance by the bind file of the area. The checkers and the bind files are named only in the checker lists
+(``rtl/AREA/AREA_chk.f``), so synthesis never reads them. They run in every
+simulator test and in the Verilator coverage builds, whose report lists their
+cover points.
+
+Reset handling
+~~~~~~~~~~~~~~
+
+Every checker that has a reset takes it from its own instance of
+``anp_chk_reset`` (``rtl/common/anp_chk_reset.sv``, in the common checker
+list). Its output ``chk_rst_n`` falls with ``rst_n``, is still low at the
+first rising edge after ``rst_n`` is high again and rises at the falling edge
+after that one. A pulse of ``rst_n`` that falls and rises between two rising
+edges therefore gives one rising edge with ``chk_rst_n`` low.
+
+Properties are disabled with ``disable iff (!chk_rst_n)``, and the checks of
+reset values are written as ``!chk_rst_n |-> ...``, so they also hold at the
+first edge after a reset and catch a register that misses a short pulse.
+``rst_n`` itself is read only by the checkers' own registers.
+
+The release is placed on the falling edge because the two simulators read
+``disable iff`` at different times. Verilator reads it only at the clock edge,
+so ``disable iff (!rst_n)`` misses a pulse between two edges and an attempt
+that spans the pulse fails on the reset values. The simulator reads it after
+the updates of the edge, so a register that rises at the first edge would not
+disable the attempts that start at that edge, among them those that compare
+with a ``$past`` value from before the reset. Both simulators see a signal
+that changes at the falling edge alike.
+
+Input stage and queue
+~~~~~~~~~~~~~~~~~~~~~
+
+The input stage checker counts the beats held from the accepted and the
+handed-over beats at the ports, and states the ready rule of the Input stages
+section of the interface specification with that count. It reads the stage's
+own count only to compare it with its own. The queue checker counts its
+entries from the push and pop handshakes in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``a_ready_rule``
+     - ``in_ready`` in cycle t+1 equals ``enable`` in cycle t and fewer than
+       DEPTH beats held after the transfers of cycle t
+   * - ``a_ready_in_reset``
+     - ``in_ready`` is low while ``chk_rst_n`` is low
+   * - ``a_no_overflow``
+     - A beat is accepted only while fewer than DEPTH beats are held
+   * - ``a_count_matches``
+     - The stage's count equals the beats held. In the queue checker, the
+       queue's count equals its entries
+   * - ``a_no_push_full``, ``a_no_pop_empty``
+     - The queue takes a push only while it holds fewer than DEPTH entries and
+       gives a pop only while it holds one
+   * - ``a_push_held``
+     - A push that the queue refuses is offered again in the next cycle with
+       the same data
+   * - ``c_take_after_full``
+     - Cover: a beat is accepted in the cycle after a full stage handed one
+       over, which the ready rule allows only through the room left after the
+       hand-over
+
+The earlier ready rule compared ``in_ready`` with the stage's own next count,
+so it repeated the design and passed with a count that ignored hand-overs.
+``a_no_push_full`` and ``a_no_pop_empty`` compared the handshakes with the
+full and empty flags that the queue derives from the same count, which
+``a_ready_full`` and ``a_valid_empty`` already tie to it, so they could not
+fail. Every user of the queue in the block (the input stage, the context queue
+of the search lane, the order and output queues of the dispatcher, and the
+context and result queues of the rotation unit) pushes without reading
+``push_ready``, so a refused push there is a lost entry, which
+``a_push_held`` reports. The queue's own testbench holds every refused offer.
+
+The cover point ``c_take_while_full`` was removed. It counted a take and a
+hand-over in the same cycle, which the one-entry stage never shows because it
+takes a beat only when it is empty, while a take into a full stage, which its
+name describes, is what ``a_no_overflow`` forbids.
+
+Each of these checks was seen to fail on a deliberate bug in a copy of the
+tree, in the unit test named. Where the bug needs a reset pulse between two
+edges and the testbench has none, the copy's testbench adds five such pulses
+while a beat is held, and the same testbench on the correct RTL fails no
+checker. The last column names the checker's first failures in the simulator
+and, where it was run, in Verilator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Bug
+     - Test
+     - First failing check
+   * - The stage's next count ignores a hand-over, so ``in_ready`` rises one
+       cycle late after a full stage hands a beat over
+     - ``common_input_stage``
+     - ``a_ready_rule``. The earlier checker reported nothing
+   * - ``in_ready`` from the count before the transfers of the cycle
+     - ``common_input_stage``
+     - ``a_ready_rule``, ``a_no_overflow``, then ``a_push_held`` of the queue
+   * - ``push_ready`` high when the queue is full
+     - ``common_fifo_depth5``
+     - ``a_no_push_full`` and ``a_ready_full``
+   * - The ready register of the stage reset only at a clock edge, so a pulse
+       between two edges leaves ``in_ready`` high
+     - ``common_input_stage``
+     - ``a_ready_in_reset`` at the first edge after a pulse, in both
+       simulators
+   * - The output valid register of the skid buffer reset only at a clock
+       edge
+     - ``common_skid``, ``back_out_pack``
+     - ``a_reset_idle`` of the skid checker and of the output packer checker
+       at the first edge after each pulse. The earlier checkers, which read
+       ``!rst_n`` at the edge, reported none of the pulses
+   * - None in the RTL. ``a_out_stable`` of the input stage disabled by
+       ``!rst_n`` instead of ``!chk_rst_n``
+     - ``common_input_stage`` in Verilator
+     - ``a_out_stable`` at the first short pulse, an attempt that spans it.
+       With ``chk_rst_n`` the test passes
 
 Top-level tests
 ---------------
@@ -144,10 +277,33 @@ fails the case. Each case passes on the current RTL, run one at a time with
        without 256-QAM) in one vector, and the narrow flag on both sides of
        its threshold give other LLRs or hard bits than the model
    * - ``top_build_limits``
-     - default, reduced build
-     - A commit of K at KMAX is refused or one above it is accepted, or in
+     - default, reduced build, 65,536 groups a bank
+       (``top_build_limits_groups_max``)
+     - A commit of K at KMAX is refused or one above it is accepted, in
        the reduced build SUBCARRIERS one above GROUP_SIZE x GROUPS_PER_BANK
-       is accepted
+       is accepted, or BUILD reads other than the build, which at 65,536
+       groups is 0 in bits 31 to 16
+   * - ``top_stat_push_pop``
+     - default
+     - A STAT_POP write or a STAT_JOB read that completes at the edge that
+       enters a job's statistics entry, at an empty FIFO, with three and
+       with four entries, and with eight, gives other entries, STATS_VALID,
+       ``STATS_OVF`` or ``irq`` than the model, which takes the access
+       before the entry. A full FIFO with a pop must take the entry without
+       ``STATS_OVF``, and one with a read must drop it and set ``STATS_OVF``
+   * - ``top_bank_release``
+     - default
+     - For ten jobs whose first two beats wait in the ``s_chan`` stage for
+       the bank of the job two before, a STATUS read shows that bank FREE in
+       a cycle other than the one before ``s_chan_tready`` rises, or other
+       than FILL from the rise on
+   * - ``top_enable_edges``
+     - default
+     - A write that sets ENABLE with both stages empty, one that clears it
+       with both ports idle and one that sets it with a beat held in each
+       stage, each with a beat offered on both ports from the cycle after
+       the access, give a ``tready`` or a transfer other than the Input
+       stages section fixes in any of 20 cycles around the access
    * - ``top_bank_full``
      - default, reduced build
      - A job of exactly GROUPS_PER_BANK groups (1,024 groups of 4093
@@ -193,10 +349,25 @@ fails the case. Each case passes on the current RTL, run one at a time with
        access, or a held beat is lost or the commit does not configure the
        next job
 
+Four kinds of line in the event list serve these cases. ``L`` is an access
+that completes in the cycle after ``m_out`` takes a given beat. The testbench
+holds ``m_out_tready`` low while that beat waits, raises it for one cycle and
+starts the access in the same cycle, and fails the test if the two are not
+one cycle apart. ``F`` reads STATUS back to back while the first beats of a
+job wait for a bank, and checks every read against the cycle in which
+``s_chan_tready`` rises. Reads come every second cycle, so a read meets the
+FREE cycle in some jobs and falls on both sides of it in the others. The
+case alternates the start of the reads and fails unless both kinds occur,
+because one kind alone would pass a ``tready`` one cycle early or late. ``G``
+writes CTRL and offers the next beats of both streams from the cycle after
+the access, and ``U`` cuts an access with a reset in traffic (see Resets in
+traffic).
+
 STAT_SAT cannot reach its limit, because a job holds at most 4095 x 255 REs,
-fewer than 2^24. The idle, rate, pause and same-cycle commit checks were each
-seen to fail against a deliberately wrong expectation in the testbench or the
-case writer.
+fewer than 2^24. The idle, rate, pause and same-cycle commit checks, and those
+of the four cases above that use the new lines and of
+``top_build_limits_groups_max``, were each seen to fail against a deliberately
+wrong expectation in the testbench, the case writer or the model.
 
 Resets in traffic
 ~~~~~~~~~~~~~~~~~
@@ -230,6 +401,16 @@ state is not met when ``rst_n`` falls.
        job was open, before any sample, so both wait in the input stage for
        their bank. Then, in a second phase, ``s_samp`` held as in
        ``top_reset_samp``, so a sample waits in its input stage
+   * - ``top_reset_access_traffic``
+     - Four times a 240-RE job at K=32 with ``m_out`` held as in
+       ``top_reset_samp``, so both lanes hold vectors, and the next job's
+       channel. ``rst_n`` falls in the setup phase of a CFG1 write that is
+       held, in the access phase of a commit that is dropped, in the access
+       phase of a JOB_INFO read that is held and in the setup phase of a
+       pop that is dropped. A held access must complete once after the
+       reset with the value of the reset state, a dropped one must change
+       nothing, and the access after it starts in the first cycle after the
+       reset
 
 Before the reset, ``m_out`` beats must follow the model's stream for that
 traffic. At the reset, the testbench drops the stimulus beats not yet taken

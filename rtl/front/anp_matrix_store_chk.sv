@@ -28,10 +28,18 @@ module anp_matrix_store_chk
     input logic        [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count
 );
 
+  logic chk_rst_n;
+
+  anp_chk_reset u_chk_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chk_rst_n(chk_rst_n)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!chk_rst_n);
 
   // known controls
   a_controls_known :
@@ -74,6 +82,14 @@ module anp_matrix_store_chk
   a_free_on_ready_or_read :
   assert property (rot_store_free |->
       store_bank_state[rot_store_free_bank] inside {BANK_READY, BANK_READ});
+
+  // read data is registered, so the entry changes only two cycles after a read
+  a_entry_held :
+  assert property (!$past(
+      rot_store_rd_valid, 2
+  ) |-> store_rot_rd_entry === $past(
+      store_rot_rd_entry
+  ));
 
   a_no_write_and_read :
   assert property (qr_store_valid && rot_store_rd_valid |-> qr_store_bank != rot_store_rd_bank);

@@ -14,7 +14,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ram macros of the ram wrappers
-PNR_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+PNR_MACROS = fakeram_32x46 fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_64x25 \
+  fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+  fakeram_256x64 fakeram_256x128 fakeram7_256x256 fakeram_512x8 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -35,6 +37,13 @@ export HOLD_CLOCK_UNCERTAINTY ?= 10
 endif
 
 # floorplan and placement
+# The default-size matrix store is almost all macros. At 45% its die of 594 um
+# had a clock tree latency of up to 0.81 ns, which the hold buffers of every
+# input path must match. An input path then missed setup at WC by 99 ps, and
+# the read register hold by 7 ps. A smaller die shortens the tree.
+ifeq ($(DESIGN_NICKNAME),matrix_store_full)
+export CORE_UTILIZATION = 60
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
 
