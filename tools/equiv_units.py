@@ -232,6 +232,9 @@ class Runner:
         root = Job("", self.args.top, self.args.top, self.args.params.split(), True, 0)
         done = [self.run(root)]
         pending = root.child_jobs
+        if self.args.only:
+            # a rerun of chosen units, whose results add to those of a whole run
+            pending = [job for job in pending if job.path in self.args.only.split()]
         with ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
             while pending:
                 # modules named by --split skip the whole check, which gave no answer before
@@ -264,7 +267,7 @@ def open_parts(jobs):
             if split is not None:
                 left.append(split)
             return False
-        return all([proved(child.path) for child in split.child_jobs])
+        return all([proved(child.path) for child in split.child_jobs if child.path in whole])
 
     def proved(path):
         job = whole[path]
@@ -295,6 +298,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--max-depth", type=int, default=2)
     parser.add_argument("--split", default="")
+    parser.add_argument("--only", default="")
     args = parser.parse_args()
     args.dir = os.path.realpath(args.dir)
     shutil.rmtree(args.dir, ignore_errors=True)

@@ -18,6 +18,7 @@ EQUIV_UNIT_WALL_S ?= 1800
 EQUIV_JOBS ?= 1
 EQUIV_DEPTH ?= 2
 EQUIV_SPLIT ?=
+EQUIV_ONLY ?=
 
 equiv_layouts := $(if $(wildcard $(EQUIV_LAYOUTS_FILE)), \
   $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(EQUIV_LAYOUTS_FILE)))
@@ -42,7 +43,7 @@ equiv_units_run = EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)
   --kept '$(5)' --dir '$(6)' --libs '$(EQUIV_LIBS)' --design-list '$(DESIGN_LIST)' \
   --reset '$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' --top-wall $(EQUIV_WALL_S) \
   --unit-wall $(EQUIV_UNIT_WALL_S) --jobs $(EQUIV_JOBS) --max-depth $(EQUIV_DEPTH) \
-  --split '$(EQUIV_SPLIT)'
+  --split '$(EQUIV_SPLIT)' --only '$(EQUIV_ONLY)'
 
 # $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) stages folder, $(6) work folder, $(7) kept modules
 equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6)),$(call equiv_run,$(1),$(2),$(3),$(4),$(5),$(6)))
