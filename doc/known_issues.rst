@@ -15,11 +15,15 @@ not yet run, with its reason.
    * - The build with 65,536 groups a bank is not synthesized
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
    * - The QR unit and the top are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 668,105 cells (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
-   * - The routed netlist of the top level has not been proved equal to the RTL
-     - ``make equiv-top_small`` (``EQUIV_RSS_GB=12 EQUIV_WALL_S=2700``) on the current layout of 968,801 instances gave no answer in 2,683 s, with a peak of 10.2 GB. The reset was named (``rst_n`` low for two cycles), and the checker still found no relation between the 161,826 register bits of the RTL and the 135,403 of the netlist. The other 15 layouts are proved. A longer budget or a check of the top unit by unit, with the proved unit layouts as its parts, has not been tried
-   * - The netlist of the gate-level test is not proved equal to the RTL
-     - ``make gate-equiv`` on the 674,895-cell reduced top gave no answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB. The second run found no relation between the registers of the netlist and the RTL and asks for the reset to be named (``rst_n`` held at 0), because without it the netlist may start in a state that the RTL lacks. The unit layouts were proved without it. ``make gate-equiv`` now names the reset, but has not been run again, and the routed netlist of the same build gave no answer with the reset named (see above)
+     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 705,939 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+   * - The routed netlist of the reduced top is proved only in parts
+     - ``make equiv-top_small`` on the ``top_small`` layout (RTL before the merge) proves 10 of the 13 unit instances whole, and the own logic of the rotation unit, after the whole unit gave no answer in 1,191 s at 3 GB. The top's own logic, the own logic of the QR unit and of the search lane and most level elements and sorters are refused (exit 3), because the layout leaves module inputs that no cell reads undriven and cuts the net from the neighbour's output (60 bits of ``lane_llr_entry`` between the search lane and the LLR generator, for example, see ``tools/README.rst``). Skipping the floorplan's dead-logic removal fixed the outputs whose driving logic had been removed, but not these nets. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset (no relation between the registers of a level element). The next step is to keep the router from cutting nets at unread module inputs, or to drop such pins from both designs once the receiving module is shown not to read them. The parts that were still open when the time of this work ran out are listed in ``README.rst`` (Netlist checks)
+   * - The synthesized netlist of the reduced top is proved only in parts
+     - ``make gate-equiv`` (``EQUIV_SPLIT="anp_qr anp_search_lane"``) proves the top's own logic and ten unit instances whole on the RTL before the merge and on the merged RTL. The rotation unit is proved whole before the merge (273 s); on the merged RTL it gave no answer in 594 s at 3 GB and its own logic is proved. The QR unit and the search lane gave no answer whole (900 s at 2 GB) and are split. Their own logic and the QR scaling stage are proved, column step 0 gave no answer in 593 s at 3 GB, and the parts that the time of this work did not reach are listed in ``README.rst`` (Netlist checks). The stages that synthesis writes describe the whole design flat, so the unit checks run without hints, and the arithmetic of the column steps and level elements needs more time or memory than these runs had
+   * - The input ports of the reduced top need some 17,000 hold buffers
+     - The minimum input delay of ``syn/anp.sdc`` (50 ps) counts from the ideal clock edge, while the registers behind the 1,996 port endpoints of ``top_small`` sit 360 to 380 ps down the clock tree, so each of those paths is padded by up to 608 ps (``make pnr-hold-top_small``). ``m_out_tready`` reaches 708 register enables of the output packer and ``paddr`` 362 of the statistics queue in ``anp_regs``. A port delay counted from the sending register's clock, or fewer port loads, is for the integrator to choose
+   * - The reduced top has not been laid out and proved on the merged RTL
+     - On the merged RTL (commit 572c4d5) the hierarchical synthesis of ``top_small`` gives 718,921 cells with 37 ps to spare, ``make gate-test`` passes and ``make gate-equiv`` proves the parts listed above. The layout (``make pnr-top_small``) did not finish in the time of this work, so ``make pnr-report``, ``make equiv-top_small`` and ``make gate-test-routed`` have not been run on the merged RTL. The ``top_small`` row of ``README.rst`` is the RTL before the merge
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
