@@ -25,6 +25,17 @@ export MACRO_PLACE_HALO = 2 2
 # the macros have no GDS of their own, so their cells stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*
 
+# unit boundaries kept from synthesis to the final netlist, so that the
+# routed top can be proved unit by unit
+ifneq ($(filter $(DESIGN_NICKNAME),top_small),)
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+# the repair after the clock tree runs in hold.tcl, after a report of hold slack by endpoint
+export SKIP_CTS_REPAIR_TIMING = 1
+# hold uncertainty in ps once the tree is built, see hold.tcl
+export HOLD_CLOCK_UNCERTAINTY ?= 10
+endif
+
 # floorplan and placement
 # The default-size matrix store is almost all macros. At 45% its die of 594 um
 # had a clock tree latency of up to 0.81 ns, which the hold buffers of every
