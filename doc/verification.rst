@@ -15,13 +15,13 @@ order and ends with the test count. Lint and elaboration run one make target
 per build, and the coverage and mutant runs size their worker pools by the
 cores the run may use.
 
-Restricted to two cores (``taskset -c 0,1``) on a clean clone with ``HOME``
-unset, ``.ci/run`` passed in 56 minutes with 171 tests, on a machine whose
-other six cores ran synthesis. Lint and elaboration took 1.5 minutes, the
-proofs 9, coverage 38, the mutants 1 and the simulator tests 7. Coverage
-takes most of the time in its 68 Verilator builds, one for each testbench and
-parameter set, which used 55 of the 75 processor minutes of that step. An
-earlier run of the same kind with 137 tests took 53 minutes.
+On the current tree, restricted to six cores (``taskset -c 2-7``) on a clean
+clone with ``HOME`` unset, ``.ci/run`` passed in 38 minutes with 192 tests,
+while the other cores ran a layout. An earlier run of the same kind on two
+cores, with 171 tests, took 56 minutes: lint and elaboration 1.5 minutes, the
+proofs 9, coverage 38, the mutants 1 and the simulator tests 7. Coverage takes
+most of the time in its Verilator builds, one for each testbench and parameter
+set.
 
 .. list-table::
    :header-rows: 1
