@@ -1546,11 +1546,15 @@ def case_enable_edges(sc):
 # rst_n falls in the setup or the access phase of an access while both lanes hold vectors
 # behind a held m_out. The model runs the traffic ahead to its end and restarts, and a held
 # access completes after the reset.
-def reset_in_traffic_access(sc, start, phase, hold, access, samp=0, stall=0):
+def reset_in_traffic_access(sc, start, phase, hold, access, chan=0, samp=0, stall=0, state=0,
+                            delay=0):
     listed = listed_beats(sc)
-    samp_at = start['samp'] + samp if samp else 0
-    if samp_at > listed['samp']:
-        raise m.ScenarioError('reset waits for %d s_samp beats, %d listed' % (samp_at, listed['samp']))
+    chan_at = start['chan'] + chan if chan else 0
+    # with the channel in the QR unit, the samples listed before the job are exactly those taken
+    samp_at = start['samp'] + samp if samp or state == CUT_QR else 0
+    if chan_at > listed['chan'] or samp_at > listed['samp']:
+        raise m.ScenarioError('reset waits for %d s_chan and %d s_samp beats, %d and %d listed'
+                              % (chan_at, samp_at, listed['chan'], listed['samp']))
     sc.run.barrier('reset')
     cut_at = len(sc.run.block.out)
     sc.run.block.reset()
@@ -1558,7 +1562,8 @@ def reset_in_traffic_access(sc, start, phase, hold, access, samp=0, stall=0):
     if hold:
         result = sc.run.do(access)
         sc.run.log.pop()
-    sc.run.log.append((('cut_access', 0, samp_at, stall, 0, phase, hold) + access, (cut_at, result)))
+    event = ('cut_access', chan_at, samp_at, stall, 0, state, delay, phase, hold) + access
+    sc.run.log.append((event, (cut_at, result)))
 
 
 def traffic_to_cut(sc, slot):
@@ -1615,6 +1620,115 @@ def case_reset_access_traffic(sc):
     reset_in_traffic_access(sc, start, 0, 0, ('write', m.REG_STAT_POP, 0, 0xF), samp=60, stall=32)
     read_after_reset(sc)
     fresh_jobs(sc, 32)
+
+
+# states that the testbench waits for and checks before a cut access, besides those of the beat
+# counts, the held m_out and irq
+CUT_QR = 1
+CUT_CHAN_FULL = 2
+CUT_ENABLE_HELD = 3
+
+READABLE = (m.REG_ID, m.REG_BUILD, m.REG_CTRL, m.REG_STATUS, m.REG_IRQ_STATUS, m.REG_IRQ_ENABLE,
+            m.REG_COMMIT_ERR, m.REG_JOB_INFO, m.REG_CFG0, m.REG_CFG1, m.REG_CFG2, m.REG_STAT_JOB,
+            m.REG_STAT_CLIP, m.REG_STAT_SAT, m.REG_STAT_POP)
+
+
+def read_every_register(sc):
+    for addr in READABLE:
+        sc.read(addr)
+
+
+def first_job(sc):
+    small = cfg_of(subcarriers=4, symbols=1)
+    sc.commit(small)
+    clean_job(sc, 1, small)
+    sc.check()
+
+
+# rst_n falls delay cycles after the last s_chan beat of a job, 2 to 32 cycles, while s_samp
+# offers the job's first sample and refuses it. That beat left the s_chan stage in the cycle
+# after it was taken, because the bank is FILL, and s_samp takes the first sample of a job only
+# once its bank is READY, which needs the QR unit to have written the last group. So the last
+# group is past the stage and not yet in the store, and no RE of the job has entered the block.
+def case_reset_access_qr(sc):
+    sc.start()
+    first_job(sc)
+    cfg0 = m.pack_cfg(cfg_of(layers=2, k=4))[0]
+    plans = ((0, 1, ('write', m.REG_CFG0, cfg0, 0xF), 3, 3),
+             (1, 0, ('write', m.REG_CTRL, 3, 0xF), 1, 12),
+             (1, 1, ('read', m.REG_STATUS), 2, 20),
+             (0, 0, ('read', m.REG_JOB_INFO), 3, 28))
+    for n, (phase, hold, access, groups, delay) in enumerate(plans):
+        slot = 10 * n + 2
+        cfg = cfg_of(k=16, modulation=[2] * 4, group_size=4, subcarriers=4 * groups, symbols=2)
+        sc.commit(cfg)
+        start = listed_beats(sc)
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(20))
+        sc.send_samp(cfg, slot, channels, 20)
+        reset_in_traffic_access(sc, start, phase, hold, access, chan=32 * groups, state=CUT_QR,
+                                delay=delay)
+        read_every_register(sc)
+        fresh_jobs(sc, slot + 1)
+
+
+# Two 240-RE jobs fill both banks, and the third job's first two beats wait in the s_chan stage
+# for bank 0, which the first job keeps while its samples stream. ENABLE and CONFIGURED are set
+# and every group ends at beat 31, so s_chan refuses a beat only when its stage is full. rst_n
+# falls once the third job's third beat has been refused for delay cycles.
+def case_reset_access_chan_stage(sc):
+    sc.start()
+    first_job(sc)
+    plans = ((0, 1, ('write', m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN, 0xF), 20, 0),
+             (1, 0, ('write', m.REG_CFG1, 0x00030008, 0xF), 60, 32),
+             (1, 1, ('read', m.REG_JOB_INFO), 100, 0),
+             (0, 0, ('read', m.REG_STATUS), 140, 32))
+    cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
+    for n, (phase, hold, access, samp, stall) in enumerate(plans):
+        slot = 10 * n + 2
+        sc.commit(cfg)
+        start = listed_beats(sc)
+        jobs = [sc.job_channels(cfg) for _ in range(3)]
+        sc.send_chan(cfg, slot, jobs[0], noise_field(20))
+        sc.send_chan(cfg, slot + 1, jobs[1], noise_field(20))
+        sc.send_samp(cfg, slot, jobs[0], 20)
+        sc.send_chan(cfg, slot + 2, jobs[2], noise_field(20))
+        reset_in_traffic_access(sc, start, phase, hold, access, chan=96 + 96 + 2, samp=samp,
+                                stall=stall, state=CUT_CHAN_FULL, delay=32)
+        read_every_register(sc)
+        fresh_jobs(sc, slot + 3)
+
+
+# ENABLE is cleared inside a job with the next beat of each stream offered from the cycle after
+# the access, so each port takes that beat in that cycle and it waits in its stage until ENABLE
+# is set. rst_n falls delay cycles after the check of the clear ends, with the lanes still busy on
+# the REs taken before it (delay 0) or idle (delay 400).
+def case_reset_access_enable_held(sc):
+    sc.start()
+    first_job(sc)
+    plans = ((0, 1, ('write', m.REG_CTRL, 1, 0xF), 20, 40, 0),
+             (1, 0, ('write', m.REG_CFG2, 0x00003F10, 0xF), 9, 70, 400),
+             (1, 1, ('read', m.REG_CTRL), 33, 5, 0),
+             (0, 0, ('read', m.REG_IRQ_STATUS), 50, 95, 400))
+    cfg = cfg_of(k=16, modulation=[2] * 4, subcarriers=12, symbols=6)
+    for n, (phase, hold, access, samp_count, chan_count, delay) in enumerate(plans):
+        slot = 10 * n + 2
+        noise = noise_field(20)
+        sc.commit(cfg)
+        start = listed_beats(sc)
+        running = sc.job_channels(cfg)
+        later = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, running, noise)
+        samples = samp_beats(sc, cfg, slot, running, 20)
+        chan = [beat for g, h in enumerate(later)
+                for beat in m.chan_beats(sc.h_ints(h), noise, slot + 1, int(g == len(later) - 1))]
+        for beat in samples[:samp_count] + chan[:chan_count]:
+            sc.run.do(beat)
+        enable_edge(sc, 0, [chan[chan_count], samples[samp_count]])
+        reset_in_traffic_access(sc, start, phase, hold, access, state=CUT_ENABLE_HELD,
+                                delay=delay)
+        read_every_register(sc)
+        fresh_jobs(sc, slot + 2)
 
 
 # the largest modulation and K of the build
@@ -2097,8 +2211,8 @@ def write_case(name, folder, seed):
         elif kind == 'edge':
             stim.append('G %d %d %d' % event[1:4])
         elif kind == 'cut_access':
-            access = event[7:]
-            head = 'U %d %d %d %d %d %d' % event[1:7]
+            access = event[9:]
+            head = 'U %d %d %d %d %d %d %d %d' % event[1:9]
             result = result[1]
             if access[0] == 'write':
                 stim.append('%s 1 %03x %08x %x %d' % (head, access[1], access[2], access[3],

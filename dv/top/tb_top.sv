@@ -19,6 +19,9 @@ module tb_top #(
   localparam int BANK_FREE = 0;
   localparam int BANK_FILL = 1;
   localparam int BANK_READY = 2;
+  localparam int CUT_QR = 1;
+  localparam int CUT_CHAN_FULL = 2;
+  localparam int CUT_ENABLE_HELD = 3;
 
   typedef struct {
     byte kind;
@@ -38,6 +41,8 @@ module tb_top #(
     bit write;
     int cut_phase;
     int hold;
+    int state;
+    int delay;
     int reasons;
     bit has_reasons;
   } event_t;
@@ -115,6 +120,10 @@ module tb_top #(
   bit pushed_early[int];
   int unsigned release_gaps[2];
   int unsigned release_checks = 0;
+  bit edge_cleared = 1'b0;
+  bit edge_held[2];
+  int unsigned edge_chan_accepted;
+  int unsigned edge_samp_accepted;
 
   int unsigned bg_pct = 0;
   int unsigned bg_error_pct = 0;
@@ -515,11 +524,13 @@ module tb_top #(
         "U":
         count = $sscanf(
             line,
-            "U %d %d %d %d %d %d %d %h %h %h %d",
+            "U %d %d %d %d %d %d %d %d %d %h %h %h %d",
             item.chan_at,
             item.samp_at,
             item.stall,
             item.irq_high,
+            item.state,
+            item.delay,
             item.cut_phase,
             item.hold,
             item.write,
@@ -527,7 +538,7 @@ module tb_top #(
             item.word,
             item.strb,
             item.result
-        ) - 11;
+        ) - 13;
         default: count = -1;
       endcase
       if (count != 0) $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
@@ -654,7 +665,7 @@ module tb_top #(
     $display(
         "reset %0d in traffic at cycle %0d: %0d s_chan and %0d of %0d s_samp beats taken, %0d m_out beats out",
         traffic_resets, cycle, chan_taken, samp_taken, samp_listed, u_out.received);
-    if (item.chan_at > 0) begin
+    if (item.chan_at > 0 && item.state == 0) begin
       if (chan_taken % CHAN_GROUP_BEATS == 0) begin
         $error("reset %0d: s_chan is at a group boundary", traffic_resets);
         errors++;
@@ -677,12 +688,51 @@ module tb_top #(
       $error("reset %0d: irq is low", traffic_resets);
       errors++;
     end
+    case (item.state)
+      // the job's last beat has left the s_chan stage, and its first sample waits for the bank
+      CUT_QR: begin
+        if (chan_taken != item.chan_at || samp_taken != item.samp_at || s_samp_tvalid !== 1'b1 ||
+            s_samp_tready !== 1'b0 || m_out_tvalid !== 1'b0) begin
+          $error(
+              "reset %0d: %0d of %0d s_chan and %0d s_samp beats taken, s_samp tvalid %b tready %b, m_out_tvalid %b, so the job's first sample does not wait for its channel",
+              traffic_resets, chan_taken, item.chan_at, samp_taken, s_samp_tvalid, s_samp_tready,
+              m_out_tvalid);
+          errors++;
+        end
+        $display("reset %0d: %0d cycles after the last s_chan beat", traffic_resets,
+                 cycle - chan_taken_cycle);
+      end
+      // with ENABLE and CONFIGURED set and no padding, only a full stage refuses a beat
+      CUT_CHAN_FULL: begin
+        if (chan_taken != item.chan_at || s_chan_tvalid !== 1'b1 || s_chan_tready !== 1'b0) begin
+          $error(
+              "reset %0d: %0d of %0d s_chan beats taken, s_chan tvalid %b tready %b, so the s_chan stage is not full",
+              traffic_resets, chan_taken, item.chan_at, s_chan_tvalid, s_chan_tready);
+          errors++;
+        end
+      end
+      CUT_ENABLE_HELD: begin
+        if (!edge_cleared || !edge_held[0] || !edge_held[1] ||
+            u_chan.accepted != edge_chan_accepted || u_samp.accepted != edge_samp_accepted ||
+            s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0) begin
+          $error(
+              "reset %0d: ENABLE cleared %b with beats taken after it s_chan %b s_samp %b, %0d and %0d beats since, tready %b %b, so no beat waits for ENABLE in each stage",
+              traffic_resets, edge_cleared, edge_held[0], edge_held[1],
+              u_chan.accepted - edge_chan_accepted, u_samp.accepted - edge_samp_accepted,
+              s_chan_tready, s_samp_tready);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   task automatic reset_in_traffic(input event_t item, input int chan_base, input int samp_base,
                                   input int samp_listed);
     longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
     int unsigned refused = 0;
+    int unsigned chan_checked;
+    int unsigned samp_checked;
     while (int'(u_chan.accepted) - chan_base < item.chan_at ||
            int'(u_samp.accepted) - samp_base < item.samp_at) begin
       @(negedge clk);
@@ -706,8 +756,35 @@ module tb_top #(
       end
     end
 
+    case (item.state)
+      CUT_QR: begin
+        if (item.delay < 2 || item.delay > int'(QR_INTERVAL)) begin
+          $fatal(1, "line %0d: delay %0d is not within 2 to %0d cycles", item.line, item.delay,
+                 QR_INTERVAL);
+        end
+        while (cycle - chan_taken_cycle < longint'(item.delay)) begin
+          @(negedge clk);
+          if (cycle > limit) $fatal(1, "line %0d: no s_chan beat taken", item.line);
+        end
+      end
+      CUT_CHAN_FULL: begin
+        refused = 0;
+        while (refused < item.delay) begin
+          @(negedge clk);
+          refused = s_chan_tvalid && !s_chan_tready ? refused + 1 : 0;
+          if (cycle > limit) begin
+            $fatal(1, "line %0d: s_chan was not refused for %0d cycles", item.line, item.delay);
+          end
+        end
+      end
+      CUT_ENABLE_HELD: repeat (item.delay) @(negedge clk);
+      default: ;
+    endcase
+
     traffic_resets++;
     check_traffic_state(item, chan_base, samp_base, samp_listed);
+    chan_checked = u_chan.accepted;
+    samp_checked = u_samp.accepted;
     // the beat offered at the reset goes back to its driver, which must not offer it again while a
     // held access completes
     if (item.kind == "U") begin
@@ -715,6 +792,12 @@ module tb_top #(
         cut_access(item);
         begin
           @(negedge rst_n);
+          if (item.state != 0 &&
+              (u_chan.accepted != chan_checked || u_samp.accepted != samp_checked)) begin
+            $error("reset %0d: %0d s_chan and %0d s_samp beats taken after the state was checked",
+                   traffic_resets, u_chan.accepted - chan_checked, u_samp.accepted - samp_checked);
+            errors++;
+          end
           #1 u_chan.flush();
           u_samp.flush();
         end
@@ -982,6 +1065,7 @@ module tb_top #(
         bit want_taken;
         ready = port == 0 ? samples[n].chan_ready : samples[n].samp_ready;
         taken = port == 0 ? samples[n].chan_taken : samples[n].samp_taken;
+        if (at == done_at + 1) edge_held[port] = taken;
         if (item.word[0]) begin
           want_ready = at >= done_at + 2 ? ready : 1'b0;
           want_taken = offered[port] && at == done_at + 2;
@@ -1001,6 +1085,9 @@ module tb_top #(
         end
       end
     end
+    edge_cleared = !item.word[0];
+    edge_chan_accepted = u_chan.accepted;
+    edge_samp_accepted = u_samp.accepted;
   endtask
 
   // the access ahead cleared ENABLE, so each port may take one more beat and both tready

@@ -814,6 +814,30 @@ top_reset_access_traffic.dut := anp_top
 top_reset_access_traffic.plusargs := +case=reset_access_traffic +gap_pct=10 +ready_pct=80
 top_reset_access_traffic.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_traffic
 
+TESTS += top_reset_access_qr
+top_reset_access_qr.f := dv/top/tb_top.f
+top_reset_access_qr.top := tb_top
+top_reset_access_qr.seed := 432
+top_reset_access_qr.dut := anp_top
+top_reset_access_qr.plusargs := +case=reset_access_qr +gap_pct=10 +ready_pct=80 +idle_zero
+top_reset_access_qr.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_qr
+
+TESTS += top_reset_access_chan_stage
+top_reset_access_chan_stage.f := dv/top/tb_top.f
+top_reset_access_chan_stage.top := tb_top
+top_reset_access_chan_stage.seed := 433
+top_reset_access_chan_stage.dut := anp_top
+top_reset_access_chan_stage.plusargs := +case=reset_access_chan_stage +gap_pct=10 +ready_pct=80 +idle_zero
+top_reset_access_chan_stage.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_chan_stage
+
+TESTS += top_reset_access_enable_held
+top_reset_access_enable_held.f := dv/top/tb_top.f
+top_reset_access_enable_held.top := tb_top
+top_reset_access_enable_held.seed := 434
+top_reset_access_enable_held.dut := anp_top
+top_reset_access_enable_held.plusargs := +case=reset_access_enable_held +gap_pct=10 +ready_pct=80 +idle_zero
+top_reset_access_enable_held.gen = python3 dv/top/gen_case.py $(TEST_DIR) --case reset_access_enable_held
+
 # default build with the RAMs on macro models
 TESTS += top_random_4layer_macros
 top_random_4layer_macros.f        := dv/top/tb_top_macros.f
