@@ -1657,7 +1657,11 @@ def case_reset_access_qr(sc):
     plans = ((0, 1, ('write', m.REG_CFG0, cfg0, 0xF), 3, 3),
              (1, 0, ('write', m.REG_CTRL, 3, 0xF), 1, 12),
              (1, 1, ('read', m.REG_STATUS), 2, 20),
-             (0, 0, ('read', m.REG_JOB_INFO), 3, 28))
+             (0, 0, ('read', m.REG_JOB_INFO), 3, 28),
+             (0, 1, ('read', m.REG_IRQ_STATUS), 1, 6),
+             (1, 0, ('read', m.REG_CFG0), 3, 16),
+             (1, 1, ('write', m.REG_CTRL, 3, 0xF), 2, 24),
+             (0, 0, ('write', m.REG_IRQ_STATUS, m.IRQ_MASK, 0xF), 1, 32))
     for n, (phase, hold, access, groups, delay) in enumerate(plans):
         slot = 10 * n + 2
         cfg = cfg_of(k=16, modulation=[2] * 4, group_size=4, subcarriers=4 * groups, symbols=2)
@@ -1679,10 +1683,10 @@ def case_reset_access_qr(sc):
 def case_reset_access_chan_stage(sc):
     sc.start()
     first_job(sc)
-    plans = ((0, 1, ('write', m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN, 0xF), 20, 0),
-             (1, 0, ('write', m.REG_CFG1, 0x00030008, 0xF), 60, 32),
-             (1, 1, ('read', m.REG_JOB_INFO), 100, 0),
-             (0, 0, ('read', m.REG_STATUS), 140, 32))
+    plans = ((0, 1, ('read', m.REG_JOB_INFO), 20, 0),
+             (1, 0, ('read', m.REG_STATUS), 60, 32),
+             (1, 1, ('write', m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN, 0xF), 100, 0),
+             (0, 0, ('write', m.REG_CFG1, 0x00030008, 0xF), 140, 32))
     cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
     for n, (phase, hold, access, samp, stall) in enumerate(plans):
         slot = 10 * n + 2
