@@ -41,9 +41,9 @@ not yet run, with its reason.
    * - Output of the jobs cut by a top-level reset is checked as a prefix only
      - The model cannot say which beats in flight leave before a reset, so the ``top_reset_*`` cases check the beats that leave before it against the model's stream for that traffic and do not require the rest. The statistics of the cut jobs are never read. Every job started after the reset is checked bit for bit
    * - The state inside the block at a top-level reset is inferred from the ports
-     - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. The testbench does not look inside the block, so a change of latency or buffering could move those states without a failure
-   * - An APB transfer cut by a top-level reset in traffic is tested in one state of the block
-     - ``top_reset_access_traffic`` cuts accesses in both phases while both lanes hold vectors behind a held ``m_out``. No case cuts an access while a channel group is in the QR unit or a beat waits in an input stage, and the output of the jobs it cuts is checked as a prefix only, as in the other ``top_reset_*`` cases
+     - ``top_reset_chan`` takes the QR unit as busy because a group ended within the last 32 cycles, and ``top_reset_samp`` takes the lanes as full because ``s_samp`` was refused for 32 cycles behind a held ``m_out``. A change of latency or buffering could move those states without a failure. The ``top_reset_access_qr``, ``top_reset_access_chan_stage`` and ``top_reset_access_enable_held`` cases derive their states from rules of the interface specification (a first sample refused until its bank is READY, an ``s_chan`` refusal with ENABLE and CONFIGURED set, beats taken after a clear of ENABLE) and fail when the state is not met. Those rules bound the state without placing it. The testbench does not look inside the block, so it cannot tell whether the last group of ``top_reset_access_qr`` is in the channel ingest or in the QR unit
+   * - An APB transfer cut by a top-level reset in traffic is tested in four states of the block
+     - ``top_reset_access_traffic`` cuts accesses while both lanes hold vectors behind a held ``m_out``, ``top_reset_access_qr`` while a job's last group is past the ``s_chan`` stage and not yet in the store, ``top_reset_access_chan_stage`` while two beats wait in the full ``s_chan`` stage for a bank, and ``top_reset_access_enable_held`` while a beat waits in each input stage after a clear of ENABLE. No case cuts an access at a job start, while a pad RE is issued or while a statistics entry is pushed. The output of the jobs cut is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The 4-bit LLR build misses 2.5 ns in synthesis by 88 ps

@@ -411,6 +411,39 @@ state is not met when ``rst_n`` falls.
        reset with the value of the reset state, a dropped one must change
        nothing, and the access after it starts in the first cycle after the
        reset
+   * - ``top_reset_access_qr``
+     - Eight jobs of one to three groups whose channel is complete and whose
+       first sample is offered. ``rst_n`` falls 3 to 32 cycles after the
+       job's last ``s_chan`` beat, and the first sample must still be
+       refused then, with no sample of the job taken. That beat left the
+       ``s_chan`` stage by the cycle after it was taken, because no group is
+       padded and the job's bank is FILL, and ``s_samp`` takes a job's first
+       sample only once its bank is READY, which needs the QR unit to have
+       written the last group. So the last group is past the stage and not
+       yet in the store, and no RE of the job is in the block
+   * - ``top_reset_access_chan_stage``
+     - Four times a 240-RE job at K=32 whose samples stream, the next job's
+       channel in the other bank and the first two beats of a third job
+       taken. ``rst_n`` falls after ``s_chan`` has refused the third job's
+       third beat for 32 cycles. ENABLE and CONFIGURED are set and no group
+       is padded, so only a full stage refuses a beat, and both beats wait
+       in it for bank 0. The first job is cut after its 20th, 60th, 100th
+       and 140th RE, twice with ``m_out`` held as in ``top_reset_samp``
+   * - ``top_reset_access_enable_held``
+     - Four times ENABLE cleared inside a job, with the next beat of each
+       stream offered from the cycle after the write. Each port must take
+       that beat in the next cycle and no beat after it, as in
+       ``top_enable_edges``, so one beat waits in each stage until ENABLE
+       is set. ``rst_n`` falls 20 cycles after the write, while the lanes
+       work on the REs taken before it, or 420 cycles after it with the
+       rest of the block idle. The held ``s_chan`` beat is beat 5, 40 or 70
+       of the next job's channel or its last beat
+
+The last three cases cut accesses as ``top_reset_access_traffic`` does.
+``top_reset_access_qr`` cuts reads and writes, held and dropped, in both
+phases, and the other two cases do so between them. In their states the
+testbench also fails the test when a stream beat is taken between the check
+of the state and the fall of ``rst_n``.
 
 Before the reset, ``m_out`` beats must follow the model's stream for that
 traffic. At the reset, the testbench drops the stimulus beats not yet taken
@@ -421,10 +454,17 @@ configuration sets, JOB_INFO and the statistics FIFO are back at their reset
 values. The sources then carry on where they stopped. Samples of the old
 jobs are dropped by the slot rule, and in ``top_reset_chan`` the interrupted
 channel group is taken as the first group of a new job and realigned by
-``tlast``.
+``tlast``. After each reset of the last three cases, every readable register
+is read and two new jobs are run.
 
 Each of these checks was seen to fail once against a deliberately wrong
-expectation in the testbench or the case writer.
+expectation in the testbench or the case writer. The last three cases fail
+when the case writer keeps JOB_INFO through the reset (the reads after it)
+and when it keeps counting job ids across the reset (the first ``m_out``
+beat after it). Their state checks fail on a reset 300 cycles after the
+channel, by which time the job's samples have been taken, on a clear of
+ENABLE with no sample offered, and on a wait for 4,000 cycles of ``s_chan``
+refusal, longer than the first job keeps its bank.
 
 Register accesses in traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

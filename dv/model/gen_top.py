@@ -1646,10 +1646,11 @@ def first_job(sc):
 
 
 # rst_n falls delay cycles after the last s_chan beat of a job, 2 to 32 cycles, while s_samp
-# offers the job's first sample and refuses it. That beat left the s_chan stage in the cycle
-# after it was taken, because the bank is FILL, and s_samp takes the first sample of a job only
-# once its bank is READY, which needs the QR unit to have written the last group. So the last
-# group is past the stage and not yet in the store, and no RE of the job has entered the block.
+# offers the job's first sample and refuses it. That beat left the s_chan stage by the cycle
+# after it was taken, because no group is padded and the bank is FILL, and s_samp takes the
+# first sample of a job only once its bank is READY, which needs the QR unit to have written the
+# last group. So the last group is past the stage and not yet in the store, and no RE of the job
+# has entered the block.
 def case_reset_access_qr(sc):
     sc.start()
     first_job(sc)
