@@ -47,6 +47,15 @@ module anp_qr_step
     return value[QH_W-1:0];
   endfunction
 
+  function automatic logic signed [QH_W:0] sat_q_negated(input acc_t value);
+    if (value > acc_t'(1 <<< (QH_W - 1))) begin
+      return (QH_W + 1)'(1 <<< (QH_W - 1));
+    end else if (value < -acc_t'((1 <<< (QH_W - 1)) - 1)) begin
+      return -(QH_W + 1)'((1 <<< (QH_W - 1)) - 1);
+    end
+    return value[QH_W:0];
+  endfunction
+
   function automatic logic signed [A_W-1:0] sat_a(input acc_t value);
     if (value > acc_t'((1 <<< (A_W - 1)) - 1)) begin
       return {1'b0, {(A_W - 1) {1'b1}}};
@@ -384,6 +393,7 @@ module anp_qr_step
   logic q_valid_q;
   logic [ROW_W-1:0] q_row_q;
   cplx16_t q_q;
+  logic signed [QH_W:0] q_conj_im_q;
   logic [4:0] q_shift;
   acc_t q_half;
   cplxa_t pivot_value;
@@ -426,6 +436,8 @@ module anp_qr_step
       q_row_q        <= qprod_row_q;
       q_q.re         <= sat_q((acc_t'(qprod_re_q) + q_half) >>> q_shift);
       q_q.im         <= sat_q((acc_t'(qprod_im_q) + q_half) >>> q_shift);
+      // the inverted product rounds to exactly -q.im, so no negation follows
+      q_conj_im_q    <= sat_q_negated((~acc_t'(qprod_im_q) + q_half) >>> q_shift);
       row_delay_q[1] <= row_delay_q[0];
     end
   end
@@ -446,11 +458,13 @@ module anp_qr_step
   end
 
   // shared products: conj(q) * a in pass 1, q * r in pass 2
-  cplx16_t mul_q;
+  logic signed [QH_W-1:0] mul_q_re;
+  logic signed [QH_W:0] mul_q_im;
   cplxa_t mul_operand[NUM_LAYERS];
   logic prod_valid_q;
   logic prod_pass2_q;
-  logic prod_first_q;
+  logic prod_keep_q;
+  acc_t prod_half_q;
   logic prod_last_q;
   logic [ROW_W-1:0] prod_row_q;
   logic signed [PROD_W-1:0] prod_rr_q[NUM_LAYERS];
@@ -460,7 +474,8 @@ module anp_qr_step
   logic [NUM_LAYERS-1:0][R_W-1:0] r_re;
   logic [NUM_LAYERS-1:0][R_W-1:0] r_im;
 
-  assign mul_q = p2_mul_active_q ? q_list_q[0] : q_q;
+  assign mul_q_re = p2_mul_active_q ? q_list_q[0].re : q_q.re;
+  assign mul_q_im = p2_mul_active_q ? (QH_W + 1)'(q_list_q[0].im) : q_conj_im_q;
 
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_operand
     assign r_re[layer] = own_q.r_layer[layer].re;
@@ -485,13 +500,14 @@ module anp_qr_step
     if (q_valid_q || p2_mul_active_q) begin
       prod_pass2_q <= p2_mul_active_q;
       prod_row_q   <= p2_mul_active_q ? p2_mul_row_q : q_row_q;
-      prod_first_q <= !p2_mul_active_q && (q_row_q == '0);
+      prod_keep_q  <= !p2_mul_active_q && (q_row_q != '0);
+      prod_half_q  <= p2_mul_active_q ? PROJ_HALF : R_HALF;
       prod_last_q  <= !p2_mul_active_q && (q_row_q == ROW_W'(LAST_ROW));
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        prod_rr_q[layer] <= mul_q.re * mul_operand[layer].re;
-        prod_ii_q[layer] <= mul_q.im * mul_operand[layer].im;
-        prod_ri_q[layer] <= mul_q.re * mul_operand[layer].im;
-        prod_ir_q[layer] <= mul_q.im * mul_operand[layer].re;
+        prod_rr_q[layer] <= mul_q_re * mul_operand[layer].re;
+        prod_ii_q[layer] <= mul_q_im * mul_operand[layer].im;
+        prod_ri_q[layer] <= mul_q_re * mul_operand[layer].im;
+        prod_ir_q[layer] <= mul_q_im * mul_operand[layer].re;
       end
     end
   end
@@ -516,15 +532,10 @@ module anp_qr_step
     if (prod_valid_q) begin
       sum_row_q <= prod_row_q;
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        if (prod_pass2_q) begin
-          sum_re_q[layer] <= PROJ_HALF + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
-          sum_im_q[layer] <= PROJ_HALF + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
-        end else begin
-          sum_re_q[layer] <= (prod_first_q ? R_HALF : sum_re_q[layer])
-              + acc_t'(prod_rr_q[layer]) + acc_t'(prod_ii_q[layer]);
-          sum_im_q[layer] <= (prod_first_q ? R_HALF : sum_im_q[layer])
-              + acc_t'(prod_ri_q[layer]) - acc_t'(prod_ir_q[layer]);
-        end
+        sum_re_q[layer] <= (prod_keep_q ? sum_re_q[layer] : prod_half_q)
+            + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
+        sum_im_q[layer] <= (prod_keep_q ? sum_im_q[layer] : prod_half_q)
+            + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
       end
     end
   end
