@@ -207,6 +207,8 @@ def set_corner(rng):
         lambda a, l: (-32768, -32768),
         lambda a, l: (32767 if (a + l) % 2 else -32768, 32767),
         lambda a, l: (-32768 if a == l else 0, 0),
+        lambda a, l: (0, -32768 if a == l else 0),
+        lambda a, l: (0, 32767 if a == l else 0),
     )
     for index, pattern in enumerate(patterns):
         h = [[pattern(a, l) for l in range(NUM_LAYERS)] for a in range(NUM_ANT)]
