@@ -33,7 +33,7 @@ not yet run, with its reason.
    * - Latency is measured in the throughput cases and ``top_latency_late_channel`` only
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
-     - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
+     - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit and the clamp of -q.im in its column steps do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
    * - Coverage runs start from zero state
      - Verilator starts every variable at zero, so the random start state of the simulation runs is not part of the coverage figures
    * - ML equality at K=32 is checked on the model's vectors, not on the top-level case's

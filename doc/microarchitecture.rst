@@ -128,6 +128,42 @@ Each column step of the QR unit keeps the working matrix of two groups in two
 RAMs, one of 16 words for the antenna rows and one of 8 words for the noise
 rows, so that every row address stays inside its RAM.
 
+A column step makes two passes over the rows of a group once the pivot and
+the reciprocal square root of its norm are known. Pass 1 forms q from the
+pivot column and accumulates r over all 12 rows, and pass 2 reads the rows
+again and sends ``a - rnd(q * r, 12)`` to the next step. The passes share the
+RAM read port and the four multipliers of every layer, so pass 2 must end
+before the next group's pass 1 starts, 32 cycles after the current one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Stage
+     - Registers
+     - Work
+   * - q product
+     - ``qprod_re_q``, ``qprod_im_q``
+     - Pivot entry of the row times the reciprocal square root
+   * - q
+     - ``q_q``, ``q_conj_im_q``
+     - q rounded and saturated to 16 bits, and -q.im beside it
+   * - Product
+     - ``prod_rr_q``, ``prod_ii_q``, ``prod_ri_q``, ``prod_ir_q``,
+       ``prod_keep_q``, ``prod_half_q``
+     - The four real products of every layer, ``conj(q) * a`` in pass 1 and
+       ``q * r`` in pass 2, with the choice of accumulator base
+   * - Sum
+     - ``sum_re_q``, ``sum_im_q``
+     - ``rr - ii`` and ``ri + ir`` added to the base
+
+The base is the running sum on rows 1 to 11 of pass 1 and the rounding
+constant elsewhere (2^15 on row 0 of pass 1, 2^11 in pass 2). Because pass 1
+multiplies by the conjugate, both passes share one sign pattern and the sum
+stage holds no select on the pass. The q stage rounds the bitwise inverse of
+the product with the same constant as q, which gives exactly -q.im, and clamps
+it to the mirrored range of -32767 to 32768.
+
 The QR and rotation units are the same in every build, because none of their
 widths exists only for 256-QAM: the largest normalization constant (46341, for
 QPSK) sets the scaling product and the column powers, and the smallest nonzero
