@@ -46,7 +46,7 @@ not yet run, with its reason.
      - ``top_reset_access_traffic`` cuts accesses in both phases while both lanes hold vectors behind a held ``m_out``. No case cuts an access while a channel group is in the QR unit or a beat waits in an input stage, and the output of the jobs it cuts is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The 4-bit LLR build misses 2.5 ns in synthesis by 88 ps
-     - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 88 ps by the layout estimate, at medium effort on the current RTL. The latest path runs in the first column step of the QR unit, from the pass register ``prod_pass2_q``, which selects the accumulator form of every layer, through that select and a three-operand add to ``sum_im_q``. The QR unit is the same logic in every build, and the default and no-256-QAM builds end on the same path with 19 and 35 ps to spare. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Copies of ``prod_pass2_q`` for each layer, or the accumulator base chosen a stage earlier, are the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 2, 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
+   * - The 4-bit LLR build misses 2.5 ns in synthesis by 6 ps
+     - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 6 ps by the layout estimate, at medium effort on the current RTL (88 ps on the earlier RTL). The latest path runs in the last column step of the QR unit, from the accumulate flag ``prod_keep_q`` through the select of the accumulator base and a three-operand add to ``sum_im_q``. On the earlier RTL it ran from the pass register ``prod_pass2_q``, which also chose the signs of the products, and the default and no-256-QAM builds ended on that path with 19 and 35 ps to spare. Those two builds have not been synthesized on the current RTL. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Forming the two-operand sum of the products in the product stage, so that the sum stage adds only the base, is the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 13 (current RTL), 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
    * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
      - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. A register copy of ``r_diag`` for the two products, apart from the constant products of the grid, is the next step
