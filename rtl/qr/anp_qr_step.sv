@@ -463,7 +463,8 @@ module anp_qr_step
   cplxa_t mul_operand[NUM_LAYERS];
   logic prod_valid_q;
   logic prod_pass2_q;
-  logic prod_keep_q;
+  // one keep flag a layer and part, to split its fanout over the sums
+  logic [NUM_LAYERS-1:0][1:0] prod_keep_q;
   acc_t prod_half_q;
   logic prod_last_q;
   logic [ROW_W-1:0] prod_row_q;
@@ -500,7 +501,7 @@ module anp_qr_step
     if (q_valid_q || p2_mul_active_q) begin
       prod_pass2_q <= p2_mul_active_q;
       prod_row_q   <= p2_mul_active_q ? p2_mul_row_q : q_row_q;
-      prod_keep_q  <= !p2_mul_active_q && (q_row_q != '0);
+      prod_keep_q  <= {(2 * NUM_LAYERS) {!p2_mul_active_q && (q_row_q != '0)}};
       prod_half_q  <= p2_mul_active_q ? PROJ_HALF : R_HALF;
       prod_last_q  <= !p2_mul_active_q && (q_row_q == ROW_W'(LAST_ROW));
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
@@ -532,9 +533,9 @@ module anp_qr_step
     if (prod_valid_q) begin
       sum_row_q <= prod_row_q;
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        sum_re_q[layer] <= (prod_keep_q ? sum_re_q[layer] : prod_half_q)
+        sum_re_q[layer] <= (prod_keep_q[layer][0] ? sum_re_q[layer] : prod_half_q)
             + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
-        sum_im_q[layer] <= (prod_keep_q ? sum_im_q[layer] : prod_half_q)
+        sum_im_q[layer] <= (prod_keep_q[layer][1] ? sum_im_q[layer] : prod_half_q)
             + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
       end
     end
