@@ -295,6 +295,10 @@ module anp_level_pe
   end
 
   // w = v0 * r, grid constants beside
+  // each product takes r from a copy that drives nothing else, apart from the grid constants,
+  // and keep stops synthesis from merging the copies back into stage_params
+  (* keep *)
+  logic        [        R_W-1:0] axis_r_diag      [         2];
   logic signed [        W_W-1:0] mul_w            [         2];
   logic signed [        U_W-1:0] mul_v0           [         2];
   logic signed [        U_W-1:0] mul_u_im         [         2];
@@ -307,6 +311,24 @@ module anp_level_pe
   logic        [     BETA_W-1:0] mul_beta;
   logic        [THRESHOLD_W-1:0] axis_rho_odd     [MAGNITUDES];
 
+  if (AXIS_STAGE == 0) begin : g_r_diag_in
+    always_ff @(posedge clk) begin
+      if (lane_pe_valid && lane_pe_first) begin
+        for (int side = 0; side < 2; side++) begin
+          axis_r_diag[side] <= lane_pe_ctx.r_diag;
+        end
+      end
+    end
+  end else begin : g_r_diag_stage
+    always_ff @(posedge clk) begin
+      if (stage_valid[AXIS_STAGE-1] && stage_first[AXIS_STAGE-1]) begin
+        for (int side = 0; side < 2; side++) begin
+          axis_r_diag[side] <= stage_params[AXIS_STAGE-1].r_diag;
+        end
+      end
+    end
+  end
+
   for (genvar magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin : g_rho_odd
     assign axis_rho_odd[magnitude] = stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
   end
@@ -314,7 +336,7 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[AXIS_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
-        mul_w[side]    <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
+        mul_w[side]    <= axis_v0[side] * $signed({1'b0, axis_r_diag[side]});
         mul_v0[side]   <= axis_v0[side];
         mul_u_im[side] <= axis_u_im[side];
       end
