@@ -30,11 +30,12 @@ export GDS_ALLOW_EMPTY = fake.*
 ifneq ($(filter $(DESIGN_NICKNAME),top_small),)
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
-# the repair after the clock tree runs in hold.tcl, after a report of hold slack by endpoint
-export SKIP_CTS_REPAIR_TIMING = 1
-# hold uncertainty in ps once the tree is built, see hold.tcl
-export HOLD_CLOCK_UNCERTAINTY ?= 10
 endif
+
+# The port clock's latency is measured from the tree in post_cts.tcl, which
+# the flow runs after its own repair, so that repair is skipped and run in the
+# hook once the latency is set.
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # floorplan and placement
 # The default-size matrix store is almost all macros. At 45% its die of 594 um
@@ -58,5 +59,5 @@ endif
 export HOLD_SLACK_MARGIN ?= 0
 
 # hooks
-export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold.tcl
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl

@@ -27,3 +27,15 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted_nets $unrouted"
 close $report
+
+# worst input and output path of each corner, with the port clock's latency
+set paths_file [file join $::env(REPORTS_DIR) 6_port_paths.rpt]
+file delete -force $paths_file
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -from [get_clocks clk_ports] \
+      -format full_clock_expanded >> $paths_file
+    report_checks -path_delay $delay -scenes $corner -to [get_clocks clk_ports] \
+      -format full_clock_expanded >> $paths_file
+  }
+}
