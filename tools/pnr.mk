@@ -59,11 +59,6 @@ endef
 
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_rules,$(layout))))
 
-# hold endpoints before repair and hold buffers by module, written by syn/pnr/hold.tcl
-pnr-hold-%:
-	python3 syn/pnr/hold_summary.py $(BUILD)/pnr/$*/reports/asap7/$*/base/4_hold_endpoints.tsv \
-	  --buffers $(BUILD)/pnr/$*/reports/asap7/$*/base/4_hold_buffers.txt
-
 .PHONY: pnr pnr-synth pnr-report
 pnr: $(addprefix pnr-,$(PNR_LAYOUTS))
 pnr-synth: $(addprefix pnr-synth-,$(PNR_LAYOUTS))
