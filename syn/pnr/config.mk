@@ -38,10 +38,11 @@ endif
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # floorplan and placement
-# The default-size matrix store is almost all macros. At 45% its die of 594 um
-# had a clock tree latency of up to 0.81 ns, which the hold buffers of every
-# input path must match. An input path then missed setup at WC by 99 ps, and
-# the read register hold by 7 ps. A smaller die shortens the tree.
+# The default-size matrix store is almost all macros, and at 45% its die of
+# 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
+# ideal clock and 50 ps of hold uncertainty, an input path then missed setup
+# at WC by 99 ps and the read register hold by 7 ps. The smaller die shortens
+# the tree. It has not been laid out at 45% with the port clock since.
 ifeq ($(DESIGN_NICKNAME),matrix_store_full)
 export CORE_UTILIZATION = 60
 endif
@@ -50,9 +51,10 @@ export PLACE_DENSITY ?= 0.62
 
 # hold margin in ps
 # The reduced top and the first QR column step missed hold at BC by a few ps
-# after routing with no margin, so their repair keeps 20 ps in hand. The other
-# units keep none, because the extra buffers of a margin congest the macro
-# edges of the dispatcher.
+# after routing with no margin, so their repair keeps 20 ps in hand. Both were
+# seen with the ports timed from the ideal clock. The other units keep none,
+# because the extra buffers of a margin congest the macro edges of the
+# dispatcher.
 ifneq ($(filter $(DESIGN_NICKNAME),top_small qr_step0),)
 export HOLD_SLACK_MARGIN = 20
 endif
