@@ -20,10 +20,10 @@ not yet run, with its reason.
      - ``make equiv-top_small`` on the ``top_small`` layout (earlier RTL) proves 10 of the 13 unit instances whole and the own logic of the rotation unit. The whole rotation unit and its multiplier gave no answer in about 1,200 s at 3 GB, and level elements 2 and 3 in 900 s. The top's own logic, the own logic of the QR unit and of the search lane and the other level elements and sorters that ran are refused (exit 3), because the layout leaves module inputs that no cell reads undriven and cuts the net from the neighbour's output (60 bits of ``lane_llr_entry`` between the search lane and the LLR generator, for example, see ``tools/README.rst``). Skipping the floorplan's dead-logic removal fixed the outputs whose driving logic had been removed, but not these nets. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset (no relation between the registers of a level element). The next step is to keep the router from cutting nets at unread module inputs, or to drop such pins from both designs once the receiving module is shown not to read them. ``README.rst`` (Netlist checks) lists every part, including those not reached in the time given to the runs
    * - The synthesized netlist of the reduced top is proved only in parts
      - ``make gate-equiv`` (``EQUIV_SPLIT="anp_qr anp_search_lane"``) proves the top's own logic and ten unit instances whole on the earlier and on the current RTL. The rotation unit is proved whole on the earlier RTL (273 s) and by its own logic and multiplier on the current RTL, where the whole unit gave no answer in 594 s at 3 GB. The QR unit and the search lane gave no answer whole (900 s at 2 GB) and are split. The own logic of both, the QR scaling stage, every column step but step 0 on the earlier RTL (no answer in 593 s) and the first sorter are proved. The first level element gave no answer in 603 s, and the other level elements and sorters were not reached in the time given to the runs. The stages that synthesis writes describe the whole design flat, so the unit checks run without hints, and the products of the column steps and level elements need more time or memory than these runs had
-   * - The input ports of the reduced top need some 17,000 hold buffers
-     - The minimum input delay of ``syn/anp.sdc`` (50 ps) counts from the ideal clock edge, while the registers behind the 1,996 port endpoints of ``top_small`` sit 360 to 380 ps down the clock tree, so each of those paths is padded by up to 608 ps (``make pnr-hold-top_small``). ``m_out_tready`` reaches 708 register enables of the output packer and ``paddr`` 362 of the statistics queue in ``anp_regs``. A port delay counted from the sending register's clock, or fewer port loads, would remove most of them. The constraints are left as written
-   * - The reduced top misses WC setup by 5.6 ps on the current RTL, and its routed netlist on that RTL is not checked
-     - ``make pnr-top_small`` on the current RTL routes with no DRC violation and no unrouted net, and meets hold at both corners and setup at BC, but misses setup at WC by 5.6 ps from the input port ``pstrb`` to ``commit_err_q`` of the register file. That path is padded with hold buffers because the minimum input delay counts from the ideal clock (see the row on the input ports), so the port constraint is the cause. One layout run was made on this RTL. ``make equiv-top_small`` and ``make gate-test-routed`` have not been run on it. On the current RTL the hierarchical synthesis of ``top_small`` gives 718,921 cells with 37 ps to spare, ``make gate-test`` passes and ``make gate-equiv`` proves the parts listed above. The layout of the earlier RTL passed
+   * - The reduced top has not been laid out with the port clock, and its routed netlist on the current RTL is not checked
+     - With the ports timed from the ideal clock, ``make pnr-top_small`` on the current RTL routed with no DRC violation and no unrouted net and met hold at both corners and setup at BC, but missed setup at WC by 5.6 ps from the input port ``pstrb`` to ``commit_err_q`` of the register file. That path was padded with some of the 17,221 hold buffers that the input port paths needed, because the capturing registers sit 360 to 380 ps down the tree. The ports are now timed from a virtual clock that takes the tree's median latency (``README.rst``, Port timing), and the trial layouts of ``regs`` and ``chan_ingest_frame`` needed no hold buffers with it, but the reduced top has not been laid out with it. ``make equiv-top_small`` and ``make gate-test-routed`` have not been run on the current RTL. On the current RTL the hierarchical synthesis of ``top_small`` gives 718,921 cells with 37 ps to spare, ``make gate-test`` passes and ``make gate-equiv`` proves the parts listed above. The layout of the earlier RTL passed
+   * - At BC the port clock takes the latency of the WC tree
+     - One mode times both corners, and the source latency of the virtual clock is the median clock arrival at WC. At BC the outside registers are therefore clocked later than the fast tree would clock them, so input paths are given more hold slack and output paths less than a latency taken from the BC tree would give. The router applies the largest of the values set with ``-min``, ``-max``, ``-early`` and ``-late`` to every late arrival (``tools/README.rst``), so a separate BC value would also move the WC setup checks
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
