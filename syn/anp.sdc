@@ -7,13 +7,6 @@ set output_delay_min 25
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# clock of the registers outside the block
-# The registers that launch the inputs and take the outputs sit on the same
-# chip's tree as the block's own. Both clocks are ideal until the tree is
-# built, and then syn/pnr/post_cts.tcl gives this one the block's own
-# insertion delay as source latency.
-create_clock -name clk_ports -period $clock_period
-
 # setup and hold before the tree, hold is lowered once the tree is built
 set_clock_uncertainty 50 [all_clocks]
 
@@ -25,10 +18,14 @@ foreach name {clk rst_n} {
 }
 
 # port timing
-set_input_delay -clock clk_ports -max $input_delay_max $data_inputs
-set_input_delay -clock clk_ports -min $input_delay_min $data_inputs
-set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
+# The registers that launch the inputs and take the outputs sit on the same
+# chip's tree as the block's own. The clock is ideal until the tree is built,
+# and then syn/pnr/post_cts.tcl counts these delays from the clock arrival at
+# a register of the block.
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # rst_n feeds only the reset synchronizer, whose first flops take it
 # asynchronously and release it on the clock, so the pin itself is not timed.

@@ -61,5 +61,7 @@ endif
 export HOLD_SLACK_MARGIN ?= 0
 
 # hooks
+# the post-tree hook reads the port delay values from the constraints file
+export BLOCK_SDC_FILE = $(SDC_FILE)
 export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl

@@ -28,14 +28,14 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted_nets $unrouted"
 close $report
 
-# worst input and output path of each corner, with the port clock's latency
+# worst input and output path of each corner, with the reference clock arrival
 set paths_file [file join $::env(REPORTS_DIR) 6_port_paths.rpt]
 file delete -force $paths_file
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    report_checks -path_delay $delay -scenes $corner -from [get_clocks clk_ports] \
+    report_checks -path_delay $delay -scenes $corner -from [all_inputs] \
       -format full_clock_expanded >> $paths_file
-    report_checks -path_delay $delay -scenes $corner -to [get_clocks clk_ports] \
+    report_checks -path_delay $delay -scenes $corner -to [all_outputs] \
       -format full_clock_expanded >> $paths_file
   }
 }
