@@ -6,7 +6,9 @@ set output_delay_max 750
 set output_delay_min 25
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# setup and hold before the tree, hold is lowered once the tree is built
+set_clock_uncertainty 50 [all_clocks]
 
 # data pins only, the clock and the reset pin get no port timing
 set data_inputs [all_inputs]
@@ -16,6 +18,10 @@ foreach name {clk rst_n} {
 }
 
 # port timing
+# The registers that launch the inputs and take the outputs sit on the same
+# chip's tree as the block's own. The clock is ideal until the tree is built,
+# and then syn/pnr/post_cts.tcl counts these delays from the clock arrival at
+# a register of the block.
 set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]

@@ -30,17 +30,19 @@ export GDS_ALLOW_EMPTY = fake.*
 ifneq ($(filter $(DESIGN_NICKNAME),top_small),)
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
-# the repair after the clock tree runs in hold.tcl, after a report of hold slack by endpoint
-export SKIP_CTS_REPAIR_TIMING = 1
-# hold uncertainty in ps once the tree is built, see hold.tcl
-export HOLD_CLOCK_UNCERTAINTY ?= 10
 endif
 
+# The port clock's latency is measured from the tree in post_cts.tcl, which
+# the flow runs after its own repair, so that repair is skipped and run in the
+# hook once the latency is set.
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # floorplan and placement
-# The default-size matrix store is almost all macros. At 45% its die of 594 um
-# had a clock tree latency of up to 0.81 ns, which the hold buffers of every
-# input path must match. An input path then missed setup at WC by 99 ps, and
-# the read register hold by 7 ps. A smaller die shortens the tree.
+# The default-size matrix store is almost all macros, and at 45% its die of
+# 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
+# ideal clock and 50 ps of hold uncertainty, an input path then missed setup
+# at WC by 99 ps and the read register hold by 7 ps. The smaller die shortens
+# the tree. It has not been laid out at 45% with the port clock since.
 ifeq ($(DESIGN_NICKNAME),matrix_store_full)
 export CORE_UTILIZATION = 60
 endif
@@ -49,14 +51,17 @@ export PLACE_DENSITY ?= 0.62
 
 # hold margin in ps
 # The reduced top and the first QR column step missed hold at BC by a few ps
-# after routing with no margin, so their repair keeps 20 ps in hand. The other
-# units keep none, because the extra buffers of a margin congest the macro
-# edges of the dispatcher.
+# after routing with no margin, so their repair keeps 20 ps in hand. Both were
+# seen with the ports timed from the ideal clock. The other units keep none,
+# because the extra buffers of a margin congest the macro edges of the
+# dispatcher.
 ifneq ($(filter $(DESIGN_NICKNAME),top_small qr_step0),)
 export HOLD_SLACK_MARGIN = 20
 endif
 export HOLD_SLACK_MARGIN ?= 0
 
 # hooks
-export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold.tcl
+# the post-tree hook reads the port delay values from the constraints file
+export BLOCK_SDC_FILE = $(SDC_FILE)
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/corners.tcl
