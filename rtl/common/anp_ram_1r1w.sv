@@ -1,4 +1,6 @@
-module anp_ram_1r1w #(
+module anp_ram_1r1w
+  import anp_ram_pkg::*;
+#(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 64,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -19,47 +21,14 @@ module anp_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // register-file macros, sizes from the platform LEF in units of 10 nm
-  typedef struct packed {
-    int depth;
-    int width;
-    int size_x;
-    int size_y;
-  } macro_shape_t;
-
+  // register-file macros
   localparam int MACROS = 3;
-  // placement halo of 2 um on every side
-  localparam int HALO = 400;
-
-  function automatic macro_shape_t macro_shape(int index);
-    case (index)
-      0:       return '{depth: 32, width: 46, size_x: 608, size_y: 1680};
-      1:       return '{depth: 64, width: 64, size_x: 836, size_y: 2800};
-      default: return '{depth: 128, width: 64, size_x: 836, size_y: 3360};
-    endcase
-  endfunction
-
-  function automatic longint tiling_area(int index);
-    macro_shape_t shape;
-    int tiles;
-    int tile_area;
-    shape = macro_shape(index);
-    tiles = ((WIDTH + shape.width - 1) / shape.width) * ((DEPTH + shape.depth - 1) / shape.depth);
-    tile_area = (shape.size_x + HALO) * (shape.size_y + HALO);
-    return longint'(tiles) * longint'(tile_area);
-  endfunction
-
-  // least area, the first of equals
-  function automatic int least_area_macro();
-    int best;
-    best = 0;
-    for (int index = 1; index < MACROS; index++) begin
-      if (tiling_area(index) < tiling_area(best)) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
+  localparam macro_table_t MACRO_SHAPES = '{
+      0: '{depth: 32, width: 46, size_x: 608, size_y: 1680},
+      1: '{depth: 64, width: 64, size_x: 836, size_y: 2800},
+      2: '{depth: 128, width: 64, size_x: 836, size_y: 3360},
+      default: '0
+  };
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -76,8 +45,8 @@ module anp_ram_1r1w #(
       end
     end
   end else begin : g_macros
-    localparam int MACRO = least_area_macro();
-    localparam macro_shape_t SHAPE = macro_shape(MACRO);
+    localparam int MACRO = least_area_macro(MACRO_SHAPES, MACROS, WIDTH, DEPTH);
+    localparam macro_shape_t SHAPE = MACRO_SHAPES[MACRO];
     localparam int MACRO_DEPTH = SHAPE.depth;
     localparam int MACRO_WIDTH = SHAPE.width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);

@@ -1,4 +1,6 @@
-module anp_ram_sp #(
+module anp_ram_sp
+  import anp_ram_pkg::*;
+#(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 256,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -18,59 +20,26 @@ module anp_ram_sp #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // one-port macros, sizes from the platform LEF in units of 10 nm
-  typedef struct packed {
-    int depth;
-    int width;
-    int size_x;
-    int size_y;
-  } macro_shape_t;
-
+  // one-port macros
   localparam int MACROS = 15;
-  // placement halo of 2 um on every side
-  localparam int HALO = 400;
-
-  function automatic macro_shape_t macro_shape(int index);
-    case (index)
-      0:       return '{depth: 32, width: 46, size_x: 608, size_y: 1120};
-      1:       return '{depth: 64, width: 20, size_x: 532, size_y: 1120};
-      2:       return '{depth: 64, width: 21, size_x: 551, size_y: 1120};
-      3:       return '{depth: 64, width: 22, size_x: 589, size_y: 1120};
-      4:       return '{depth: 64, width: 25, size_x: 1311, size_y: 600};
-      5:       return '{depth: 64, width: 28, size_x: 1463, size_y: 600};
-      6:       return '{depth: 64, width: 256, size_x: 3325, size_y: 4680};
-      7:       return '{depth: 128, width: 64, size_x: 1672, size_y: 2160};
-      8:       return '{depth: 256, width: 32, size_x: 836, size_y: 4200};
-      9:       return '{depth: 256, width: 34, size_x: 893, size_y: 4200};
-      10:      return '{depth: 256, width: 64, size_x: 1672, size_y: 4200};
-      11:      return '{depth: 256, width: 128, size_x: 1672, size_y: 8400};
-      12:      return '{depth: 256, width: 256, size_x: 3325, size_y: 8400};
-      13:      return '{depth: 512, width: 8, size_x: 418, size_y: 4200};
-      default: return '{depth: 2048, width: 39, size_x: 2033, size_y: 16660};
-    endcase
-  endfunction
-
-  function automatic longint tiling_area(int index);
-    macro_shape_t shape;
-    int tiles;
-    int tile_area;
-    shape = macro_shape(index);
-    tiles = ((WIDTH + shape.width - 1) / shape.width) * ((DEPTH + shape.depth - 1) / shape.depth);
-    tile_area = (shape.size_x + HALO) * (shape.size_y + HALO);
-    return longint'(tiles) * longint'(tile_area);
-  endfunction
-
-  // least area, the first of equals
-  function automatic int least_area_macro();
-    int best;
-    best = 0;
-    for (int index = 1; index < MACROS; index++) begin
-      if (tiling_area(index) < tiling_area(best)) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
+  localparam macro_table_t MACRO_SHAPES = '{
+      0: '{depth: 32, width: 46, size_x: 608, size_y: 1120},
+      1: '{depth: 64, width: 20, size_x: 532, size_y: 1120},
+      2: '{depth: 64, width: 21, size_x: 551, size_y: 1120},
+      3: '{depth: 64, width: 22, size_x: 589, size_y: 1120},
+      4: '{depth: 64, width: 25, size_x: 1311, size_y: 600},
+      5: '{depth: 64, width: 28, size_x: 1463, size_y: 600},
+      6: '{depth: 64, width: 256, size_x: 3325, size_y: 4680},
+      7: '{depth: 128, width: 64, size_x: 1672, size_y: 2160},
+      8: '{depth: 256, width: 32, size_x: 836, size_y: 4200},
+      9: '{depth: 256, width: 34, size_x: 893, size_y: 4200},
+      10: '{depth: 256, width: 64, size_x: 1672, size_y: 4200},
+      11: '{depth: 256, width: 128, size_x: 1672, size_y: 8400},
+      12: '{depth: 256, width: 256, size_x: 3325, size_y: 8400},
+      13: '{depth: 512, width: 8, size_x: 418, size_y: 4200},
+      14: '{depth: 2048, width: 39, size_x: 2033, size_y: 16660},
+      default: '0
+  };
 
   if (!USE_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -87,8 +56,8 @@ module anp_ram_sp #(
       end
     end
   end else begin : g_macros
-    localparam int MACRO = least_area_macro();
-    localparam macro_shape_t SHAPE = macro_shape(MACRO);
+    localparam int MACRO = least_area_macro(MACRO_SHAPES, MACROS, WIDTH, DEPTH);
+    localparam macro_shape_t SHAPE = MACRO_SHAPES[MACRO];
     localparam int MACRO_DEPTH = SHAPE.depth;
     localparam int MACRO_WIDTH = SHAPE.width;
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);

@@ -23,17 +23,18 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=1 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
-prove_read: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=2 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
-prove_fill: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=3 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
-bmc: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
-cover: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=1 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_pkg.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove_read: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=2 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_pkg.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+prove_fill: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=3 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_pkg.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+bmc: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_pkg.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
+cover: read_slang -D FORMAL --top anp_config_formal -G GROUPS_PER_BANK=2 -G GSIZE_LIMIT=2 -G SYMBOLS_LIMIT=2 -G PROOF=0 anp_pkg.sv anp_skid.sv anp_fifo.sv anp_ram_pkg.sv anp_ram_sp.sv anp_chan_ingest_frame.sv anp_chan_ingest.sv anp_matrix_store.sv anp_rotate_mult.sv anp_rotate.sv anp_config_formal.sv
 prep -top anp_config_formal
 
 [files]
 rtl/anp_pkg.sv
 rtl/common/anp_skid.sv
 rtl/common/anp_fifo.sv
+rtl/common/anp_ram_pkg.sv
 rtl/common/anp_ram_sp.sv
 rtl/front/anp_chan_ingest_frame.sv
 rtl/front/anp_chan_ingest.sv

@@ -1,6 +1,7 @@
 rtl/anp_pkg.sv
 rtl/common/anp_skid.sv
 rtl/common/anp_fifo.sv
+rtl/common/anp_ram_pkg.sv
 rtl/common/anp_ram_sp.sv
 rtl/front/anp_chan_ingest_frame.sv
 rtl/front/anp_chan_ingest.sv

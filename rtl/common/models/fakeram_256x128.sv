@@ -7,18 +7,19 @@ module fakeram_256x128 (
     output logic [127:0] rd_out
 );
 
-  logic [127:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  anp_ram_model #(
+      .WIDTH(128),
+      .DEPTH(256)
+  ) u_model (
+      .write_clk (clk),
+      .write_en  (ce_in && we_in),
+      .write_addr(addr_in),
+      .write_data(wd_in),
+      .write_mask('1),
+      .read_clk  (clk),
+      .read_en   (ce_in),
+      .read_addr (addr_in),
+      .read_data (rd_out)
+  );
 
 endmodule

@@ -10,18 +10,19 @@ module fakeregfile_32x46 (
     output logic [45:0] rdata_out
 );
 
-  logic [45:0] mem[32];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  anp_ram_model #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .write_clk (wclk),
+      .write_en  (wen_in),
+      .write_addr(waddr_in),
+      .write_data(wdata_in),
+      .write_mask(wmask_in),
+      .read_clk  (rclk),
+      .read_en   (ren_in),
+      .read_addr (raddr_in),
+      .read_data (rdata_out)
+  );
 
 endmodule

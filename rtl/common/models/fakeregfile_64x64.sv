@@ -10,18 +10,19 @@ module fakeregfile_64x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem[64];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  anp_ram_model #(
+      .WIDTH(64),
+      .DEPTH(64)
+  ) u_model (
+      .write_clk (wclk),
+      .write_en  (wen_in),
+      .write_addr(waddr_in),
+      .write_data(wdata_in),
+      .write_mask(wmask_in),
+      .read_clk  (rclk),
+      .read_en   (ren_in),
+      .read_addr (raddr_in),
+      .read_data (rdata_out)
+  );
 
 endmodule

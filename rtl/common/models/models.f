@@ -1,3 +1,4 @@
+rtl/common/models/anp_ram_model.sv
 rtl/common/models/fakeram7_128x64.sv
 rtl/common/models/fakeram7_2048x39.sv
 rtl/common/models/fakeram7_256x256.sv

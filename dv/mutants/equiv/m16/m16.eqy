@@ -2,12 +2,12 @@
 # the same value, so the register input is the same function in gold and gate
 
 [gold]
-read_slang rtl/anp_pkg.sv rtl/qr/anp_qr_pkg.sv rtl/common/anp_ram_1r1w.sv rtl/qr/anp_qr_seed.sv rtl/qr/anp_qr_isqrt.sv rtl/qr/anp_qr_rsqrt.sv rtl/qr/anp_qr_scale.sv --top anp_qr_scale
+read_slang rtl/anp_pkg.sv rtl/qr/anp_qr_pkg.sv rtl/common/anp_ram_pkg.sv rtl/common/anp_ram_1r1w.sv rtl/qr/anp_qr_seed.sv rtl/qr/anp_qr_isqrt.sv rtl/qr/anp_qr_rsqrt.sv rtl/qr/anp_qr_scale.sv --top anp_qr_scale
 prep -top anp_qr_scale
 memory_map
 
 [gate]
-read_slang build/mutants_equiv/m16/tree/rtl/anp_pkg.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_pkg.sv build/mutants_equiv/m16/tree/rtl/common/anp_ram_1r1w.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_seed.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_isqrt.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_rsqrt.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_scale.sv --top anp_qr_scale
+read_slang build/mutants_equiv/m16/tree/rtl/anp_pkg.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_pkg.sv build/mutants_equiv/m16/tree/rtl/common/anp_ram_pkg.sv build/mutants_equiv/m16/tree/rtl/common/anp_ram_1r1w.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_seed.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_isqrt.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_rsqrt.sv build/mutants_equiv/m16/tree/rtl/qr/anp_qr_scale.sv --top anp_qr_scale
 prep -top anp_qr_scale
 memory_map
 
