@@ -8,7 +8,8 @@ package anp_ram_pkg;
     int size_y;
   } macro_shape_t;
 
-  // each wrapper fills the first entries of its own table
+  // each wrapper fills the first entries of its own table, which is unpacked
+  // because slang reads an index-keyed pattern of a packed array as zeros
   localparam int MAX_MACROS = 16;
   typedef macro_shape_t macro_table_t[MAX_MACROS];
 
