@@ -48,5 +48,5 @@ not yet run, with its reason.
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
    * - The 4-bit LLR build misses 2.5 ns in synthesis by 6 ps
      - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 6 ps by the layout estimate, at medium effort on the current RTL (88 ps on the earlier RTL). The latest path runs in the last column step of the QR unit, from the accumulate flag ``prod_keep_q`` through the select of the accumulator base and a three-operand add to ``sum_im_q``. On the earlier RTL it ran from the pass register ``prod_pass2_q``, which also chose the signs of the products, and the default and no-256-QAM builds ended on that path with 19 and 35 ps to spare. Those two builds have not been synthesized on the current RTL. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Forming the two-operand sum of the products in the product stage, so that the sum stage adds only the base, is the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 13 (current RTL), 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
-   * - The search lane without 256-QAM misses 2.5 ns by 114 ps when synthesized on its own
-     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 114 ps by the layout estimate. The latest path is the product ``w = v0 * r`` of a level element, from the radix-4 digit register ``axis_r_digits`` to ``mul_w`` (level 3). Before the digits, the product took ``r`` from ``stage_params``, which also feeds the constant multiples of the grid, and missed by 137 ps. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Earlier attempts left the output stage as the latest path (95 ps short), then moved it to the multiply stage. Register copies marked ``keep`` lengthened the multiply stage each time they were tried, two copies of ``mul_w`` (109 ps short in the default lane) and one copy of ``r_diag`` for each product (222 ps short), so neither was kept. The default lane met the clock with 8 ps to spare before the digits, and the same logic meets it in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``). A shorter product tree, for example digits of ``v0`` against precomputed multiples of ``r``, is the next step
+   * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
+     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. A register copy of ``r_diag`` for the two products, apart from the constant products of the grid, is the next step

@@ -235,13 +235,12 @@ number of grid points an axis (16, or 8 without 256-QAM).
      - Registers
      - Work
    * - Input
-     - ``stage_parent``, ``stage_params``, ``axis_r_digits``
-     - Parents, control and the layer's context are taken, and ``r`` is
-       coded as radix-4 digits for the product
+     - ``stage_parent``, ``stage_params``
+     - Parents, control and the layer's context are taken
    * - Multiply
      - ``mul_w``, ``mul_rho_odd``, ``mul_minus_rho_odd``, ``mul_step_odd``
-     - ``w = v0 * r`` from the digits, and on a vector's first beat the odd
-       multiples of ``rho`` and ``r`` and the negated multiples of ``rho``
+     - ``w = v0 * r``, and on a vector's first beat the odd multiples of
+       ``rho`` and ``r`` and the negated multiples of ``rho``
    * - Grid
      - ``grid_above``, ``grid_error``, ``grid_bias``
      - ``w`` is compared with the 2P - 1 thresholds ``rho * t``, whose
@@ -259,14 +258,6 @@ number of grid points an axis (16, or 8 without 256-QAM).
    * - Output
      - ``out_held``
      - Parts summed, one clamp at ``PED_MAX``, child entries formed
-
-The product ``w = v0 * r`` takes ``r`` as nine radix-4 digits from -2 to 2.
-They are coded from ``r_diag`` in the stage before the product, beside
-``stage_params``, and held in registers that feed only the two products, so
-each product starts at a register with no logic in front of it. A digit
-selects 0, ``v0`` or ``2 v0``, inverted where the digit is negative, with the
-missing one added at the base of its row. The constant multiples of the grid
-take ``r`` from ``stage_params``.
 
 The square stage squares only the low 18 bits of the error, split into a
 signed high and an unsigned low half of 9 bits each, and flags an error

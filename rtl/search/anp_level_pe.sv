@@ -38,7 +38,6 @@ module anp_level_pe
   // widths
   localparam int PAIR_W = SLOT_IDX_W - 1;
   localparam int W_W = U_W + R_W + 1;
-  localparam int DIGITS = R_W / 2 + 1;
   localparam int POINTS = QAM256 ? 16 : 8;
   localparam int POINT_W = $clog2(POINTS);
   localparam int COUNT_W = POINT_W + 1;
@@ -87,12 +86,6 @@ module anp_level_pe
     logic [RHO_W-1:0] rho;
   } params_t;
 
-  typedef struct packed {
-    logic one;
-    logic two;
-    logic negative;
-  } digit_t;
-
   function automatic symbol_t [NUM_LAYERS-1:0] narrow_symbols(input sym_t [NUM_LAYERS-1:0] x);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       narrow_symbols[layer].re = SYMBOL_W'(x[layer].re);
@@ -107,39 +100,6 @@ module anp_level_pe
       widen_child.pay.x[layer].im = SYM_W'(child.x[layer].im);
     end
     widen_child.pay.u_im = child.u_im;
-  endfunction
-
-  // radix-4 digits of the unsigned r, from -2 to 2
-  function automatic digit_t [DIGITS-1:0] radix4_digits(input logic [R_W-1:0] r);
-    logic [2*DIGITS:0] extended;
-    logic [       2:0] triple;
-    extended = (2 * DIGITS + 1)'({r, 1'b0});
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      triple = extended[2*digit+:3];
-      radix4_digits[digit].one = triple[1] ^ triple[0];
-      radix4_digits[digit].two = (triple == 3'b011) || (triple == 3'b100);
-      radix4_digits[digit].negative = triple[2] && !(triple[1] && triple[0]);
-    end
-  endfunction
-
-  // v0 * r as one row a digit, a negative row inverted with its one added at the row's base
-  function automatic logic signed [W_W-1:0] digit_product(input logic signed [U_W-1:0] v0,
-                                                          input digit_t [DIGITS-1:0] digits);
-    logic [W_W-1:0] row;
-    digit_product = '0;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      if (digits[digit].one) begin
-        row = W_W'(v0);
-      end else if (digits[digit].two) begin
-        row = W_W'(v0) << 1;
-      end else begin
-        row = '0;
-      end
-      if (digits[digit].negative) begin
-        row = ~row;
-      end
-      digit_product += (row << (2 * digit)) + (W_W'(digits[digit].negative) << (2 * digit));
-    end
   endfunction
 
   // point index of a child rank in the zigzag order, local to the constellation
@@ -335,7 +295,6 @@ module anp_level_pe
   end
 
   // w = v0 * r, grid constants beside
-  digit_t      [     DIGITS-1:0] axis_r_digits;
   logic signed [        W_W-1:0] mul_w            [         2];
   logic signed [        U_W-1:0] mul_v0           [         2];
   logic signed [        U_W-1:0] mul_u_im         [         2];
@@ -348,22 +307,6 @@ module anp_level_pe
   logic        [     BETA_W-1:0] mul_beta;
   logic        [THRESHOLD_W-1:0] axis_rho_odd     [MAGNITUDES];
 
-  // r goes to the products as radix-4 digits, coded a stage early so that the products start at
-  // a register, apart from the r_diag that the grid constants take
-  if (AXIS_STAGE == 0) begin : g_digits_in
-    always_ff @(posedge clk) begin
-      if (lane_pe_valid && lane_pe_first) begin
-        axis_r_digits <= radix4_digits(lane_pe_ctx.r_diag);
-      end
-    end
-  end else begin : g_digits_stage
-    always_ff @(posedge clk) begin
-      if (stage_valid[AXIS_STAGE-1] && stage_first[AXIS_STAGE-1]) begin
-        axis_r_digits <= radix4_digits(stage_params[AXIS_STAGE-1].r_diag);
-      end
-    end
-  end
-
   for (genvar magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin : g_rho_odd
     assign axis_rho_odd[magnitude] = stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
   end
@@ -371,7 +314,7 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[AXIS_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
-        mul_w[side]    <= digit_product(axis_v0[side], axis_r_digits);
+        mul_w[side]    <= axis_v0[side] * $signed({1'b0, stage_params[AXIS_STAGE].r_diag});
         mul_v0[side]   <= axis_v0[side];
         mul_u_im[side] <= axis_u_im[side];
       end
