@@ -241,6 +241,20 @@ package anp_pkg;
 
   localparam int unsigned SURV_W = $bits(surv_t);
 
+  // parent entry as a level reads it, the slot and rank are left upstream
+  typedef struct packed {
+    logic invalid;
+    logic [PED_W-1:0] ped;
+    spay_t pay;
+  } lvl_parent_t;
+
+  // final list entry as the llr generator reads it
+  typedef struct packed {
+    logic invalid;
+    logic [PED_W-1:0] ped;
+    sym_t [NUM_LAYERS-1:0] x;
+  } final_t;
+
   // bits an axis symbol needs, odd -15..15 with 256-QAM and -7..7 without
   function automatic int unsigned sym_width(input bit qam256);
     return qam256 ? SYM_W : SYM_W_NO256;

@@ -136,7 +136,7 @@ module anp_top
   logic [NUM_LANES-1:0] lane_llr_valid;
   logic [NUM_LANES-1:0] lane_llr_first;
   logic [NUM_LANES-1:0] lane_llr_last;
-  surv_t [NUM_LANES-1:0][1:0] lane_llr_entry;
+  final_t [NUM_LANES-1:0][1:0] lane_llr_entry;
   lctx_t [NUM_LANES-1:0] lane_llr_ctx;
   logic [NUM_LANES-1:0] llr_disp_valid;
   result_t [NUM_LANES-1:0] llr_disp_res;

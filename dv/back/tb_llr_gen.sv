@@ -22,7 +22,7 @@ module tb_llr_gen #(
   logic          lane_llr_valid;
   logic          lane_llr_first;
   logic          lane_llr_last;
-  surv_t   [1:0] lane_llr_entry;
+  final_t  [1:0] lane_llr_entry;
   lctx_t         lane_llr_ctx;
   logic          llr_disp_valid;
   result_t       llr_disp_res;
@@ -74,10 +74,10 @@ module tb_llr_gen #(
   endfunction
 
   task automatic read_vector(output int gap, output int pairs, output lctx_t ctx,
-                             output surv_t entries[$], output expected_t expected);
+                             output final_t entries[$], output expected_t expected);
     int head[HEAD_FIELDS];
     int field[ENTRY_FIELDS];
-    surv_t entry;
+    final_t entry;
     for (int index = 0; index < HEAD_FIELDS; index++) begin
       head[index] = read_int();
     end
@@ -102,16 +102,14 @@ module tb_llr_gen #(
       for (int position = 0; position < ENTRY_FIELDS; position++) begin
         field[position] = read_int();
       end
-      entry                 = '0;
-      entry.key.invalid     = field[0][0];
-      entry.key.ped         = PED_W'(field[1]);
-      entry.key.parent_slot = SLOT_IDX_W'(field[2]);
-      entry.key.child_rank  = RANK_W'(field[3]);
+      // the parent slot, rank and u_im fields of the file are not driven
+      entry         = '0;
+      entry.invalid = field[0][0];
+      entry.ped     = PED_W'(field[1]);
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        entry.pay.x[layer].re = SYM_W'(field[4+2*layer]);
-        entry.pay.x[layer].im = SYM_W'(field[5+2*layer]);
+        entry.x[layer].re = SYM_W'(field[4+2*layer]);
+        entry.x[layer].im = SYM_W'(field[5+2*layer]);
       end
-      entry.pay.u_im = U_W'(field[12]);
       entries.push_back(entry);
     end
     expected = '0;
@@ -171,7 +169,7 @@ module tb_llr_gen #(
     int gap;
     int pairs;
     lctx_t ctx;
-    surv_t entries[$];
+    final_t entries[$];
     expected_t expected;
 
     errors         = 0;

@@ -10,7 +10,7 @@ module anp_llr_gen
     input  logic                              lane_llr_valid,
     input  logic                              lane_llr_first,
     input  logic                              lane_llr_last,
-    input  surv_t   [         1:0]            lane_llr_entry,
+    input  final_t  [         1:0]            lane_llr_entry,
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
@@ -113,13 +113,13 @@ module anp_llr_gen
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
 
   // the first entry of a list is the ml candidate
-  assign ml_entry_label = vector_label(lane_llr_entry[0].pay.x, vector_ctx.modulation);
+  assign ml_entry_label = vector_label(lane_llr_entry[0].x, vector_ctx.modulation);
   assign ml_label = lane_llr_first ? ml_entry_label : ml_label_q;
-  assign entry_valid[0] = !lane_llr_entry[0].key.invalid;
-  assign entry_valid[1] = !lane_llr_entry[1].key.invalid;
+  assign entry_valid[0] = !lane_llr_entry[0].invalid;
+  assign entry_valid[1] = !lane_llr_entry[1].invalid;
 
-  assign pair_sat = (entry_valid[0] && (lane_llr_entry[0].key.ped == PED_MAX))
-                 || (entry_valid[1] && (lane_llr_entry[1].key.ped == PED_MAX));
+  assign pair_sat = (entry_valid[0] && (lane_llr_entry[0].ped == PED_MAX))
+                 || (entry_valid[1] && (lane_llr_entry[1].ped == PED_MAX));
   assign vector_sat = pair_sat || (!lane_llr_first && vector_sat_q);
 
   // vector state held from the first pair
@@ -159,12 +159,12 @@ module anp_llr_gen
     logic   [        1:0][     PED_W-1:0] entry_delta;
     logic   [SCALE_W-1:0]                 vector_scale;
 
-    assign second_label = vector_label(lane_llr_entry[1].pay.x, vector_ctx.modulation);
-    assign ml_ped = lane_llr_first ? lane_llr_entry[0].key.ped : ml_ped_q;
+    assign second_label = vector_label(lane_llr_entry[1].x, vector_ctx.modulation);
+    assign ml_ped = lane_llr_first ? lane_llr_entry[0].ped : ml_ped_q;
 
     always_ff @(posedge clk) begin
       if (pair_first) begin
-        ml_ped_q <= lane_llr_entry[0].key.ped;
+        ml_ped_q <= lane_llr_entry[0].ped;
       end
     end
 
@@ -173,7 +173,7 @@ module anp_llr_gen
     assign entry_differ[1] = (second_label ^ ml_label) & {LABEL_BITS{entry_valid[1]}};
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_delta
-      assign entry_delta[entry] = lane_llr_entry[entry].key.ped - ml_ped;
+      assign entry_delta[entry] = lane_llr_entry[entry].ped - ml_ped;
     end
 
     // noise scale, one product for every bit of the vector

@@ -10,7 +10,7 @@ module anp_llr_gen_chk
     input logic                              lane_llr_valid,
     input logic                              lane_llr_first,
     input logic                              lane_llr_last,
-    input surv_t   [         1:0]            lane_llr_entry,
+    input final_t  [         1:0]            lane_llr_entry,
     input logic                              llr_disp_valid,
     // only the clip and pad fields and the result flags are checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,8 +41,8 @@ module anp_llr_gen_chk
   logic  [31:0] lists_in;
   logic  [31:0] results_out;
 
-  assign entry_key[0] = lane_llr_entry[0].key;
-  assign entry_key[1] = lane_llr_entry[1].key;
+  assign entry_key[0] = '{invalid: lane_llr_entry[0].invalid, ped: lane_llr_entry[0].ped, default: '0};
+  assign entry_key[1] = '{invalid: lane_llr_entry[1].invalid, ped: lane_llr_entry[1].ped, default: '0};
 
   // valid entries first, then in ped order; slot and rank break ties upstream
   /* verilator lint_off UNUSEDSIGNAL */

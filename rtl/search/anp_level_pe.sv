@@ -20,7 +20,7 @@ module anp_level_pe
     /* verilator lint_off UNUSEDSIGNAL */
     input  lvl_ctx_t                  lane_pe_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  surv_t    [           1:0] lane_pe_parent,
+    input  lvl_parent_t [        1:0] lane_pe_parent,
     output logic                      pe_sort_valid,
     output logic                      pe_sort_first,
     output logic                      pe_sort_last,
@@ -196,8 +196,8 @@ module anp_level_pe
       stage_pair[0]  <= lane_pe_first ? '0 : stage_pair[0] + PAIR_W'(1);
       for (int side = 0; side < 2; side++) begin
         stage_parent[0][side] <= '{
-            invalid: lane_pe_parent[side].key.invalid,
-            ped: lane_pe_parent[side].key.ped,
+            invalid: lane_pe_parent[side].invalid,
+            ped: lane_pe_parent[side].ped,
             x: narrow_symbols(lane_pe_parent[side].pay.x),
             u_im: lane_pe_parent[side].pay.u_im
         };

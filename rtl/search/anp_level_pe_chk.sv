@@ -10,7 +10,7 @@ module anp_level_pe_chk
     input logic                      lane_pe_valid,
     input logic                      lane_pe_first,
     input lvl_ctx_t                  lane_pe_ctx,
-    input surv_t    [           1:0] lane_pe_parent,
+    input lvl_parent_t [        1:0] lane_pe_parent,
     input logic                      pe_sort_valid,
     input logic                      pe_sort_first,
     input logic                      pe_sort_last,
@@ -34,8 +34,8 @@ module anp_level_pe_chk
   assign beat_valid[0] = lane_pe_valid;
 
   for (genvar side = 0; side < 2; side++) begin : g_input
-    assign parent_invalid[0][side] = lane_pe_parent[side].key.invalid;
-    assign parent_ped[0][side]     = lane_pe_parent[side].key.ped;
+    assign parent_invalid[0][side] = lane_pe_parent[side].invalid;
+    assign parent_ped[0][side]     = lane_pe_parent[side].ped;
   end
 
   for (genvar stage = 1; stage <= LATENCY; stage++) begin : g_delay

@@ -13,7 +13,7 @@ module anp_search_lane
     output logic        lane_llr_valid,
     output logic        lane_llr_first,
     output logic        lane_llr_last,
-    output surv_t [1:0] lane_llr_entry,
+    output final_t [1:0] lane_llr_entry,
     output lctx_t       lane_llr_ctx
 );
 
@@ -330,8 +330,17 @@ module anp_search_lane
     stored_t  [2*CHILDREN-1:0] pe_sort_stored;
     stored_t  [           1:0] sort_lane_stored;
     lvl_ctx_t                  lane_pe_ctx;
+    lvl_parent_t [        1:0] lane_pe_parent;
 
     assign lane_pe_ctx = level_slice(level_record[level], level / 2);
+
+    for (genvar side = 0; side < 2; side++) begin : g_parent
+      assign lane_pe_parent[side] = '{
+              invalid: level_parent[level][side].key.invalid,
+              ped: level_parent[level][side].key.ped,
+              pay: level_parent[level][side].pay
+          };
+    end
 
     anp_level_pe #(
         .LEVEL   (level),
@@ -345,7 +354,7 @@ module anp_search_lane
         .lane_pe_last  (level_last[level]),
         .lane_pe_k     (level_k[level]),
         .lane_pe_ctx   (lane_pe_ctx),
-        .lane_pe_parent(level_parent[level]),
+        .lane_pe_parent(lane_pe_parent),
         .pe_sort_valid (pe_sort_valid),
         .pe_sort_first (pe_sort_first),
         .pe_sort_last  (pe_sort_last),
@@ -390,7 +399,14 @@ module anp_search_lane
   assign lane_llr_valid = level_valid[NUM_LEVELS];
   assign lane_llr_first = level_first[NUM_LEVELS];
   assign lane_llr_last  = level_last[NUM_LEVELS];
-  assign lane_llr_entry = level_parent[NUM_LEVELS];
   assign lane_llr_ctx   = level_record[NUM_LEVELS].lctx;
+
+  for (genvar side = 0; side < 2; side++) begin : g_final
+    assign lane_llr_entry[side] = '{
+            invalid: level_parent[NUM_LEVELS][side].key.invalid,
+            ped: level_parent[NUM_LEVELS][side].key.ped,
+            x: level_parent[NUM_LEVELS][side].pay.x
+        };
+  end
 
 endmodule

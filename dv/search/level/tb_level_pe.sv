@@ -16,7 +16,7 @@ module tb_level_pe #(
   logic                      lane_pe_last;
   logic     [       K_W-1:0] lane_pe_k;
   lvl_ctx_t                  lane_pe_ctx;
-  surv_t    [           1:0] lane_pe_parent;
+  lvl_parent_t [        1:0] lane_pe_parent;
   logic                      pe_sort_valid;
   logic                      pe_sort_first;
   logic                      pe_sort_last;
@@ -110,6 +110,11 @@ module tb_level_pe #(
     end
   end
 
+  // the model lists parents as full survivor entries
+  function automatic lvl_parent_t parent_entry(input surv_t entry);
+    parent_entry = '{invalid: entry.key.invalid, ped: entry.key.ped, pay: entry.pay};
+  endfunction
+
   initial begin
     string directory;
     int    parent_index;
@@ -164,8 +169,8 @@ module tb_level_pe #(
         lane_pe_last      = (pair == pairs - 1);
         lane_pe_k         = K_W'(k);
         lane_pe_ctx       = (pair == 0) ? vector_ctx[vector] : 'x;
-        lane_pe_parent[0] = parent_list[parent_index];
-        lane_pe_parent[1] = parent_list[parent_index+1];
+        lane_pe_parent[0] = parent_entry(parent_list[parent_index]);
+        lane_pe_parent[1] = parent_entry(parent_list[parent_index+1]);
         parent_index += 2;
         beat_k.push_back(k);
         beat_first.push_back(pair == 0);

@@ -16,7 +16,7 @@ module tb_search_lane #(
   logic        lane_llr_valid;
   logic        lane_llr_first;
   logic        lane_llr_last;
-  surv_t [1:0] lane_llr_entry;
+  final_t [1:0] lane_llr_entry;
   lctx_t       lane_llr_ctx;
 
   anp_search_lane #(
@@ -53,6 +53,11 @@ module tb_search_lane #(
   int           latency_k16;
   int           latency_min;
   int           latency_max;
+
+  // the model lists the final entries as full survivor entries
+  function automatic final_t final_entry(input surv_t entry);
+    final_entry = '{invalid: entry.key.invalid, ped: entry.key.ped, x: entry.pay.x};
+  endfunction
 
   initial begin
     clk = 1'b0;
@@ -94,10 +99,10 @@ module tb_search_lane #(
         for (int side = 0; side < 2; side++) begin
           surv_t expected;
           expected = expect_list[expect_index];
-          if (expected.key.invalid ? !lane_llr_entry[side].key.invalid
-              : lane_llr_entry[side] !== expected) begin
+          if (expected.key.invalid ? !lane_llr_entry[side].invalid
+              : lane_llr_entry[side] !== final_entry(expected)) begin
             $error("vector %0d k %0d position %0d: %h, expected %h", vectors_done, take_k[0],
-                   2 * out_pair + side, lane_llr_entry[side], expected);
+                   2 * out_pair + side, lane_llr_entry[side], final_entry(expected));
             errors++;
           end
           expect_index++;

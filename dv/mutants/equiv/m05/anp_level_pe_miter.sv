@@ -10,7 +10,7 @@ module anp_level_pe_miter
     input logic               lane_pe_last,
     input logic     [K_W-1:0] lane_pe_k,
     input lvl_ctx_t           lane_pe_ctx,
-    input surv_t    [    1:0] lane_pe_parent
+    input lvl_parent_t [1:0] lane_pe_parent
 );
 
   localparam int CHILDREN = CAP_LOW;

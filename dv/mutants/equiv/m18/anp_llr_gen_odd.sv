@@ -10,7 +10,7 @@ module anp_llr_gen_odd
     input  logic                              lane_llr_valid,
     input  logic                              lane_llr_first,
     input  logic                              lane_llr_last,
-    input  surv_t   [         1:0]            lane_llr_entry,
+    input  final_t  [         1:0]            lane_llr_entry,
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
@@ -18,14 +18,14 @@ module anp_llr_gen_odd
 );
 
   // symbols lie on the odd-integer grid
-  surv_t [1:0] entry_odd;
+  final_t [1:0] entry_odd;
 
   always_comb begin
     entry_odd = lane_llr_entry;
     for (int entry = 0; entry < 2; entry++) begin
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        entry_odd[entry].pay.x[layer].re[0] = 1'b1;
-        entry_odd[entry].pay.x[layer].im[0] = 1'b1;
+        entry_odd[entry].x[layer].re[0] = 1'b1;
+        entry_odd[entry].x[layer].im[0] = 1'b1;
       end
     end
   end
