@@ -50,7 +50,8 @@ module anp_top
     chan_mark_t mark;
     cfg_t cfg;
     logic [JOB_ID_W-1:0] job_id;
-    logic [CHAN_USER_W-1:0] user;
+    logic [SLOT_W-1:0] slot;
+    logic [NOISE_W-1:0] noise;
     logic [CHAN_DATA_W-1:0] data;
   } chan_beat_t;
 
@@ -198,7 +199,8 @@ module anp_top
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .port_frame_valid      (chan_frame_valid),
-      .port_frame_user       (s_chan_tuser),
+      .port_frame_last_group (s_chan_tuser[NOISE_W]),
+      .port_frame_slot       (s_chan_tuser[CHAN_USER_W-1-:SLOT_W]),
       .port_frame_last       (s_chan_tlast),
       .regs_frame_group_size (regs_frame_cfg.group_size),
       .regs_frame_subcarriers(regs_frame_cfg.subcarriers),
@@ -212,7 +214,8 @@ module anp_top
           mark: frame_ingest_mark,
           cfg: regs_frame_cfg,
           job_id: regs_frame_job_id,
-          user: s_chan_tuser,
+          slot: s_chan_tuser[CHAN_USER_W-1-:SLOT_W],
+          noise: s_chan_tuser[NOISE_W-1:0],
           data: s_chan_tdata
       };
 
@@ -220,7 +223,7 @@ module anp_top
   anp_input_stage #(
       .WIDTH ($bits(chan_beat_t)),
       .DEPTH (2),
-      .HELD_W(CHAN_USER_W + CHAN_DATA_W)
+      .HELD_W(SLOT_W + NOISE_W + CHAN_DATA_W)
   ) u_chan_stage (
       .clk      (clk),
       .rst_n    (rst_sync_n),
@@ -237,7 +240,8 @@ module anp_top
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .s_chan_tdata           (chan_ingest_beat.data),
-      .s_chan_tuser           (chan_ingest_beat.user),
+      .s_chan_noise           (chan_ingest_beat.noise),
+      .s_chan_slot            (chan_ingest_beat.slot),
       .s_chan_tvalid          (chan_ingest_valid),
       .s_chan_tready          (ingest_chan_ready),
       .frame_ingest_mark      (chan_ingest_beat.mark),

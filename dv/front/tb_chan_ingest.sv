@@ -37,7 +37,8 @@ module tb_chan_ingest #(
     chan_mark_t mark;
     cfg_t cfg;
     logic [JOB_ID_W-1:0] job_id;
-    logic [CHAN_USER_W-1:0] user;
+    logic [SLOT_W-1:0] slot;
+    logic [NOISE_W-1:0] noise;
     logic [CHAN_DATA_W-1:0] data;
   } stage_beat_t;
 
@@ -79,7 +80,8 @@ module tb_chan_ingest #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .port_frame_valid      (s_chan_tvalid && s_chan_tready),
-      .port_frame_user       (s_chan_tuser),
+      .port_frame_last_group (s_chan_tuser[NOISE_W]),
+      .port_frame_slot       (s_chan_tuser[CHAN_USER_W-1-:SLOT_W]),
       .port_frame_last       (s_chan_tlast),
       .regs_frame_group_size (regs_ingest_cfg.group_size),
       .regs_frame_subcarriers(regs_ingest_cfg.subcarriers),
@@ -92,14 +94,15 @@ module tb_chan_ingest #(
           mark: frame_ingest_mark,
           cfg: regs_ingest_cfg,
           job_id: regs_ingest_job_id,
-          user: s_chan_tuser,
+          slot: s_chan_tuser[CHAN_USER_W-1-:SLOT_W],
+          noise: s_chan_tuser[NOISE_W-1:0],
           data: s_chan_tdata
       };
 
   anp_input_stage #(
       .WIDTH ($bits(stage_beat_t)),
       .DEPTH (2),
-      .HELD_W(CHAN_USER_W + CHAN_DATA_W)
+      .HELD_W(SLOT_W + NOISE_W + CHAN_DATA_W)
   ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -116,7 +119,8 @@ module tb_chan_ingest #(
       .clk                    (clk),
       .rst_n                  (rst_n),
       .s_chan_tdata           (chan_ingest_beat.data),
-      .s_chan_tuser           (chan_ingest_beat.user),
+      .s_chan_noise           (chan_ingest_beat.noise),
+      .s_chan_slot            (chan_ingest_beat.slot),
       .s_chan_tvalid          (chan_ingest_valid),
       .s_chan_tready          (ingest_chan_ready),
       .frame_ingest_mark      (chan_ingest_beat.mark),

@@ -4,10 +4,8 @@ module anp_chan_ingest
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic        [CHAN_DATA_W-1:0] s_chan_tdata,
-    // the last-group flag is read at the port
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [CHAN_USER_W-1:0] s_chan_tuser,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [    NOISE_W-1:0] s_chan_noise,
+    input  logic        [     SLOT_W-1:0] s_chan_slot,
     input  logic                          s_chan_tvalid,
     output logic                          s_chan_tready,
     input  chan_mark_t                    frame_ingest_mark,
@@ -79,8 +77,8 @@ module anp_chan_ingest
   qr_beat_t out_beat;
   qr_beat_t qr_beat;
 
-  assign beat_noise = s_chan_tuser[NOISE_W-1:0];
-  assign beat_slot  = s_chan_tuser[CHAN_USER_W-1-:SLOT_W];
+  assign beat_noise = s_chan_noise;
+  assign beat_slot  = s_chan_slot;
 
   assign next_free  = (store_bank_state[next_bank_q] == BANK_FREE);
 

@@ -4,7 +4,8 @@ module anp_chan_ingest_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic        [CHAN_DATA_W-1:0] s_chan_tdata,
-    input logic        [CHAN_USER_W-1:0] s_chan_tuser,
+    input logic        [    NOISE_W-1:0] s_chan_noise,
+    input logic        [     SLOT_W-1:0] s_chan_slot,
     input logic                          s_chan_tvalid,
     input logic                          s_chan_tready,
     input chan_mark_t                    frame_ingest_mark,
@@ -51,7 +52,7 @@ module anp_chan_ingest_chk
 
   assign qr_fire   = ingest_qr_valid && qr_ingest_ready;
   assign beat_fire = s_chan_tvalid && s_chan_tready;
-  assign beat_slot = s_chan_tuser[CHAN_USER_W-1-:SLOT_W];
+  assign beat_slot = s_chan_slot;
 
   // slot of the job started last, open or closed
   always_ff @(posedge clk or negedge rst_n) begin

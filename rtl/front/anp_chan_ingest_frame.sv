@@ -4,7 +4,8 @@ module anp_chan_ingest_frame
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         port_frame_valid,
-    input  logic       [CHAN_USER_W-1:0] port_frame_user,
+    input  logic                         port_frame_last_group,
+    input  logic       [     SLOT_W-1:0] port_frame_slot,
     input  logic                         port_frame_last,
     input  logic       [    GSIZE_W-1:0] regs_frame_group_size,
     input  logic       [     SUBC_W-1:0] regs_frame_subcarriers,
@@ -55,8 +56,8 @@ module anp_chan_ingest_frame
   logic missing_tlast;
   logic flag_mismatch;
 
-  assign beat_last_group = port_frame_user[NOISE_W];
-  assign beat_slot = port_frame_user[CHAN_USER_W-1-:SLOT_W];
+  assign beat_last_group = port_frame_last_group;
+  assign beat_slot = port_frame_slot;
 
   assign slot_match = (beat_slot == job_slot_q);
   assign closed_match = closed_valid_q && (beat_slot == closed_slot_q);
