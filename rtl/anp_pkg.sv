@@ -193,7 +193,6 @@ package anp_pkg;
   // per-layer slice used by one pair of levels
   typedef struct packed {
     logic used;
-    logic [K_W-1:0] k;
     mod_e modulation;
     logic narrow;
     logic [R_W-1:0] r_diag;

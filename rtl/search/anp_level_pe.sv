@@ -16,7 +16,7 @@ module anp_level_pe
     input  logic                      lane_pe_first,
     input  logic                      lane_pe_last,
     input  logic     [       K_W-1:0] lane_pe_k,
-    // k comes with every beat, and an imaginary level has no use for z or r_off
+    // an imaginary level has no use for z or r_off, a real one reads r_off of earlier layers only
     /* verilator lint_off UNUSEDSIGNAL */
     input  lvl_ctx_t                  lane_pe_ctx,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -79,7 +79,6 @@ module anp_search_lane
 
   typedef struct packed {
     lctx_t lctx;
-    logic [K_W-1:0] k;
     logic [LAYERS_W-1:0] layers;
     logic narrow;
     layer_core_t core3;
@@ -122,7 +121,6 @@ module anp_search_lane
         last: vec.ctx.last,
         pad: vec.ctx.pad
     };
-    record.k = vec.ctx.k;
     record.layers = vec.ctx.layers;
     record.narrow = vec.ctx.narrow;
     record.core0 = '{vec.ctx.modulation[0], vec.ctx.r_diag[0], vec.ctx.beta[0], vec.ctx.rho[0]};
@@ -167,7 +165,6 @@ module anp_search_lane
       end
     endcase
     slice.used = LAYERS_W'(layer) < record.layers;
-    slice.k = record.k;
     slice.modulation = core.modulation;
     slice.narrow = record.narrow;
     slice.r_diag = core.r_diag;

@@ -29,7 +29,7 @@ def hex_word(value, width):
 
 
 SURV_W = 87
-LVL_CTX_W = 226
+LVL_CTX_W = 220
 LCTX_W = 67
 VEC_W = 4 * 44 + 6 + 3 + 8 + 8 + 1 + 64 + 192 + 120 + 120 + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
 
@@ -46,7 +46,7 @@ def pack_entry(entry):
 def level_slice(ctx, z_det, j):
     base = j * (j - 1) // 2
     r_off = [ctx['r_off'][base + jj] if jj < j else (0, 0) for jj in range(3)]
-    fields = [(int(j < ctx['layers']), 1), (ctx['k'], 6), (ctx['modulation'][j], 2),
+    fields = [(int(j < ctx['layers']), 1), (ctx['modulation'][j], 2),
               (ctx['narrow'], 1), (ctx['r_diag'][j], 16)]
     for c in reversed(r_off):
         fields += [(c[1], 16), (c[0], 16)]
