@@ -15,6 +15,21 @@ all: lint test elab
 include tools/tools.mk $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
 
+# input bits of the kept modules that no logic reads, each with a row in lint/unread_inputs.txt
+define unread_rule
+.PHONY: $(1)
+$(1): $$(BUILD)/anp.f
+	@mkdir -p $$(BUILD)/lint
+	@if python3 lint/unread_inputs.py --design $$(BUILD)/anp.f --out $$(BUILD)/lint/$(1) $(2) \
+	    > $$(BUILD)/lint/$(1).log 2>&1; then \
+	  echo "$(1): clean"; \
+	else echo "$(1): FAILED"; cat $$(BUILD)/lint/$(1).log; exit 1; fi
+endef
+
+$(eval $(call unread_rule,lint-unread,))
+$(eval $(call unread_rule,lint-unread-full,--full))
+lint: lint-unread
+
 # flattened file lists
 .PHONY: FORCE
 FORCE:

@@ -17,7 +17,7 @@ not yet run, with its reason.
    * - The QR unit and the top are laid out at a reduced size
      - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 718,921 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the reduced top is proved only in parts
-     - ``make equiv-top_small`` on the ``top_small`` layout (earlier RTL) proves 10 of the 13 unit instances whole and the own logic of the rotation unit. The whole rotation unit and its multiplier gave no answer in about 1,200 s at 3 GB, and level elements 2 and 3 in 900 s. The top's own logic, the own logic of the QR unit and of the search lane and the other level elements and sorters that ran are refused (exit 3), because the layout leaves module inputs that no cell reads undriven and cuts the net from the neighbour's output (60 bits of ``lane_llr_entry`` between the search lane and the LLR generator, for example, see ``tools/README.rst``). Skipping the floorplan's dead-logic removal fixed the outputs whose driving logic had been removed, but not these nets. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset (no relation between the registers of a level element). The next step is to keep the router from cutting nets at unread module inputs, or to drop such pins from both designs once the receiving module is shown not to read them. ``README.rst`` (Netlist checks) lists every part, including those not reached in the time given to the runs
+     - ``make equiv-top_small`` on the ``top_small`` layout (earlier RTL) proves 10 of the 13 unit instances whole and the own logic of the rotation unit. The whole rotation unit and its multiplier gave no answer in about 1,200 s at 3 GB, and level elements 2 and 3 in 900 s. The top's own logic, the own logic of the QR unit and of the search lane and the other level elements and sorters that ran are refused (exit 3), because the layout leaves module inputs that no cell reads undriven and cuts the net from the neighbour's output (60 bits of ``lane_llr_entry`` between the search lane and the LLR generator, for example, see ``tools/README.rst``). Skipping the floorplan's dead-logic removal fixed the outputs whose driving logic had been removed, but not these nets. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset (no relation between the registers of a level element). Since then the RTL carries only the read fields at the lane's outputs, the level inputs and the channel framing (Arnprior-MIMO microarchitecture, Unit boundaries), and the inputs that stay partly unread (the level context slice, the QR step results, the store's group bits in ``top_small``) are listed in ``lint/unread_inputs.txt``. The layout and its check have not been rerun on that RTL. The next step is to rerun them, and to drop the listed pins from both designs in the unit checks. ``README.rst`` (Netlist checks) lists every part, including those not reached in the time given to the runs
    * - The synthesized netlist of the reduced top is proved only in parts
      - ``make gate-equiv`` (``EQUIV_SPLIT="anp_qr anp_search_lane"``) proves the top's own logic and ten unit instances whole on the earlier and on the current RTL. The rotation unit is proved whole on the earlier RTL (273 s) and by its own logic and multiplier on the current RTL, where the whole unit gave no answer in 594 s at 3 GB. The QR unit and the search lane gave no answer whole (900 s at 2 GB) and are split. The own logic of both, the QR scaling stage, every column step but step 0 on the earlier RTL (no answer in 593 s) and the first sorter are proved. The first level element gave no answer in 603 s, and the other level elements and sorters were not reached in the time given to the runs. The stages that synthesis writes describe the whole design flat, so the unit checks run without hints, and the products of the column steps and level elements need more time or memory than these runs had
    * - The input ports of the reduced top need some 17,000 hold buffers

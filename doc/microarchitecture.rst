@@ -59,8 +59,9 @@ in the cycle in which the port accepts it. For a new job's first beat it
 pulses the register file's job start in that cycle, and the register file
 updates the active set, the arm and the job id on that pulse. Its decisions
 for the beat form a ``chan_mark_t``, which enters the ``s_chan`` stage with
-the beat's ``tdata`` and ``tuser`` and with the configuration and job id that
-the register file offers in that cycle. ``tlast`` is read at the port only.
+the beat's ``tdata``, noise and slot number and with the configuration and job
+id that the register file offers in that cycle. The last-group flag is read at
+the port only and does not enter the stage. ``tlast`` is read at the port only.
 
 .. list-table:: Fields of ``chan_mark_t``
    :header-rows: 1
@@ -178,11 +179,12 @@ Search lane
 -----------
 
 ``anp_search_lane`` holds eight pairs of ``anp_level_pe`` and
-``anp_survivor_sorter``. A level takes 2 parents a cycle (``surv_t``) for
-``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
+``anp_survivor_sorter``. A level takes 2 parents a cycle (``lvl_parent_t``)
+for ``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
 order. The per-layer slice of the context (``lvl_ctx_t``) travels beside the
 levels, and the LLR fields (``lctx_t``) travel to the lane's output with the
-final list. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
+final list (``final_t``). K reaches each element with every beat and is not
+part of the slice. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
 each parent's children sorted by key, with the parent slot and child rank
 filled in. Levels 0 and 1 have 8 children a parent, the others 4.
 
@@ -246,10 +248,84 @@ Synthesized on its own with the libraries and constraints of ``make synth``
 none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
 against 752,184 and 125,415 in the default build.
 
+Unit boundaries
+---------------
+
+Synthesis and the router keep the units listed in ``syn/pnr/hierarchy.txt``
+as modules. The router leaves an input bit that no cell of its module reads
+without a driver and cuts the net from the neighbouring output, and the
+unit-by-unit netlist check refuses such a unit. The types between kept units
+therefore carry only the fields that the receiving unit reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Boundary
+     - Type
+     - Fields
+   * - Search lane to level element (``lane_pe_parent``)
+     - ``lvl_parent_t``
+     - Invalid bit, PED, symbols and ``u_im``. The parent slot and child
+       rank stay in the lane, where the position of a parent gives its slot
+   * - Search lane to LLR generator (``lane_llr_entry``)
+     - ``final_t``
+     - Invalid bit, PED and symbols
+   * - Search lane to level element (``lane_pe_ctx``)
+     - ``lvl_ctx_t``
+     - The layer's slice of the vector context, without K
+   * - Port to framing unit (``port_frame_last_group``, ``port_frame_slot``)
+     - Fields of ``s_chan_tuser``
+     - Last-group flag and slot number
+   * - ``s_chan`` stage to ingest (``s_chan_noise``, ``s_chan_slot``)
+     - Fields of ``s_chan_tuser``
+     - Noise and slot number
+
+Some inputs stay wider than what a given instance reads, because the port type
+is shared by instances with different parameters or the width is fixed by the
+package. Every such bit is listed with its reason in
+``lint/unread_inputs.txt``, which the equivalence flow can also use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Module
+     - Port
+     - Bits
+     - Reason
+   * - ``anp_level_pe``
+     - ``lane_pe_ctx``
+     - ``r_off`` (199:104)
+     - Level 0 and the imaginary levels read none, the real levels 2, 4 and
+       6 read the entries of the 1, 2 and 3 layers detected before them
+   * - ``anp_level_pe``
+     - ``lane_pe_ctx``
+     - ``z`` (43:0)
+     - Read by the real levels only
+   * - ``anp_qr_step``
+     - ``prev_step_res``
+     - 1847:0
+     - Step s reads the results of steps 0 to s - 1 only, the rest arrive as
+       zero on the chain that every step shares
+   * - ``anp_matrix_store``
+     - ``qr_store_group``, ``rot_store_rd_group``
+     - 9:6
+     - Group bits above the bank depth in a build with 64 groups a bank
+       (``top_small``), which the QR and rotation units leave at zero
+
+``make lint`` runs ``lint/unread_inputs.py``, which elaborates the top in the
+default build and with the parameters of ``top_small``, keeps the units of the
+layout as modules, removes logic that drives nothing, and fails on an input
+bit of a kept unit that no logic of the unit reads and that has no row in the
+list, and on a row that no longer matches such a bit. ``make lint-unread-full``
+also runs the optimizer on each unit, which finds bits that only constant or
+never-selected logic reads, and takes about 20 minutes for the default build.
+
 LLR generator and packer
 ------------------------
 
-``anp_llr_gen`` takes the final list 2 entries a cycle with ``lctx_t`` and
+``anp_llr_gen`` takes the final list 2 entries a cycle (``final_t``) with ``lctx_t`` and
 gives one ``result_t`` per vector, with its 32 LLRs of ``LLR_W`` bits beside
 it on ``llr_disp_llr``. Without 256-QAM its labels have 6 bits a layer. ``anp_out_pack`` turns each result into an
 ``m_out`` beat and pushes the job's statistics to the register file at each
