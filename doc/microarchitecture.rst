@@ -308,11 +308,23 @@ package. Every such bit is listed with its reason in
      - 1847:0
      - Step s reads the results of steps 0 to s - 1 only, the rest arrive as
        zero on the chain that every step shares
+   * - ``anp_qr_step``
+     - ``prev_step_ctx``
+     - ``nu`` and ``bias`` (279:0)
+     - Step 0 forms the norms and bias terms itself, and the scaling sends
+       them as zero
+   * - ``anp_survivor_sorter``
+     - ``pe_sort_block``
+     - 1391:1218 and 695:522
+     - Children of rank 6 and 7 of each parent at levels 0 and 1 with
+       ``KMAX`` = 4 (``top_small``), which cannot reach the first 4 entries
+       of a merged block
    * - ``anp_matrix_store``
      - ``qr_store_group``, ``rot_store_rd_group``
      - 9:6
      - Group bits above the bank depth in a build with 64 groups a bank
-       (``top_small``), which the QR and rotation units leave at zero
+       (``top_small``), which stay zero because a job of more groups than a
+       bank holds is refused at commit
 
 ``make lint`` runs ``lint/unread_inputs.py``, which elaborates the top in the
 default build and with the parameters of ``top_small``, keeps the units of the
@@ -320,7 +332,8 @@ layout as modules, removes logic that drives nothing, and fails on an input
 bit of a kept unit that no logic of the unit reads and that has no row in the
 list, and on a row that no longer matches such a bit. ``make lint-unread-full``
 also runs the optimizer on each unit, which finds bits that only constant or
-never-selected logic reads, and takes about 20 minutes for the default build.
+never-selected logic reads (the rows for ``prev_step_ctx`` and
+``pe_sort_block``), and takes about 20 minutes for the default build.
 
 LLR generator and packer
 ------------------------
