@@ -31,6 +31,8 @@ set.
      - What it checks
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs and 65,536 groups a bank. The waivers and their reasons are in ``lint/verilator.vlt``
+   * - ``lint-unread``
+     - Part of ``lint``. In the default build and in ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
    * - ``elab``
      - The synthesis front end reads each of the six builds and refuses latches, combinational loops, undriven and multiply driven nets
    * - ``formal``
