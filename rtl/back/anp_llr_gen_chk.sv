@@ -41,8 +41,16 @@ module anp_llr_gen_chk
   logic  [31:0] lists_in;
   logic  [31:0] results_out;
 
-  assign entry_key[0] = '{invalid: lane_llr_entry[0].invalid, ped: lane_llr_entry[0].ped, default: '0};
-  assign entry_key[1] = '{invalid: lane_llr_entry[1].invalid, ped: lane_llr_entry[1].ped, default: '0};
+  assign entry_key[0] = '{
+          invalid: lane_llr_entry[0].invalid,
+          ped: lane_llr_entry[0].ped,
+          default: '0
+      };
+  assign entry_key[1] = '{
+          invalid: lane_llr_entry[1].invalid,
+          ped: lane_llr_entry[1].ped,
+          default: '0
+      };
 
   // valid entries first, then in ped order; slot and rank break ties upstream
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1,17 +1,17 @@
 module anp_chan_ingest_frame
   import anp_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         port_frame_valid,
-    input  logic                         port_frame_last_group,
-    input  logic       [     SLOT_W-1:0] port_frame_slot,
-    input  logic                         port_frame_last,
-    input  logic       [    GSIZE_W-1:0] regs_frame_group_size,
-    input  logic       [     SUBC_W-1:0] regs_frame_subcarriers,
-    output logic                         frame_regs_job_start,
-    output logic       [     SLOT_W-1:0] frame_regs_slot,
-    output chan_mark_t                   frame_ingest_mark
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     port_frame_valid,
+    input  logic                     port_frame_last_group,
+    input  logic       [ SLOT_W-1:0] port_frame_slot,
+    input  logic                     port_frame_last,
+    input  logic       [GSIZE_W-1:0] regs_frame_group_size,
+    input  logic       [ SUBC_W-1:0] regs_frame_subcarriers,
+    output logic                     frame_regs_job_start,
+    output logic       [ SLOT_W-1:0] frame_regs_slot,
+    output chan_mark_t               frame_ingest_mark
 );
 
   localparam int BEAT_W = $clog2(BEATS_PER_GROUP);

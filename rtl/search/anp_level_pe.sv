@@ -10,22 +10,22 @@ module anp_level_pe
     localparam int AXIS_STAGE = CANCEL ? 3 : 0,
     localparam int LATENCY = AXIS_STAGE + 6
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      lane_pe_valid,
-    input  logic                      lane_pe_first,
-    input  logic                      lane_pe_last,
-    input  logic     [       K_W-1:0] lane_pe_k,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         lane_pe_valid,
+    input  logic                         lane_pe_first,
+    input  logic                         lane_pe_last,
+    input  logic        [       K_W-1:0] lane_pe_k,
     // an imaginary level has no use for z or r_off, a real one reads r_off of earlier layers only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lvl_ctx_t                  lane_pe_ctx,
+    input  lvl_ctx_t                     lane_pe_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lvl_parent_t [        1:0] lane_pe_parent,
-    output logic                      pe_sort_valid,
-    output logic                      pe_sort_first,
-    output logic                      pe_sort_last,
-    output logic     [       K_W-1:0] pe_sort_k,
-    output surv_t    [2*CHILDREN-1:0] pe_sort_block
+    input  lvl_parent_t [           1:0] lane_pe_parent,
+    output logic                         pe_sort_valid,
+    output logic                         pe_sort_first,
+    output logic                         pe_sort_last,
+    output logic        [       K_W-1:0] pe_sort_k,
+    output surv_t       [2*CHILDREN-1:0] pe_sort_block
 );
 
   // stage numbers

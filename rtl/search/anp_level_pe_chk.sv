@@ -5,17 +5,17 @@ module anp_level_pe_chk
     parameter int LATENCY  = 6,
     parameter bit QAM256   = QAM256_DEF
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      lane_pe_valid,
-    input logic                      lane_pe_first,
-    input lvl_ctx_t                  lane_pe_ctx,
-    input lvl_parent_t [        1:0] lane_pe_parent,
-    input logic                      pe_sort_valid,
-    input logic                      pe_sort_first,
-    input logic                      pe_sort_last,
-    input logic     [       K_W-1:0] pe_sort_k,
-    input surv_t    [2*CHILDREN-1:0] pe_sort_block
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         lane_pe_valid,
+    input logic                         lane_pe_first,
+    input lvl_ctx_t                     lane_pe_ctx,
+    input lvl_parent_t [           1:0] lane_pe_parent,
+    input logic                         pe_sort_valid,
+    input logic                         pe_sort_first,
+    input logic                         pe_sort_last,
+    input logic        [       K_W-1:0] pe_sort_k,
+    input surv_t       [2*CHILDREN-1:0] pe_sort_block
 );
 
   logic chk_rst_n;

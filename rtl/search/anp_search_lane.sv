@@ -4,17 +4,17 @@ module anp_search_lane
     parameter int KMAX   = KMAX_DEF,
     parameter bit QAM256 = QAM256_DEF
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        disp_lane_valid,
-    input  vec_t        disp_lane_vec,
-    output logic        lane_disp_ready,
-    output logic        lane_disp_empty,
-    output logic        lane_llr_valid,
-    output logic        lane_llr_first,
-    output logic        lane_llr_last,
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         disp_lane_valid,
+    input  vec_t         disp_lane_vec,
+    output logic         lane_disp_ready,
+    output logic         lane_disp_empty,
+    output logic         lane_llr_valid,
+    output logic         lane_llr_first,
+    output logic         lane_llr_last,
     output final_t [1:0] lane_llr_entry,
-    output lctx_t       lane_llr_ctx
+    output lctx_t        lane_llr_ctx
 );
 
   localparam int COUNT_W = 7;
@@ -319,15 +319,15 @@ module anp_search_lane
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
     localparam int CHILDREN = (level < 2) ? CAP_TOP : CAP_LOW;
 
-    logic                      pe_sort_valid;
-    logic                      pe_sort_first;
-    logic                      pe_sort_last;
-    logic     [       K_W-1:0] pe_sort_k;
-    surv_t    [2*CHILDREN-1:0] pe_sort_block;
-    stored_t  [2*CHILDREN-1:0] pe_sort_stored;
-    stored_t  [           1:0] sort_lane_stored;
-    lvl_ctx_t                  lane_pe_ctx;
-    lvl_parent_t [        1:0] lane_pe_parent;
+    logic                         pe_sort_valid;
+    logic                         pe_sort_first;
+    logic                         pe_sort_last;
+    logic        [       K_W-1:0] pe_sort_k;
+    surv_t       [2*CHILDREN-1:0] pe_sort_block;
+    stored_t     [2*CHILDREN-1:0] pe_sort_stored;
+    stored_t     [           1:0] sort_lane_stored;
+    lvl_ctx_t                     lane_pe_ctx;
+    lvl_parent_t [           1:0] lane_pe_parent;
 
     assign lane_pe_ctx = level_slice(level_record[level], level / 2);
 

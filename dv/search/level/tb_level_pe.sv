@@ -9,19 +9,19 @@ module tb_level_pe #(
   localparam int MAX_PARENTS = MAX_VECTORS * KMAX_DEF;
   localparam int WATCHDOG = 200000;
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      lane_pe_valid;
-  logic                      lane_pe_first;
-  logic                      lane_pe_last;
-  logic     [       K_W-1:0] lane_pe_k;
-  lvl_ctx_t                  lane_pe_ctx;
-  lvl_parent_t [        1:0] lane_pe_parent;
-  logic                      pe_sort_valid;
-  logic                      pe_sort_first;
-  logic                      pe_sort_last;
-  logic     [       K_W-1:0] pe_sort_k;
-  surv_t    [2*CHILDREN-1:0] pe_sort_block;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         lane_pe_valid;
+  logic                         lane_pe_first;
+  logic                         lane_pe_last;
+  logic        [       K_W-1:0] lane_pe_k;
+  lvl_ctx_t                     lane_pe_ctx;
+  lvl_parent_t [           1:0] lane_pe_parent;
+  logic                         pe_sort_valid;
+  logic                         pe_sort_first;
+  logic                         pe_sort_last;
+  logic        [       K_W-1:0] pe_sort_k;
+  surv_t       [2*CHILDREN-1:0] pe_sort_block;
 
   anp_level_pe #(
       .LEVEL   (LEVEL),

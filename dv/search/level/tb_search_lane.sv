@@ -7,17 +7,17 @@ module tb_search_lane #(
   localparam int MAX_VECTORS = 1024;
   localparam int WATCHDOG = 400000;
 
-  logic        clk;
-  logic        rst_n;
-  logic        disp_lane_valid;
-  vec_t        disp_lane_vec;
-  logic        lane_disp_ready;
-  logic        lane_disp_empty;
-  logic        lane_llr_valid;
-  logic        lane_llr_first;
-  logic        lane_llr_last;
+  logic         clk;
+  logic         rst_n;
+  logic         disp_lane_valid;
+  vec_t         disp_lane_vec;
+  logic         lane_disp_ready;
+  logic         lane_disp_empty;
+  logic         lane_llr_valid;
+  logic         lane_llr_first;
+  logic         lane_llr_last;
   final_t [1:0] lane_llr_entry;
-  lctx_t       lane_llr_ctx;
+  lctx_t        lane_llr_ctx;
 
   anp_search_lane #(
       .KMAX  (KMAX),
@@ -100,7 +100,9 @@ module tb_search_lane #(
           surv_t expected;
           expected = expect_list[expect_index];
           if (expected.key.invalid ? !lane_llr_entry[side].invalid
-              : lane_llr_entry[side] !== final_entry(expected)) begin
+              : lane_llr_entry[side] !== final_entry(
+                  expected
+              )) begin
             $error("vector %0d k %0d position %0d: %h, expected %h", vectors_done, take_k[0],
                    2 * out_pair + side, lane_llr_entry[side], final_entry(expected));
             errors++;
