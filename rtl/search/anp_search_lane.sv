@@ -4,17 +4,17 @@ module anp_search_lane
     parameter int KMAX   = KMAX_DEF,
     parameter bit QAM256 = QAM256_DEF
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        disp_lane_valid,
-    input  vec_t        disp_lane_vec,
-    output logic        lane_disp_ready,
-    output logic        lane_disp_empty,
-    output logic        lane_llr_valid,
-    output logic        lane_llr_first,
-    output logic        lane_llr_last,
-    output surv_t [1:0] lane_llr_entry,
-    output lctx_t       lane_llr_ctx
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         disp_lane_valid,
+    input  vec_t         disp_lane_vec,
+    output logic         lane_disp_ready,
+    output logic         lane_disp_empty,
+    output logic         lane_llr_valid,
+    output logic         lane_llr_first,
+    output logic         lane_llr_last,
+    output final_t [1:0] lane_llr_entry,
+    output lctx_t        lane_llr_ctx
 );
 
   localparam int COUNT_W = 7;
@@ -79,7 +79,6 @@ module anp_search_lane
 
   typedef struct packed {
     lctx_t lctx;
-    logic [K_W-1:0] k;
     logic [LAYERS_W-1:0] layers;
     logic narrow;
     layer_core_t core3;
@@ -122,7 +121,6 @@ module anp_search_lane
         last: vec.ctx.last,
         pad: vec.ctx.pad
     };
-    record.k = vec.ctx.k;
     record.layers = vec.ctx.layers;
     record.narrow = vec.ctx.narrow;
     record.core0 = '{vec.ctx.modulation[0], vec.ctx.r_diag[0], vec.ctx.beta[0], vec.ctx.rho[0]};
@@ -167,7 +165,6 @@ module anp_search_lane
       end
     endcase
     slice.used = LAYERS_W'(layer) < record.layers;
-    slice.k = record.k;
     slice.modulation = core.modulation;
     slice.narrow = record.narrow;
     slice.r_diag = core.r_diag;
@@ -322,16 +319,25 @@ module anp_search_lane
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
     localparam int CHILDREN = (level < 2) ? CAP_TOP : CAP_LOW;
 
-    logic                      pe_sort_valid;
-    logic                      pe_sort_first;
-    logic                      pe_sort_last;
-    logic     [       K_W-1:0] pe_sort_k;
-    surv_t    [2*CHILDREN-1:0] pe_sort_block;
-    stored_t  [2*CHILDREN-1:0] pe_sort_stored;
-    stored_t  [           1:0] sort_lane_stored;
-    lvl_ctx_t                  lane_pe_ctx;
+    logic                         pe_sort_valid;
+    logic                         pe_sort_first;
+    logic                         pe_sort_last;
+    logic        [       K_W-1:0] pe_sort_k;
+    surv_t       [2*CHILDREN-1:0] pe_sort_block;
+    stored_t     [2*CHILDREN-1:0] pe_sort_stored;
+    stored_t     [           1:0] sort_lane_stored;
+    lvl_ctx_t                     lane_pe_ctx;
+    lvl_parent_t [           1:0] lane_pe_parent;
 
     assign lane_pe_ctx = level_slice(level_record[level], level / 2);
+
+    for (genvar side = 0; side < 2; side++) begin : g_parent
+      assign lane_pe_parent[side] = '{
+              invalid: level_parent[level][side].key.invalid,
+              ped: level_parent[level][side].key.ped,
+              pay: level_parent[level][side].pay
+          };
+    end
 
     anp_level_pe #(
         .LEVEL   (level),
@@ -345,7 +351,7 @@ module anp_search_lane
         .lane_pe_last  (level_last[level]),
         .lane_pe_k     (level_k[level]),
         .lane_pe_ctx   (lane_pe_ctx),
-        .lane_pe_parent(level_parent[level]),
+        .lane_pe_parent(lane_pe_parent),
         .pe_sort_valid (pe_sort_valid),
         .pe_sort_first (pe_sort_first),
         .pe_sort_last  (pe_sort_last),
@@ -390,7 +396,14 @@ module anp_search_lane
   assign lane_llr_valid = level_valid[NUM_LEVELS];
   assign lane_llr_first = level_first[NUM_LEVELS];
   assign lane_llr_last  = level_last[NUM_LEVELS];
-  assign lane_llr_entry = level_parent[NUM_LEVELS];
   assign lane_llr_ctx   = level_record[NUM_LEVELS].lctx;
+
+  for (genvar side = 0; side < 2; side++) begin : g_final
+    assign lane_llr_entry[side] = '{
+            invalid: level_parent[NUM_LEVELS][side].key.invalid,
+            ped: level_parent[NUM_LEVELS][side].key.ped,
+            x: level_parent[NUM_LEVELS][side].pay.x
+        };
+  end
 
 endmodule
