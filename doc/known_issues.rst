@@ -22,8 +22,6 @@ not yet run, with its reason.
      - ``make gate-equiv`` (``EQUIV_SPLIT="anp_qr anp_search_lane"``) proves the top's own logic and ten unit instances whole on the earlier and on the current RTL. The rotation unit is proved whole on the earlier RTL (273 s) and by its own logic and multiplier on the current RTL, where the whole unit gave no answer in 594 s at 3 GB. The QR unit and the search lane gave no answer whole (900 s at 2 GB) and are split. The own logic of both, the QR scaling stage, every column step but step 0 on the earlier RTL (no answer in 593 s) and the first sorter are proved. The first level element gave no answer in 603 s, and the other level elements and sorters were not reached in the time given to the runs. The stages that synthesis writes describe the whole design flat, so the unit checks run without hints, and the products of the column steps and level elements need more time or memory than these runs had
    * - The reduced top has not been laid out with the port clock, and its routed netlist on the current RTL is not checked
      - With the ports timed from the ideal clock, ``make pnr-top_small`` on the current RTL routed with no DRC violation and no unrouted net and met hold at both corners and setup at BC, but missed setup at WC by 5.6 ps from the input port ``pstrb`` to ``commit_err_q`` of the register file. That path was padded with some of the 17,221 hold buffers that the input port paths needed, because the capturing registers sit 360 to 380 ps down the tree. The ports are now timed from a virtual clock that takes the tree's median latency (``README.rst``, Port timing), and the trial layouts of ``regs`` and ``chan_ingest_frame`` needed no hold buffers with it, but the reduced top has not been laid out with it. ``make equiv-top_small`` and ``make gate-test-routed`` have not been run on the current RTL. On the current RTL the hierarchical synthesis of ``top_small`` gives 718,921 cells with 37 ps to spare, ``make gate-test`` passes and ``make gate-equiv`` proves the parts listed above. The layout of the earlier RTL passed
-   * - At BC the port clock takes the latency of the WC tree
-     - One mode times both corners, and the source latency of the virtual clock is the median clock arrival at WC. At BC the outside registers are therefore clocked later than the fast tree would clock them, so input paths are given more hold slack and output paths less than a latency taken from the BC tree would give. The router applies the largest of the values set with ``-min``, ``-max``, ``-early`` and ``-late`` to every late arrival (``tools/README.rst``), so a separate BC value would also move the WC setup checks
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
@@ -49,4 +47,4 @@ not yet run, with its reason.
    * - The 4-bit LLR build misses 2.5 ns in synthesis by 6 ps
      - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 6 ps by the layout estimate, at medium effort on the current RTL (88 ps on the earlier RTL). The latest path runs in the last column step of the QR unit, from the accumulate flag ``prod_keep_q`` through the select of the accumulator base and a three-operand add to ``sum_im_q``. On the earlier RTL it ran from the pass register ``prod_pass2_q``, which also chose the signs of the products, and the default and no-256-QAM builds ended on that path with 19 and 35 ps to spare. Those two builds have not been synthesized on the current RTL. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Forming the two-operand sum of the products in the product stage, so that the sum stage adds only the base, is the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 13 (current RTL), 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
    * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
-     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. A register copy of ``r_diag`` for the two products, apart from the constant products of the grid, is the next step
+     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. Two more attempts started the product at a register of its own. Copies of ``r_diag`` for the two products, marked ``keep`` so that synthesis would not merge them, left the lane 222 ps short, from the copy to ``mul_w``. Radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the two products left it 114 ps short, but the default lane then missed by 57 ps on the same product, so that change was taken out again. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
