@@ -32,9 +32,9 @@ export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 endif
 
-# The port clock's latency is measured from the tree in post_cts.tcl, which
-# the flow runs after its own repair, so that repair is skipped and run in the
-# hook once the latency is set.
+# The port delays are counted from the tree in post_cts.tcl, which the flow
+# runs after its own repair, so that repair is skipped and run in the hook once
+# the ports are timed.
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # floorplan and placement
@@ -42,7 +42,7 @@ export SKIP_CTS_REPAIR_TIMING = 1
 # 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
 # ideal clock and 50 ps of hold uncertainty, an input path then missed setup
 # at WC by 99 ps and the read register hold by 7 ps. The smaller die shortens
-# the tree. It has not been laid out at 45% with the port clock since.
+# the tree. It has not been laid out at 45% with the ports timed from the tree since.
 ifeq ($(DESIGN_NICKNAME),matrix_store_full)
 export CORE_UTILIZATION = 60
 endif
