@@ -16,6 +16,7 @@ rss_gb=${EQUIV_RSS_GB:-8}
 clocks=${EQUIV_CLOCKS:-clk}
 reset=${EQUIV_RESET:-}
 reset_cycles=${EQUIV_RESET_CYCLES:-2}
+extra_note=${EQUIV_NOTE:-}
 read -r -a libs <<< "${EQUIV_LIBS:?}"
 read -r -a params <<< "${EQUIV_PARAMS:-}"
 
@@ -140,6 +141,9 @@ macros=$(grep -cE '^[[:space:]]*fake(ram|regfile)[0-9a-z_]+[[:space:]]' "$dir/in
 note="$cells instances, $macros macros, $physical physical-only dropped, golden_x $golden_x"
 if [ -n "$reset" ]; then
   note+=", reset $reset for $reset_cycles cycles"
+fi
+if [ -n "$extra_note" ]; then
+  note+=", $extra_note"
 fi
 case $status in
   0) finish 0 "equivalent, $note" ;;

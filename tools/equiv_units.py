@@ -34,6 +34,215 @@ def literal_value(text):
     return str(value)
 
 
+TOKEN_RE = re.compile(r"\s*(\\\S+|[A-Za-z_][A-Za-z0-9_$]*|\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\d+|[\[\]{}:,])")
+DECLARATION_RE = re.compile(
+    r"^\s*(input|output|inout|wire|reg|tri)\b\s*(?:signed\b)?\s*(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\])?(.*)$", re.S)
+
+
+def parse_bits(text):
+    """Bit numbers of a list such as 199:104,43:0."""
+    bits = set()
+    for part in text.split(","):
+        high, _, low = part.partition(":")
+        bits.update(range(int(low or high), int(high) + 1))
+    return bits
+
+
+def format_bits(bits):
+    ordered = sorted(bits, reverse=True)
+    runs = []
+    for bit in ordered:
+        if runs and runs[-1][1] == bit + 1:
+            runs[-1][1] = bit
+        else:
+            runs.append([bit, bit])
+    return ",".join(f"{high}:{low}" if high != low else str(high) for high, low in runs)
+
+
+def statements(lines):
+    """Statements of a module body, each as one string without its semicolon."""
+    text = "".join(lines)
+    text = re.sub(r"//[^\n]*", "", text)
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    return [part.strip() for part in text.split(";") if part.strip()]
+
+
+def declarations(body):
+    """Names declared in statements, each with its direction or kind and its range."""
+    found = {}
+    for statement in body:
+        match = DECLARATION_RE.match(statement)
+        if not match:
+            continue
+        kind, high, low, names = match.groups()
+        span = (int(high), int(low)) if high is not None else None
+        for name in names.split(","):
+            name = name.strip().split("=")[0].strip()
+            if name:
+                previous = found.get(plain(name), (None, None))
+                found[plain(name)] = (previous[0] if kind == "wire" and previous[0] else kind,
+                                      span or previous[1])
+    return found
+
+
+def range_bits(span):
+    if span is None:
+        return [None]
+    high, low = span
+    step = -1 if high >= low else 1
+    return list(range(high, low + step, step))
+
+
+def expression_bits(text, declared):
+    """Bits of a connection, most significant first: (net, index) or ('', constant digit)."""
+    tokens = TOKEN_RE.findall(text)
+    position = 0
+
+    def item():
+        nonlocal position
+        token = tokens[position]
+        position += 1
+        if token == "{":
+            if tokens[position].isdigit() and tokens[position + 1] == "{":
+                count = int(tokens[position])
+                position += 1
+                inner = item()
+                position += 1
+                return inner * count
+            bits = []
+            while True:
+                bits += item()
+                token = tokens[position]
+                position += 1
+                if token == "}":
+                    return bits
+        if "'" in token:
+            width, _, value = token.partition("'")
+            value = value.lstrip("sS")
+            base = {"b": 1, "o": 3, "h": 4, "d": 0}[value[0].lower()]
+            digits = value[1:].replace("_", "").lower()
+            if base:
+                binary = "".join(digit * base if digit in "xz?" else format(int(digit, 16), f"0{base}b")
+                                 for digit in digits)
+            else:
+                binary = format(int(digits), "b")
+            width = int(width) if width else len(binary)
+            binary = binary.rjust(width, binary[0] if binary[0] in "xz?" else "0")[-width:]
+            return [("", digit) for digit in binary]
+        if token.isdigit():
+            return [("", digit) for digit in format(int(token), "032b")]
+        name = plain(token)
+        if position < len(tokens) and tokens[position] == "[":
+            high = int(tokens[position + 1])
+            if tokens[position + 2] == ":":
+                low = int(tokens[position + 3])
+                position += 5
+            else:
+                low = high
+                position += 3
+            return [(name, index) for index in range_bits((high, low))]
+        return [(name, index) for index in range_bits(declared.get(name, (None, None))[1])]
+
+    return item() if tokens else []
+
+
+def connections(statement):
+    """Instance type, name and pin expressions of an instance statement, or None."""
+    match = re.match(r"(" + NAME + r")\s*(#\s*\()?", statement)
+    if not match or match.group(1) in ("assign", "module", "input", "output", "inout", "wire", "reg"):
+        return None
+    position = match.end()
+    if match.group(2):
+        depth = 1
+        while depth:
+            depth += {"(": 1, ")": -1}.get(statement[position], 0)
+            position += 1
+    rest = statement[position:].lstrip()
+    name = re.match(NAME, rest)
+    if not name or not rest[name.end():].lstrip().startswith("("):
+        return None
+    body_start = position + (len(statement[position:]) - len(rest)) + name.end()
+    pins = {}
+    for pin in re.finditer(r"\.(\w+)\s*\(", statement[body_start:]):
+        start = body_start + pin.end()
+        depth, end = 1, start
+        while depth:
+            depth += {"(": 1, ")": -1}.get(statement[end], 0)
+            end += 1
+        pins[pin.group(1)] = (start, end - 1)
+    return plain(match.group(1)), plain(name.group(0)), pins
+
+
+def read_unread(path, build):
+    """Listed unread input bits of the build, by module and port."""
+    listed = {}
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            module, port, bits, builds = fields[:4]
+            if build in builds.split(","):
+                listed.setdefault((module, port), set()).update(parse_bits(bits))
+    return listed
+
+
+def describe(freed, prefix=""):
+    return " ".join(f"{prefix}{instance + '.' if instance else ''}{port}[{format_bits(bits)}]"
+                    for instance, ports in sorted(freed.items())
+                    for port, (bits, _, _) in sorted(ports.items()))
+
+
+def pin_parts(name, bits, low, width):
+    """Concatenation of name with the given bits held at zero."""
+    parts, position = [], width - 1
+    while position >= 0:
+        free = position in bits
+        end = position
+        while end - 1 >= 0 and (end - 1 in bits) == free:
+            end -= 1
+        count = position - end + 1
+        if free:
+            parts.append(f"{count}'b0")
+        elif count == width:
+            parts.append(name)
+        else:
+            parts.append(f"{name}[{position + low}:{end + low}]" if count > 1 else f"{name}[{end + low}]")
+        position = end - 1
+    return "{ " + ", ".join(parts) + " }"
+
+
+def free_in_file(path, freed):
+    """Routes each freed pin through a wire of which only the compared bits reach the box."""
+    with open(path) as source:
+        text = source.read()
+    for number, (instance, ports) in enumerate(sorted(freed.items())):
+        name = re.escape(instance)
+        match = re.search(r"^[ \t]*" + NAME + r"[ \t]+(?:\\" + name + r"\s|" + name + r"(?=[\s(]))\s*\(",
+                          text, re.M)
+        if not match:
+            return f"no instance {instance} in {path}"
+        end = text.index(";", match.end())
+        wires = []
+        for port, (bits, low, width) in sorted(ports.items()):
+            pin = re.compile(r"\." + re.escape(port) + r"\s*\(").search(text, match.end(), end)
+            if not pin:
+                return f"no pin {port} of {instance} in {path}"
+            depth, close = 1, pin.end()
+            while depth:
+                depth += {"(": 1, ")": -1}.get(text[close], 0)
+                close += 1
+            wire = f"unread_{number}_{port}"
+            wires.append(f"  wire [{width - 1 + low}:{low}] {wire};\n"
+                         f"  assign {wire} = {text[pin.end():close - 1].strip()};\n")
+            text = text[:pin.end()] + pin_parts(wire, bits, low, width) + text[close - 1:]
+            end = text.index(";", match.end())
+        text = text[:match.start()] + "".join(wires) + text[match.start():]
+    with open(path, "w") as out:
+        out.write(text)
+    return ""
+
+
 class Netlist:
     """Modules of a structural netlist, with the instances of other modules in each."""
 
@@ -88,13 +297,16 @@ class Netlist:
 
 
 class Job:
-    def __init__(self, path, module, rtl_module, params, boxed, depth):
+    def __init__(self, path, module, rtl_module, params, boxed, depth, tied=None):
         self.path = path
         self.module = module
         self.rtl_module = rtl_module
         self.params = params
         self.boxed = boxed
         self.depth = depth
+        # input bits that the parent's check left free, held at zero here
+        self.tied = tied or {}
+        self.freed = {}
         self.status = None
         self.child_jobs = []
         self.verdict = ""
@@ -117,8 +329,124 @@ class Runner:
         self.kept_rtl = args.kept.split()
         self.libs = args.libs.split()
         self.split = args.split.split()
+        self.unread = read_unread(args.unread, args.build) if args.unread else {}
+        self.parsed = {}
         if args.top not in self.netlist.spans:
             sys.exit(f"no module {args.top} in {args.netlist}")
+
+    def body(self, module):
+        """Statements and declarations of a netlist module, parsed once."""
+        if module not in self.parsed:
+            first, last = self.netlist.spans[module]
+            body = statements(self.netlist.lines[first:last])
+            self.parsed[module] = (body, declarations(body))
+        return self.parsed[module]
+
+    def uses(self, module):
+        """Net bits that each pin or assignment of module touches, with whether it is a kept input."""
+        body, declared = self.body(module)
+        for statement in body:
+            if DECLARATION_RE.match(statement) or statement.startswith("module"):
+                continue
+            if statement.startswith("assign"):
+                yield expression_bits(statement[len("assign"):].replace("=", ","), declared), False
+                continue
+            found = connections(statement)
+            if not found:
+                continue
+            kind, _, pins = found
+            directions = self.body(kind)[1] if kind in self.netlist.spans else {}
+            for pin, (start, end) in pins.items():
+                kept_input = directions.get(pin, (None,))[0] == "input"
+                yield expression_bits(statement[start:end], declared), kept_input
+
+    def sourceless(self, module):
+        """Net bits of module that only inputs of kept instances touch."""
+        declared = self.body(module)[1]
+        kept_inputs, others = set(), set()
+        for bits, kept_input in self.uses(module):
+            (kept_inputs if kept_input else others).update(bits)
+        ports = {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
+        return {bit for bit in kept_inputs - others if bit[0] and bit[0] not in ports}
+
+    def read_inside(self, module, tied):
+        """Tied input bits that a cell, kept instance or assignment of module still reads."""
+        low = {port: offset for port, (_, offset, _) in tied.items()}
+        found = {}
+        for bits, _ in self.uses(module):
+            for name, index in bits:
+                if name in tied and (index is None or index - low[name] in tied[name][0]):
+                    found.setdefault(name, set()).update(
+                        tied[name][0] if index is None else {index - low[name]})
+        return found
+
+    def free_pins(self, job, instances, params, ports_of_box):
+        """Listed input bits of kept instances that the netlist leaves without a source."""
+        listed_modules = {module for module, _ in self.unread}
+        wanted = [instance for _, instance, _ in self.netlist.children[job.module]
+                  if params[instances[instance]][0] in listed_modules]
+        if not wanted:
+            return {}
+        loose = self.sourceless(job.module)
+        body, declared = self.body(job.module)
+        statement_of = {}
+        for statement in body:
+            found = connections(statement)
+            if found and found[1] in wanted:
+                statement_of[found[1]] = (statement, found[2])
+        freed = {}
+        for instance in wanted:
+            rtl_module = params[instances[instance]][0]
+            ports = ports_of_box[instances[instance]]
+            statement, pins = statement_of[instance]
+            for (module, port), listed in self.unread.items():
+                if module != rtl_module or port not in pins or port not in ports:
+                    continue
+                start, end = pins[port]
+                bits = expression_bits(statement[start:end], declared)
+                span = ports[port][1]
+                width = len(bits)
+                free = {bit for bit in listed if bit < width and bits[width - 1 - bit] in loose}
+                if free:
+                    freed.setdefault(instance, {})[port] = (free, min(span) if span else 0, width)
+        return freed
+
+    def tie(self, path, job, inner):
+        """Appends a top named as the RTL module that feeds the netlist zero at the tied bits."""
+        body, declared = self.body(job.module)
+        header = body[0]
+        names = [plain(name.strip()) for name in header[header.index("(") + 1:header.rindex(")")].split(",")]
+        lines = [f"module {job.rtl_module}({', '.join(names)});\n"]
+        for name in names:
+            kind, span = declared[name]
+            lines.append(f"  {kind} {f'[{span[0]}:{span[1]}] ' if span else ''}{name};\n")
+        lines.append(f"  {inner} netlist (\n")
+        pins = []
+        for name in names:
+            if name in job.tied:
+                bits, low, width = job.tied[name]
+                pins.append(f"    .{name}({pin_parts(name, bits, low, width)})")
+            else:
+                pins.append(f"    .{name}({name})")
+        lines.append(",\n".join(pins) + "\n  );\nendmodule\n")
+        with open(path, "a") as out:
+            out.writelines(lines)
+
+    def box_ports(self, folder):
+        """Box module to its RTL module and its port declarations."""
+        with open(os.path.join(folder, "ref.v.boxes")) as source:
+            lines = source.readlines()
+        found, start, name = {}, None, None
+        for number, line in enumerate(lines):
+            match = MODULE_RE.match(line)
+            if match:
+                start, name = number, plain(match.group(1))
+            elif line.lstrip().startswith("endmodule") and start is not None:
+                declared = declarations(statements(lines[start:number + 1]))
+                found[name] = {port: (kind, span) for port, (kind, span) in declared.items()
+                               if kind in ("input", "output", "inout")}
+                start = None
+        return found
 
     def reference(self, folder, rtl_module, params, boxes):
         os.makedirs(folder, exist_ok=True)
@@ -176,16 +504,32 @@ class Runner:
                 missing = sorted(netlist_names ^ set(instances))
                 return self.finish(job, 3, "kept instances differ: " + " ".join(missing), start)
             box_types = instances
+            job.freed = self.free_pins(job, instances, params, self.box_ports(prep))
             for child, instance, _ in children:
                 rtl_module, values = params[instances[instance]]
                 path = f"{job.path}/{instance}" if job.path else instance
-                job.child_jobs.append(Job(path, child, rtl_module, values, False, job.depth + 1))
+                job.child_jobs.append(Job(path, child, rtl_module, values, False, job.depth + 1,
+                                          job.freed.get(instance)))
             modules = [job.module]
             env["EQUIV_REFERENCE"] = prep
         else:
             modules = self.netlist.below(job.module)
         netlist_path = os.path.join(prep, "netlist.v")
-        self.netlist.write(netlist_path, modules, job.module, job.rtl_module, box_types)
+        top_name = job.rtl_module + "_netlist" if job.tied else job.rtl_module
+        self.netlist.write(netlist_path, modules, job.module, top_name, box_types)
+        notes = []
+        if job.freed:
+            for path in (netlist_path, os.path.join(prep, "ref.v")):
+                problem = free_in_file(path, job.freed)
+                if problem:
+                    return self.finish(job, 3, problem, start)
+            notes.append("freed " + describe(job.freed))
+        reads = {}
+        if job.tied:
+            self.tie(netlist_path, job, top_name)
+            notes.append("tied " + describe({"": job.tied}))
+            reads = self.read_inside(job.module, job.tied)
+        env["EQUIV_NOTE"] = ", ".join(notes)
         env.update({
             "EQUIV_NAME": f"{self.args.name} {job.label}",
             "EQUIV_TOP": job.rtl_module,
@@ -205,6 +549,11 @@ class Runner:
         if os.path.exists(result):
             with open(result) as source:
                 verdict = source.read().strip()
+        # a tied bit that the netlist reads would be read from a net without a source
+        if reads:
+            text = " ".join(f"{port}[{format_bits(bits)}]" for port, bits in sorted(reads.items()))
+            verdict += f", netlist reads tied bits {text}"
+            status = status or 1
         return self.finish(job, status, verdict, start)
 
     # synthesis of the whole top takes the reset as applied at the start, so every
@@ -249,7 +598,8 @@ class Runner:
                 for job in finished:
                     if self.no_answer(job) and job.depth < self.args.max_depth \
                             and self.netlist.children[job.module]:
-                        split = Job(job.path, job.module, job.rtl_module, job.params, True, job.depth)
+                        split = Job(job.path, job.module, job.rtl_module, job.params, True, job.depth,
+                                    job.tied)
                         done.append(self.run(split))
                         pending += split.child_jobs
         return done
@@ -267,7 +617,12 @@ def open_parts(jobs):
             if split is not None:
                 left.append(split)
             return False
-        return all([proved(child.path) for child in split.child_jobs if child.path in whole])
+        # freed pins count only with the receiving unit proved in the same run
+        unchecked = [child for child in split.child_jobs if child.tied and child.path not in whole]
+        if unchecked:
+            left.append(split)
+        results = [proved(child.path) for child in split.child_jobs if child.path in whole]
+        return all(results) and not unchecked
 
     def proved(path):
         job = whole[path]
@@ -299,6 +654,8 @@ def main():
     parser.add_argument("--max-depth", type=int, default=2)
     parser.add_argument("--split", default="")
     parser.add_argument("--only", default="")
+    parser.add_argument("--unread", default="", help="listed unread input bits of the kept modules")
+    parser.add_argument("--build", default="", help="build name of the list's builds column")
     args = parser.parse_args()
     args.dir = os.path.realpath(args.dir)
     shutil.rmtree(args.dir, ignore_errors=True)

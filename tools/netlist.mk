@@ -19,6 +19,8 @@ EQUIV_JOBS ?= 1
 EQUIV_DEPTH ?= 2
 EQUIV_SPLIT ?=
 EQUIV_ONLY ?=
+# listed input bits that the layout may leave without a source
+EQUIV_UNREAD ?= lint/unread_inputs.txt
 
 equiv_layouts := $(if $(wildcard $(EQUIV_LAYOUTS_FILE)), \
   $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(EQUIV_LAYOUTS_FILE)))
@@ -36,17 +38,19 @@ equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST
 equiv_kept = $(strip $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $$1 = ""; print }' $(EQUIV_HIERARCHY_FILE)))
 
 # a netlist that keeps these modules is proved unit by unit, see tools/equiv_units.py
-# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) kept modules, $(6) work folder
+# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) kept modules, $(6) work folder,
+# $(7) build of the unread-input list
 equiv_units_run = EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
   EQUIV_CLOCKS='$(EQUIV_CLOCKS)' EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' \
   python3 tools/equiv_units.py --name '$(1)' --top '$(2)' --params '$(3)' --netlist '$(4)' \
   --kept '$(5)' --dir '$(6)' --libs '$(EQUIV_LIBS)' --design-list '$(DESIGN_LIST)' \
   --reset '$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' --top-wall $(EQUIV_WALL_S) \
   --unit-wall $(EQUIV_UNIT_WALL_S) --jobs $(EQUIV_JOBS) --max-depth $(EQUIV_DEPTH) \
-  --split '$(EQUIV_SPLIT)' --only '$(EQUIV_ONLY)'
+  --split '$(EQUIV_SPLIT)' --only '$(EQUIV_ONLY)' --unread '$(EQUIV_UNREAD)' --build '$(7)'
 
-# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) stages folder, $(6) work folder, $(7) kept modules
-equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6)),$(call equiv_run,$(1),$(2),$(3),$(4),$(5),$(6)))
+# $(1) name, $(2) top, $(3) parameters, $(4) netlist, $(5) stages folder, $(6) work folder, $(7) kept modules,
+# $(8) build of the unread-input list
+equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6),$(8)),$(call equiv_run,$(1),$(2),$(3),$(4),$(5),$(6)))
 
 # routed netlist against the RTL, and the layout's synthesized netlist on its own
 define equiv_rules
@@ -59,10 +63,10 @@ equiv_kept.$(1) := $$(call equiv_kept,$(1))
 
 .PHONY: equiv-$(1) equiv-synth-$(1)
 equiv-$(1): $(DESIGN_LIST)
-	@$$(call equiv_any,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1),$$(equiv_kept.$(1)))
+	@$$(call equiv_any,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1),$$(equiv_kept.$(1)),$(1))
 
 equiv-synth-$(1): $(DESIGN_LIST)
-	@$$(call equiv_any,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth,$$(equiv_kept.$(1)))
+	@$$(call equiv_any,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth,$$(equiv_kept.$(1)),$(1))
 endef
 
 $(foreach layout,$(equiv_layouts),$(eval $(call equiv_rules,$(layout))))
@@ -110,7 +114,7 @@ gate-synth: $(DESIGN_LIST)
 	@grep -h "FLOW-040" $(GATE_SYNTH_DIR)/synth.log; cat $(GATE_SYNTH_DIR)/time.txt
 
 gate-equiv: $(DESIGN_LIST)
-	@$(call equiv_any,gate,$(TOP),$(GATE_PARAMS),$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_SYNTH_DIR)/stages,$(GATE_DIR)/equiv,$(gate_kept))
+	@$(call equiv_any,gate,$(TOP),$(GATE_PARAMS),$(GATE_SYNTH_DIR)/$(TOP).v,$(GATE_SYNTH_DIR)/stages,$(GATE_DIR)/equiv,$(gate_kept),$(GATE_LAYOUT))
 
 gate_run = GATE_NETLIST='$(1)' GATE_OUT='$(2)' GATE_TOP='$(TOP)' GATE_PARAMS='$(GATE_PARAMS)' \
   GATE_CASE='$(GATE_CASE)' GATE_SEED='$(GATE_SEED)' GATE_PLUSARGS='$(GATE_PLUSARGS)' \
