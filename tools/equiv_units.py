@@ -380,11 +380,11 @@ class Runner:
                         tied[name][0] if index is None else {index - low[name]})
         return found
 
-    def free_pins(self, job, instances, params, ports_of_box):
+    def free_pins(self, job, instances, params):
         """Listed input bits of kept instances that the netlist leaves without a source."""
         listed_modules = {module for module, _ in self.unread}
-        wanted = [instance for _, instance, _ in self.netlist.children[job.module]
-                  if params[instances[instance]][0] in listed_modules]
+        modules = {instance: child for child, instance, _ in self.netlist.children[job.module]}
+        wanted = [instance for instance in modules if params[instances[instance]][0] in listed_modules]
         if not wanted:
             return {}
         loose = self.sourceless(job.module)
@@ -397,7 +397,7 @@ class Runner:
         freed = {}
         for instance in wanted:
             rtl_module = params[instances[instance]][0]
-            ports = ports_of_box[instances[instance]]
+            ports = self.body(modules[instance])[1]
             statement, pins = statement_of[instance]
             for (module, port), listed in self.unread.items():
                 if module != rtl_module or port not in pins or port not in ports:
@@ -432,60 +432,6 @@ class Runner:
         with open(path, "a") as out:
             out.writelines(lines)
 
-    def box_ports(self, folder):
-        """Box module to its RTL module and its port declarations."""
-        with open(os.path.join(folder, "ref.v.boxes")) as source:
-            lines = source.readlines()
-        found, start, name = {}, None, None
-        for number, line in enumerate(lines):
-            match = MODULE_RE.match(line)
-            if match:
-                start, name = number, plain(match.group(1))
-            elif line.lstrip().startswith("endmodule") and start is not None:
-                declared = declarations(statements(lines[start:number + 1]))
-                found[name] = {port: (kind, span) for port, (kind, span) in declared.items()
-                               if kind in ("input", "output", "inout")}
-                start = None
-        return found
-
-    def reference(self, folder, rtl_module, params, boxes):
-        os.makedirs(folder, exist_ok=True)
-        command = ["gatesyn", "ref", "--top", rtl_module, "-D", "ANP_SYNTH_MACROS"]
-        for param in params:
-            command += ["-G", param]
-        for lib in self.libs:
-            command += ["--lib", lib]
-        if boxes:
-            for module in self.kept_rtl:
-                command += ["--blackbox", module]
-            command.append("--boxes-by-parameters")
-        command += ["--findings", os.path.join(folder, "ref.findings"),
-                    "-o", os.path.join(folder, "ref.v"), "-f", self.args.design_list]
-        with open(os.path.join(folder, "ref.log"), "w") as log:
-            status = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
-        return status == 0
-
-    def boxes(self, folder):
-        """Instance name to box module, and box module to its RTL module and parameters."""
-        params = {}
-        with open(os.path.join(folder, "ref.v.boxes")) as source:
-            for line in source:
-                match = BOX_COMMENT_RE.match(line)
-                if match:
-                    values = [f"{name}={literal_value(value)}"
-                              for name, value in PARAM_RE.findall(match.group(3))]
-                    params[match.group(1)] = (match.group(2), values)
-                elif line.startswith("module "):
-                    name = plain(line.split()[1].split("(")[0])
-                    params.setdefault(name, (name, []))
-        instances = {}
-        with open(os.path.join(folder, "ref.v")) as source:
-            for line in source:
-                match = INSTANCE_RE.match(line)
-                if match and plain(match.group(1)) in params:
-                    instances[plain(match.group(2))] = plain(match.group(1))
-        return instances, params
-
     def run(self, job):
         folder = os.path.join(self.args.dir, job.folder)
         shutil.rmtree(folder, ignore_errors=True)
@@ -504,7 +450,7 @@ class Runner:
                 missing = sorted(netlist_names ^ set(instances))
                 return self.finish(job, 3, "kept instances differ: " + " ".join(missing), start)
             box_types = instances
-            job.freed = self.free_pins(job, instances, params, self.box_ports(prep))
+            job.freed = self.free_pins(job, instances, params)
             for child, instance, _ in children:
                 rtl_module, values = params[instances[instance]]
                 path = f"{job.path}/{instance}" if job.path else instance
