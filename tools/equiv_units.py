@@ -432,6 +432,44 @@ class Runner:
         with open(path, "a") as out:
             out.writelines(lines)
 
+    def reference(self, folder, rtl_module, params, boxes):
+        os.makedirs(folder, exist_ok=True)
+        command = ["gatesyn", "ref", "--top", rtl_module, "-D", "ANP_SYNTH_MACROS"]
+        for param in params:
+            command += ["-G", param]
+        for lib in self.libs:
+            command += ["--lib", lib]
+        if boxes:
+            for module in self.kept_rtl:
+                command += ["--blackbox", module]
+            command.append("--boxes-by-parameters")
+        command += ["--findings", os.path.join(folder, "ref.findings"),
+                    "-o", os.path.join(folder, "ref.v"), "-f", self.args.design_list]
+        with open(os.path.join(folder, "ref.log"), "w") as log:
+            status = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+        return status == 0
+
+    def boxes(self, folder):
+        """Instance name to box module, and box module to its RTL module and parameters."""
+        params = {}
+        with open(os.path.join(folder, "ref.v.boxes")) as source:
+            for line in source:
+                match = BOX_COMMENT_RE.match(line)
+                if match:
+                    values = [f"{name}={literal_value(value)}"
+                              for name, value in PARAM_RE.findall(match.group(3))]
+                    params[match.group(1)] = (match.group(2), values)
+                elif line.startswith("module "):
+                    name = plain(line.split()[1].split("(")[0])
+                    params.setdefault(name, (name, []))
+        instances = {}
+        with open(os.path.join(folder, "ref.v")) as source:
+            for line in source:
+                match = INSTANCE_RE.match(line)
+                if match and plain(match.group(1)) in params:
+                    instances[plain(match.group(2))] = plain(match.group(1))
+        return instances, params
+
     def run(self, job):
         folder = os.path.join(self.args.dir, job.folder)
         shutil.rmtree(folder, ignore_errors=True)
