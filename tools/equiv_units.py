@@ -233,11 +233,16 @@ def free_in_file(path, freed):
                 depth += {"(": 1, ")": -1}.get(text[close], 0)
                 close += 1
             wire = f"unread_{number}_{port}"
-            wires.append(f"  wire [{width - 1 + low}:{low}] {wire};\n"
-                         f"  assign {wire} = {text[pin.end():close - 1].strip()};\n")
+            wires.append((f"  wire [{width - 1 + low}:{low}] {wire};\n",
+                          f"  assign {wire} = {text[pin.end():close - 1].strip()};\n"))
             text = text[:pin.end()] + pin_parts(wire, bits, low, width) + text[close - 1:]
             end = text.index(";", match.end())
-        text = text[:match.start()] + "".join(wires) + text[match.start():]
+        # the wire is declared ahead of every use, and assigned after every declaration
+        module_end = text.index("endmodule", end)
+        text = text[:module_end] + "".join(assign for _, assign in wires) + text[module_end:]
+        module_start = text.rindex("\nmodule", 0, match.start()) if "\nmodule" in text[:match.start()] else 0
+        header_end = text.index(";", module_start) + 1
+        text = text[:header_end] + "\n" + "".join(wire for wire, _ in wires) + text[header_end:]
     with open(path, "w") as out:
         out.write(text)
     return ""
@@ -297,7 +302,7 @@ class Netlist:
 
 
 class Job:
-    def __init__(self, path, module, rtl_module, params, boxed, depth, tied=None):
+    def __init__(self, path, module, rtl_module, params, boxed, depth, tied=None, dropped=None):
         self.path = path
         self.module = module
         self.rtl_module = rtl_module
@@ -306,6 +311,8 @@ class Job:
         self.depth = depth
         # input bits that the parent's check left free, held at zero here
         self.tied = tied or {}
+        # output bits that nothing in the parent's netlist reads, held at zero in both designs
+        self.dropped = dropped or {}
         self.freed = {}
         self.status = None
         self.child_jobs = []
@@ -349,23 +356,23 @@ class Runner:
             if DECLARATION_RE.match(statement) or statement.startswith("module"):
                 continue
             if statement.startswith("assign"):
-                yield expression_bits(statement[len("assign"):].replace("=", ","), declared), False
+                yield expression_bits(statement[len("assign"):].replace("=", ","), declared), None, "", ""
                 continue
             found = connections(statement)
             if not found:
                 continue
-            kind, _, pins = found
+            kind, instance, pins = found
             directions = self.body(kind)[1] if kind in self.netlist.spans else {}
             for pin, (start, end) in pins.items():
-                kept_input = directions.get(pin, (None,))[0] == "input"
-                yield expression_bits(statement[start:end], declared), kept_input
+                direction = directions.get(pin, (None,))[0]
+                yield expression_bits(statement[start:end], declared), direction, instance, pin
 
     def sourceless(self, module):
         """Net bits of module that only inputs of kept instances touch."""
         declared = self.body(module)[1]
         kept_inputs, others = set(), set()
-        for bits, kept_input in self.uses(module):
-            (kept_inputs if kept_input else others).update(bits)
+        for bits, direction, _, _ in self.uses(module):
+            (kept_inputs if direction == "input" else others).update(bits)
         ports = {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
         return {bit for bit in kept_inputs - others if bit[0] and bit[0] not in ports}
 
@@ -373,11 +380,32 @@ class Runner:
         """Tied input bits that a cell, kept instance or assignment of module still reads."""
         low = {port: offset for port, (_, offset, _) in tied.items()}
         found = {}
-        for bits, _ in self.uses(module):
+        for bits, _, _, _ in self.uses(module):
             for name, index in bits:
                 if name in tied and (index is None or index - low[name] in tied[name][0]):
                     found.setdefault(name, set()).update(
                         tied[name][0] if index is None else {index - low[name]})
+        return found
+
+    def unloaded(self, module):
+        """Output bits of kept instances whose net nothing in module reads."""
+        declared = self.body(module)[1]
+        count, outputs = {}, []
+        for bits, direction, instance, pin in self.uses(module):
+            for bit in bits:
+                count[bit] = count.get(bit, 0) + 1
+            if direction == "output":
+                outputs.append((instance, pin, bits))
+        ports = {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
+        modules = {instance: child for child, instance, _ in self.netlist.children[module]}
+        found = {}
+        for instance, pin, bits in outputs:
+            width = len(bits)
+            loose = {width - 1 - position for position, bit in enumerate(bits)
+                     if bit[0] and bit[0] not in ports and count[bit] == 1}
+            if loose:
+                span = self.body(modules[instance])[1][pin][1]
+                found.setdefault(instance, {})[pin] = (loose, min(span) if span else 0, width)
         return found
 
     def free_pins(self, job, instances, params):
@@ -411,24 +439,30 @@ class Runner:
                     freed.setdefault(instance, {})[port] = (free, min(span) if span else 0, width)
         return freed
 
-    def tie(self, path, job, inner):
-        """Appends a top named as the RTL module that feeds the netlist zero at the tied bits."""
+    def wrap(self, path, job, inner, tied, dropped):
+        """Appends a top named as the RTL module around inner, with tied inputs and dropped outputs at zero."""
         body, declared = self.body(job.module)
         header = body[0]
         names = [plain(name.strip()) for name in header[header.index("(") + 1:header.rindex(")")].split(",")]
         lines = [f"module {job.rtl_module}({', '.join(names)});\n"]
         for name in names:
             kind, span = declared[name]
-            lines.append(f"  {kind} {f'[{span[0]}:{span[1]}] ' if span else ''}{name};\n")
-        lines.append(f"  {inner} netlist (\n")
+            width = f"[{span[0]}:{span[1]}] " if span else ""
+            lines.append(f"  {kind} {width}{name};\n")
+            if name in dropped:
+                lines.append(f"  wire {width}inner_{name};\n")
         pins = []
         for name in names:
-            if name in job.tied:
-                bits, low, width = job.tied[name]
-                pins.append(f"    .{name}({pin_parts(name, bits, low, width)})")
+            if name in tied:
+                pins.append(f"    .{name}({pin_parts(name, *tied[name])})")
+            elif name in dropped:
+                pins.append(f"    .{name}(inner_{name})")
             else:
                 pins.append(f"    .{name}({name})")
-        lines.append(",\n".join(pins) + "\n  );\nendmodule\n")
+        lines.append(f"  {inner} inner (\n" + ",\n".join(pins) + "\n  );\n")
+        for name in dropped:
+            lines.append(f"  assign {name} = {pin_parts('inner_' + name, *dropped[name])};\n")
+        lines.append("endmodule\n")
         with open(path, "a") as out:
             out.writelines(lines)
 
@@ -489,17 +523,18 @@ class Runner:
                 return self.finish(job, 3, "kept instances differ: " + " ".join(missing), start)
             box_types = instances
             job.freed = self.free_pins(job, instances, params)
+            unloaded = self.unloaded(job.module)
             for child, instance, _ in children:
                 rtl_module, values = params[instances[instance]]
                 path = f"{job.path}/{instance}" if job.path else instance
                 job.child_jobs.append(Job(path, child, rtl_module, values, False, job.depth + 1,
-                                          job.freed.get(instance)))
+                                          job.freed.get(instance), unloaded.get(instance)))
             modules = [job.module]
             env["EQUIV_REFERENCE"] = prep
         else:
             modules = self.netlist.below(job.module)
         netlist_path = os.path.join(prep, "netlist.v")
-        top_name = job.rtl_module + "_netlist" if job.tied else job.rtl_module
+        top_name = job.rtl_module + "_netlist" if job.tied or job.dropped else job.rtl_module
         self.netlist.write(netlist_path, modules, job.module, top_name, box_types)
         notes = []
         if job.freed:
@@ -510,9 +545,28 @@ class Runner:
             notes.append("freed " + describe(job.freed))
         reads = {}
         if job.tied:
-            self.tie(netlist_path, job, top_name)
             notes.append("tied " + describe({"": job.tied}))
             reads = self.read_inside(job.module, job.tied)
+        if job.dropped:
+            notes.append("dropped " + describe({"": job.dropped}))
+            if not job.boxed and not self.reference(prep, job.rtl_module, job.params, False):
+                return self.finish(job, 4, "reference not written", start)
+            boxes = os.path.join(prep, "ref.v.boxes")
+            if not os.path.exists(boxes):
+                open(boxes, "w").close()
+            reference = os.path.join(prep, "ref.v")
+            with open(reference) as source:
+                text = source.read()
+            text, renamed = re.subn(r"^(\s*module\s+)" + re.escape(job.rtl_module) + r"(?=[\s(;])",
+                                    r"\g<1>" + job.rtl_module + "_reference", text, count=1, flags=re.M)
+            if not renamed:
+                return self.finish(job, 4, f"no module {job.rtl_module} in the reference", start)
+            with open(reference, "w") as out:
+                out.write(text)
+            self.wrap(reference, job, job.rtl_module + "_reference", {}, job.dropped)
+            env["EQUIV_REFERENCE"] = prep
+        if job.tied or job.dropped:
+            self.wrap(netlist_path, job, top_name, job.tied, job.dropped)
         env["EQUIV_NOTE"] = ", ".join(notes)
         env.update({
             "EQUIV_NAME": f"{self.args.name} {job.label}",
@@ -583,7 +637,7 @@ class Runner:
                     if self.no_answer(job) and job.depth < self.args.max_depth \
                             and self.netlist.children[job.module]:
                         split = Job(job.path, job.module, job.rtl_module, job.params, True, job.depth,
-                                    job.tied)
+                                    job.tied, job.dropped)
                         done.append(self.run(split))
                         pending += split.child_jobs
         return done
