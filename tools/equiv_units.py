@@ -234,7 +234,7 @@ def free_in_file(path, freed):
                 close += 1
             wire = f"unread_{number}_{port}"
             wires.append((f"  wire [{width - 1 + low}:{low}] {wire};\n",
-                          f"  assign {wire} = {text[pin.end():close - 1].strip()};\n"))
+                          f"  assign {wire} = {text[pin.end():close - 1].strip()} ;\n"))
             text = text[:pin.end()] + pin_parts(wire, bits, low, width) + text[close - 1:]
             end = text.index(";", match.end())
         # the wire is declared ahead of every use, and assigned after every declaration
