@@ -15,13 +15,11 @@ not yet run, with its reason.
    * - The build with 65,536 groups a bank is not synthesized
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
    * - The QR unit and the top are laid out at a reduced size
-     - The full QR unit (216,307 cells) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 718,921 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+     - The full QR unit (219,591 cells, ``make synth TOP=anp_qr``) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 726,540 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the reduced top is proved only in parts
-     - ``make equiv-top_small`` on the ``top_small`` layout (earlier RTL) proves 10 of the 13 unit instances whole and the own logic of the rotation unit. The whole rotation unit and its multiplier gave no answer in about 1,200 s at 3 GB, and level elements 2 and 3 in 900 s. The top's own logic, the own logic of the QR unit and of the search lane and the other level elements and sorters that ran are refused (exit 3), because the layout leaves module inputs that no cell reads undriven and cuts the net from the neighbour's output (60 bits of ``lane_llr_entry`` between the search lane and the LLR generator, for example, see ``tools/README.rst``). Skipping the floorplan's dead-logic removal fixed the outputs whose driving logic had been removed, but not these nets. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset (no relation between the registers of a level element). Since then the RTL carries only the read fields at the lane's outputs, the level inputs and the channel framing (Arnprior-MIMO microarchitecture, Unit boundaries), and the inputs that stay partly unread (the level context slice, the QR step results, the store's group bits in ``top_small``) are listed in ``lint/unread_inputs.txt``. The layout and its check have not been rerun on that RTL. The next step is to rerun them, and to drop the listed pins from both designs in the unit checks. ``README.rst`` (Netlist checks) lists every part, including those not reached in the time given to the runs
-   * - The synthesized netlist of the reduced top is proved only in parts
-     - ``make gate-equiv`` (``EQUIV_SPLIT="anp_qr anp_search_lane"``) proves the top's own logic and ten unit instances whole on the earlier and on the current RTL. The rotation unit is proved whole on the earlier RTL (273 s) and by its own logic and multiplier on the current RTL, where the whole unit gave no answer in 594 s at 3 GB. The QR unit and the search lane gave no answer whole (900 s at 2 GB) and are split. The own logic of both, the QR scaling stage, every column step but step 0 on the earlier RTL (no answer in 593 s) and the first sorter are proved. The first level element gave no answer in 603 s, and the other level elements and sorters were not reached in the time given to the runs. The stages that synthesis writes describe the whole design flat, so the unit checks run without hints, and the products of the column steps and level elements need more time or memory than these runs had
-   * - The reduced top has not been laid out with the port clock, and its routed netlist on the current RTL is not checked
-     - With the ports timed from the ideal clock, ``make pnr-top_small`` on the current RTL routed with no DRC violation and no unrouted net and met hold at both corners and setup at BC, but missed setup at WC by 5.6 ps from the input port ``pstrb`` to ``commit_err_q`` of the register file. That path was padded with some of the 17,221 hold buffers that the input port paths needed, because the capturing registers sit 360 to 380 ps down the tree. The ports are now timed from a virtual clock that takes the tree's median latency (``README.rst``, Port timing), and the trial layouts of ``regs`` and ``chan_ingest_frame`` needed no hold buffers with it, but the reduced top has not been laid out with it. ``make equiv-top_small`` and ``make gate-test-routed`` have not been run on the current RTL. On the current RTL the hierarchical synthesis of ``top_small`` gives 718,921 cells with 37 ps to spare, ``make gate-test`` passes and ``make gate-equiv`` proves the parts listed above. The layout of the earlier RTL passed
+     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, and the own logic of those three, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). The level elements gave no answer: levels 0 and 1 in 1,112 and 1,196 s at 4 GB with two threads, where the unit layouts of the same module are proved in 108 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The whole rotation unit gave no answer in 1,195 s. README.rst (Netlist checks) lists every part, including those the runs did not reach in the time left. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads for each level element
+   * - The synthesized netlist of the reduced top is not proved on the release RTL
+     - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
    * - The gate-level test runs a reduced build, one case and no delays
      - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
@@ -44,7 +42,7 @@ not yet run, with its reason.
      - ``top_reset_access_traffic`` cuts accesses while both lanes hold vectors behind a held ``m_out``, ``top_reset_access_qr`` while a job's last group is past the ``s_chan`` stage and not yet in the store, ``top_reset_access_chan_stage`` while two beats wait in the full ``s_chan`` stage for a bank, and ``top_reset_access_enable_held`` while a beat waits in each input stage after a clear of ENABLE. No case cuts an access at a job start, while a pad RE is issued or while a statistics entry is pushed. The output of the jobs cut is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The 4-bit LLR build misses 2.5 ns in synthesis by 6 ps
-     - ``make synth SYNTH_BUILD=LLR_W=4`` misses the clock by 6 ps by the layout estimate, at medium effort on the current RTL (88 ps on the earlier RTL). The latest path runs in the last column step of the QR unit, from the accumulate flag ``prod_keep_q`` through the select of the accumulator base and a three-operand add to ``sum_im_q``. On the earlier RTL it ran from the pass register ``prod_pass2_q``, which also chose the signs of the products, and the default and no-256-QAM builds ended on that path with 19 and 35 ps to spare. Those two builds have not been synthesized on the current RTL. Two attempts on this build were made, both in the level element, whose threshold compares were its latest path before (97 ps short, then 16 ps at high effort): the negated thresholds now come from registers and the square of the child error is split, so the search no longer holds the latest path of any full build but the hard-output one (2 ps to spare, in a survivor sorter). Forming the two-operand sum of the products in the product stage, so that the sum stage adds only the base, is the next step. The unit runs ``make synth TOP=anp_qr``, ``TOP=anp_chan_ingest_frame``, ``TOP=anp_chan_ingest`` and ``TOP=anp_matrix_store`` meet 2.5 ns with 13 (current RTL), 185, 373 and 489 ps to spare. ``make synth TOP=anp_rotate`` misses it by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That entry now comes from a register of the store, and the rotation unit's layout meets the clock with 19.1 ps to spare at WC
-   * - The search lane without 256-QAM misses 2.5 ns by 137 ps when synthesized on its own
-     - ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM256=0`` misses the clock by 137 ps by the layout estimate, and the default lane meets it with 8 ps to spare (``make synth TOP=anp_search_lane``). The latest path is the product ``w = v0 * r`` of a level element, from ``stage_params`` to ``mul_w``, logic that is the same in both builds. It was hidden behind the square of the child error, a 23 by 23-bit product that missed by 258 ps until the element squared only the 18 error bits that can reach the PED, in three parts. Two attempts were made: the first left the output stage as the latest path (95 ps short), and the second, which merged the two clamps, moved it to the multiply stage. Two register copies of ``mul_w`` marked ``keep`` were also tried and made the multiply into the copies the latest path (109 ps short in the default lane), so they were dropped. The same logic meets the clock in the default lane and in the full no-256-QAM build (35 ps to spare, ``make synth SYNTH_BUILD=QAM256=0``), and the element laid out alone meets it with over 200 ps at WC. Two more attempts started the product at a register of its own. Copies of ``r_diag`` for the two products, marked ``keep`` so that synthesis would not merge them, left the lane 222 ps short, from the copy to ``mul_w``. Radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the two products left it 114 ps short, but the default lane then missed by 57 ps on the same product, so that change was taken out again. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
+   * - The rotation unit synthesized alone misses 2.5 ns by 5 ps
+     - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
+   * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
+     - On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for

@@ -15,10 +15,11 @@ order and ends with the test count. Lint and elaboration run one make target
 per build, and the coverage and mutant runs size their worker pools by the
 cores the run may use.
 
-On the current tree, restricted to six cores (``taskset -c 2-7``) on a clean
-clone with ``HOME`` unset, ``.ci/run`` passed in 38 minutes with 192 tests,
-while the other cores ran a layout. An earlier run of the same kind on two
-cores, with 171 tests, took 56 minutes: lint and elaboration 1.5 minutes, the
+On the release RTL, restricted to three cores (``taskset -c 5-7``) on a clean
+clone with ``HOME`` unset, ``.ci/run`` passed in 73 minutes with 195 tests,
+while the other cores ran the release layouts and syntheses. A run on six
+cores with 192 tests, beside one layout, took 38 minutes, and one on two
+cores with 171 tests 56 minutes: lint and elaboration 1.5 minutes, the
 proofs 9, coverage 38, the mutants 1 and the simulator tests 7. Coverage takes
 most of the time in its Verilator builds, one for each testbench and parameter
 set.
