@@ -705,10 +705,8 @@ a layout in the same way. A copy of the routed ``regs`` netlist with one AND
 gate changed to an OR gate was reported as not equivalent by the same check.
 
 The result of each layout's check is given beside its layout in the README,
-with ``EQUIV_PNR_DIR`` set to the build folder of the layout run. Layouts
-that were not run again after a later RTL change of their unit were checked
-against the RTL as it now stands, so every proved layout holds for the
-current RTL.
+with ``EQUIV_PNR_DIR`` set to the build folder of the layout run. Every
+layout was run and checked on the release RTL.
 
 ``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
 ``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
