@@ -17,7 +17,7 @@ not yet run, with its reason.
    * - The QR unit and the top are laid out at a reduced size
      - The full QR unit (219,591 cells, ``make synth TOP=anp_qr``) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 726,540 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlist of the reduced top is proved only in parts
-     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, and the own logic of those three, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). The level elements gave no answer: levels 0 and 1 in 1,112 and 1,196 s at 4 GB with two threads, where the unit layouts of the same module are proved in 108 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The whole rotation unit gave no answer in 1,195 s. README.rst (Netlist checks) lists every part, including those the runs did not reach in the time left. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads for each level element
+     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. ``README.rst`` (Netlist checks) lists every part. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
      - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
    * - The gate-level test runs a reduced build, one case and no delays
