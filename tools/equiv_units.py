@@ -146,6 +146,20 @@ def expression_bits(text, declared):
     return item() if tokens else []
 
 
+def closing_paren(text, position):
+    """Index of the parenthesis that closes the one opened just before position."""
+    depth = 1
+    while depth:
+        depth += {"(": 1, ")": -1}.get(text[position], 0)
+        position += 1
+    return position - 1
+
+
+def port_names(declared):
+    """Names that declarations make ports."""
+    return {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
+
+
 def connections(statement):
     """Instance type, name and pin expressions of an instance statement, or None."""
     match = re.match(r"(" + NAME + r")\s*(#\s*\()?", statement)
@@ -153,10 +167,7 @@ def connections(statement):
         return None
     position = match.end()
     if match.group(2):
-        depth = 1
-        while depth:
-            depth += {"(": 1, ")": -1}.get(statement[position], 0)
-            position += 1
+        position = closing_paren(statement, position) + 1
     rest = statement[position:].lstrip()
     name = re.match(NAME, rest)
     if not name or not rest[name.end():].lstrip().startswith("("):
@@ -165,11 +176,7 @@ def connections(statement):
     pins = {}
     for pin in re.finditer(r"\.(\w+)\s*\(", statement[body_start:]):
         start = body_start + pin.end()
-        depth, end = 1, start
-        while depth:
-            depth += {"(": 1, ")": -1}.get(statement[end], 0)
-            end += 1
-        pins[pin.group(1)] = (start, end - 1)
+        pins[pin.group(1)] = (start, closing_paren(statement, start))
     return plain(match.group(1)), plain(name.group(0)), pins
 
 
@@ -228,10 +235,7 @@ def free_in_file(path, freed):
             pin = re.compile(r"\." + re.escape(port) + r"\s*\(").search(text, match.end(), end)
             if not pin:
                 return f"no pin {port} of {instance} in {path}"
-            depth, close = 1, pin.end()
-            while depth:
-                depth += {"(": 1, ")": -1}.get(text[close], 0)
-                close += 1
+            close = closing_paren(text, pin.end()) + 1
             wire = f"unread_{number}_{port}"
             wires.append((f"  wire [{width - 1 + low}:{low}] {wire};\n",
                           f"  assign {wire} = {text[pin.end():close - 1].strip()} ;\n"))
@@ -373,7 +377,7 @@ class Runner:
         kept_inputs, others = set(), set()
         for bits, direction, _, _ in self.uses(module):
             (kept_inputs if direction == "input" else others).update(bits)
-        ports = {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
+        ports = port_names(declared)
         return {bit for bit in kept_inputs - others if bit[0] and bit[0] not in ports}
 
     def read_inside(self, module, tied):
@@ -396,7 +400,7 @@ class Runner:
                 count[bit] = count.get(bit, 0) + 1
             if direction == "output":
                 outputs.append((instance, pin, bits))
-        ports = {name for name, (kind, _) in declared.items() if kind in ("input", "output", "inout")}
+        ports = port_names(declared)
         modules = {instance: child for child, instance, _ in self.netlist.children[module]}
         found = {}
         for instance, pin, bits in outputs:
