@@ -62,8 +62,9 @@ Ports
 
 All three streams follow AXI4-Stream rules: a beat transfers in a cycle with
 ``tvalid`` and ``tready`` both high, and ``m_out`` holds its data stable while
-``tvalid`` is high and ``tready`` is low. ``OUT_DATA_W`` is ``32*LLR_W + 32``
-in soft-output builds and 32 in the hard-only build.
+``tvalid`` is high and ``tready`` is low. ``OUT_DATA_W`` is ``B*LLR_W + B``
+in soft-output builds and ``B`` in the hard-only build, with ``B`` = 32 label
+bits, or 40 in a build with ``QAM1024``.
 
 Input stages
 ~~~~~~~~~~~~
@@ -175,6 +176,10 @@ Build parameters
      - 1
      - 0, 1
      - 0 refuses 256-QAM at commit, sizes the search for 64-QAM and leaves slots ``8l+6`` and ``8l+7`` of ``m_out`` at zero
+   * - ``QAM1024``
+     - 0
+     - 0, 1
+     - 1 adds 1024-QAM per layer (see 1024-QAM build). Needs ``QAM256`` = 1; elaboration stops with a message otherwise
    * - ``KMAX``
      - 32
      - 2 to 32, a power of two
@@ -342,6 +347,14 @@ and acts as an access made in that cycle.
      - ``CFG2``
      - RW
      - Shadow. ``[7:0]`` LLR_SCALE, ``[14:8]`` LLR_CLIP
+   * - 0x02C
+     - ``CFG3``
+     - RW
+     - Shadow. ``[3:0]`` Q1024, bit n selects 1024-QAM for layer n. ``[11:8]`` NOISE_EXP
+   * - 0x030
+     - ``BUILD1``
+     - RO
+     - ``[0]`` QAM1024. Other bits read zero
    * - 0x040
      - ``STAT_JOB``
      - RO
@@ -364,7 +377,8 @@ read zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
 CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
 bit 0 at its intended value when it sets COMMIT. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
 FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
-and 3 for 256-QAM, for layer n. LLR_SCALE is unsigned with 4 fractional bits.
+and 3 for 256-QAM, for layer n. When Q1024 bit n is set, layer n is 1024-QAM
+and MODn is not read. LLR_SCALE is unsigned with 4 fractional bits.
 BIT_ORDER selects the bit order within a layer (see LLR generation).
 
 .. list-table:: IRQ_STATUS, IRQ_ENABLE and COMMIT_ERR bits
@@ -406,6 +420,14 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
      - none
      - none
      - LLR_CLIP is 0 or above 2^(LLR_W-1)-1 (soft-output builds only)
+   * - 8
+     - none
+     - none
+     - Q1024 set for a used layer in a build without QAM1024
+   * - 9
+     - none
+     - none
+     - NOISE_EXP not zero in a build without QAM1024
 
 ``irq`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It
 follows a write to either register from the cycle after the access completes. Writing
@@ -857,6 +879,63 @@ The LLR magnitude is ``min(mag, LLR_CLIP)``, and the LLR is clipped when
 ``mag > LLR_CLIP``. Without a counter-hypothesis the magnitude is LLR_CLIP and
 the LLR counts as clipped. The sign is positive when the hard bit is 0.
 
+1024-QAM build
+~~~~~~~~~~~~~~
+
+A build with ``QAM1024`` = 1 follows every rule above with the changes listed
+here. A build with ``QAM1024`` = 0 follows the rules above exactly, and its
+ports, registers and results are those of release 1.0. CFG3 and BUILD1 exist
+in every build.
+
+.. list-table:: Differences of the 1024-QAM build
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Rule in the build with ``QAM1024`` = 1
+   * - Layer modulation
+     - Layer n is 1024-QAM when CFG3 bit n is set, else MODn selects as before
+   * - Constellation
+     - 1024-QAM has ``P`` = 32 points per real axis, ``S`` = 31, ``E`` = 682
+       and ``c`` = 2510. Every layer's symbols lie on the odd-integer grid, as
+       for the smaller constellations
+   * - Noise variance
+     - The ``s_chan`` noise value is in units of ``2^-(20+NE)``, where ``NE``
+       is the job's NOISE_EXP. QR scaling uses
+       ``sigma = ISQRT(noise * 2^(26-NE))``
+   * - PED unit
+     - Per group, ``p = 0`` for noise 0, else
+       ``p = min(15, max(0, 11 + NE - bitlen(noise) - 2g))``. It is stored in
+       the group entry and carried in the vector context
+   * - Noise scale
+     - For noise 0 the mantissa is 0xFFFF and the exponent 0. Otherwise the
+       exponent is ``E = 41 + 2g - 2s - NE + p``, which is in 1 to 49
+   * - Rotation
+     - ``z[k] = sat_23(...)``, 23 bits per component
+   * - Residual
+     - ``u`` saturates to 23 bits per component
+   * - Symbols
+     - 6 bits per axis, odd values -31 to 31
+   * - PED increment
+     - ``PED = min(0xFFFF, PED_parent + min(0xFFFF, delta >> (17 - p)))``
+   * - Narrow flag
+     - Never set when the layer at detection index 0 is 1024-QAM
+   * - Labels
+     - 1024-QAM gives ``b`` = 5 label bits per axis by the same rule, 10 per
+       layer, in either bit order
+   * - ``m_out``
+     - 40 LLR slots and 40 hard bits. Bit ``b`` of layer ``l`` is slot
+       ``s = 10l + b``: LLR in ``tdata[s*LLR_W +: LLR_W]``, hard bit in
+       ``tdata[40*LLR_W + s]`` (``tdata[s]`` in the hard-only build)
+   * - Statistics
+     - STAT_CLIP counts over the 40 LLRs of an RE
+
+The noise exponent lets the 16-bit noise value keep better than 1% resolution
+at any SNR from 20 to 50 dB for samples at -15 dBFS rms: NOISE_EXP 0 suits
+20 dB and NOISE_EXP 9 suits 50 dB. The PED unit keeps the noise at 8 to 32 PED
+LSB per complex sample where the clamp of ``p`` allows, and the exponent of the
+noise scale takes it out again, so the LLR rule is unchanged.
+
 Statistics
 ~~~~~~~~~~
 
@@ -872,3 +951,7 @@ A lane accepts a vector every ``ceil(K/2)`` cycles. With two lanes the block
 issues one vector every 4 cycles at K=16. The rotation unit can deliver one
 vector every 2 cycles. The target latency from the last sample of a vector to
 its output beat is at most 200 cycles at K=16.
+
+In the 1024-QAM build the same figures hold: one vector every 4 cycles at K=16
+with 4 layers, 8 antennas and 1024-QAM, and at most 200 cycles from a vector's
+last sample to its output beat.

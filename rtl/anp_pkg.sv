@@ -4,6 +4,7 @@ package anp_pkg;
   localparam int unsigned NUM_LANES_DEF = 2;
   localparam bit SOFT_OUTPUT_DEF = 1'b1;
   localparam bit QAM256_DEF = 1'b1;
+  localparam bit QAM1024_DEF = 1'b0;
   localparam int unsigned KMAX_DEF = 32;
   localparam int unsigned LLR_W_DEF = 8;
   localparam int unsigned GROUPS_PER_BANK_DEF = 1024;
@@ -16,6 +17,8 @@ package anp_pkg;
   localparam int unsigned BEATS_PER_GROUP = NUM_ANT * NUM_LAYERS;
   localparam int unsigned NUM_BITS = 32;
   localparam int unsigned BITS_PER_LAYER = 8;
+  localparam int unsigned NUM_BITS_MAX = 40;
+  localparam int unsigned BITS_PER_LAYER_MAX = 10;
   localparam int unsigned NUM_BANKS = 2;
 
   // port widths
@@ -36,6 +39,8 @@ package anp_pkg;
   localparam int unsigned LAYERS_W = 3;
   localparam int unsigned ANT_W = 4;
   localparam int unsigned MOD_W = 2;
+  localparam int unsigned MOD_CODE_W = 3;
+  localparam int unsigned NEXP_W = 4;
   localparam int unsigned K_W = 6;
   localparam int unsigned GSIZE_W = 4;
   localparam int unsigned SUBC_W = 12;
@@ -50,6 +55,8 @@ package anp_pkg;
   localparam int unsigned R_W = 16;
   localparam int unsigned Z_W = 22;
   localparam int unsigned U_W = 22;
+  localparam int unsigned Z_W_MAX = 23;
+  localparam int unsigned U_W_MAX = 23;
   localparam int unsigned BETA_W = 30;
   localparam int unsigned RHO_W = 30;
   localparam int unsigned EXP_W = 5;
@@ -58,10 +65,13 @@ package anp_pkg;
   localparam int unsigned PED_W = 16;
   localparam int unsigned SYM_W = 5;
   localparam int unsigned SYM_W_NO256 = 4;
+  localparam int unsigned SYM_W_MAX = 6;
   localparam int unsigned SLOT_IDX_W = 5;
   localparam int unsigned RANK_W = 3;
   localparam int unsigned PERM_W = 2;
   localparam int unsigned PED_SHIFT = 17;
+  localparam int unsigned PU_W = 4;
+  localparam int unsigned PED_UNIT_MAX = 15;
   localparam logic [PED_W-1:0] PED_MAX = '1;
 
   // children per parent
@@ -77,11 +87,12 @@ package anp_pkg;
   localparam int unsigned STATS_DEPTH = 8;
   localparam int unsigned RESULT_DEPTH = 32;
 
-  typedef enum logic [MOD_W-1:0] {
-    MOD_QPSK  = 2'd0,
-    MOD_QAM16 = 2'd1,
-    MOD_QAM64 = 2'd2,
-    MOD_QAM256 = 2'd3
+  typedef enum logic [MOD_CODE_W-1:0] {
+    MOD_QPSK    = 3'd0,
+    MOD_QAM16   = 3'd1,
+    MOD_QAM64   = 3'd2,
+    MOD_QAM256  = 3'd3,
+    MOD_QAM1024 = 3'd4
   } mod_e;
 
   typedef enum logic [1:0] {
@@ -96,20 +107,22 @@ package anp_pkg;
   localparam logic [15:0] NORM_QAM16 = 16'd20724;
   localparam logic [15:0] NORM_QAM64 = 16'd10112;
   localparam logic [15:0] NORM_QAM256 = 16'd5026;
+  localparam logic [15:0] NORM_QAM1024 = 16'd2510;
 
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] im;
     logic signed [SAMPLE_W-1:0] re;
   } cplx16_t;
 
+  // sized for the largest build, a narrower build sign-extends
   typedef struct packed {
-    logic signed [Z_W-1:0] im;
-    logic signed [Z_W-1:0] re;
+    logic signed [Z_W_MAX-1:0] im;
+    logic signed [Z_W_MAX-1:0] re;
   } cplxz_t;
 
   typedef struct packed {
-    logic signed [SYM_W-1:0] im;
-    logic signed [SYM_W-1:0] re;
+    logic signed [SYM_W_MAX-1:0] im;
+    logic signed [SYM_W_MAX-1:0] re;
   } sym_t;
 
   // job configuration
@@ -124,6 +137,7 @@ package anp_pkg;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
     logic bit_order;
+    logic [NEXP_W-1:0] noise_exp;
   } cfg_t;
 
   // bank descriptor
@@ -159,9 +173,15 @@ package anp_pkg;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
     logic signed [EXP_W-1:0] exponent;
+    logic [PU_W-1:0] ped_unit;
   } grp_entry_t;
 
   localparam int unsigned GRP_ENTRY_W = $bits(grp_entry_t);
+
+  // group entry bits a build stores, ped_unit only with 1024-QAM
+  function automatic int unsigned grp_entry_width(input bit qam1024);
+    return qam1024 ? GRP_ENTRY_W : GRP_ENTRY_W - PU_W;
+  endfunction
 
   // vector context, level fields in detection order
   typedef struct packed {
@@ -179,6 +199,7 @@ package anp_pkg;
     logic bit_order;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
     logic [JOB_ID_W-1:0] job_id;
     logic last;
     logic pad;
@@ -199,6 +220,7 @@ package anp_pkg;
     cplx16_t [NUM_LAYERS-2:0] r_off;
     logic [BETA_W-1:0] beta;
     logic [RHO_W-1:0] rho;
+    logic [PU_W-1:0] ped_unit;
     cplxz_t z;
   } lvl_ctx_t;
 
@@ -229,7 +251,7 @@ package anp_pkg;
 
   typedef struct packed {
     sym_t [NUM_LAYERS-1:0] x;
-    logic signed [U_W-1:0] u_im;
+    logic signed [U_W_MAX-1:0] u_im;
   } spay_t;
 
   // survivor and parent entry
@@ -254,21 +276,39 @@ package anp_pkg;
     sym_t [NUM_LAYERS-1:0] x;
   } final_t;
 
-  // bits an axis symbol needs, odd -15..15 with 256-QAM and -7..7 without
-  function automatic int unsigned sym_width(input bit qam256);
-    return qam256 ? SYM_W : SYM_W_NO256;
+  // bits an axis symbol needs, odd -31..31, -15..15 or -7..7
+  function automatic int unsigned sym_width(input bit qam256, input bit qam1024 = 1'b0);
+    return qam1024 ? SYM_W_MAX : (qam256 ? SYM_W : SYM_W_NO256);
+  endfunction
+
+  // rotated observation and residual bits of a build
+  function automatic int unsigned z_width(input bit qam1024);
+    return qam1024 ? Z_W_MAX : Z_W;
+  endfunction
+
+  function automatic int unsigned u_width(input bit qam1024);
+    return qam1024 ? U_W_MAX : U_W;
+  endfunction
+
+  // label bits of a build, per layer and per re
+  function automatic int unsigned layer_bits(input bit qam1024);
+    return qam1024 ? BITS_PER_LAYER_MAX : BITS_PER_LAYER;
+  endfunction
+
+  function automatic int unsigned out_bits(input bit qam1024);
+    return NUM_LAYERS * layer_bits(qam1024);
   endfunction
 
   // survivor entry as the levels store it, the surv_t fields with narrowed symbols
-  function automatic int unsigned stored_surv_width(input bit qam256);
-    return SKEY_W + 2 * NUM_LAYERS * sym_width(qam256) + U_W;
+  function automatic int unsigned stored_surv_width(input bit qam256, input bit qam1024 = 1'b0);
+    return SKEY_W + 2 * NUM_LAYERS * sym_width(qam256, qam1024) + u_width(qam1024);
   endfunction
 
   // detection result of one RE, whose llrs travel beside it at the build's LLR_W
   localparam int unsigned CLIP_COUNT_W = 6;
 
   typedef struct packed {
-    logic [NUM_BITS-1:0] hard;
+    logic [NUM_BITS_MAX-1:0] hard;
     logic [JOB_ID_W-1:0] job_id;
     logic ped_sat;
     logic [CLIP_COUNT_W-1:0] clip_count;
@@ -278,22 +318,29 @@ package anp_pkg;
 
   localparam int unsigned RESULT_W = $bits(result_t);
 
+  // result bits a build keeps, hard bits above out_bits dropped
+  function automatic int unsigned result_width(input bit qam1024);
+    return RESULT_W - NUM_BITS_MAX + out_bits(qam1024);
+  endfunction
+
   // slots a build fills, a build without 256-QAM leaves 8l+6 and 8l+7 at zero
   localparam int unsigned LAYER_SLOTS_NO256 = BITS_PER_LAYER - 2;
 
-  function automatic logic [NUM_BITS-1:0] slot_mask(input bit qam256);
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
-      slot_mask[slot] = qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256);
+  function automatic logic [NUM_BITS_MAX-1:0] slot_mask(input bit qam256, input bit qam1024 = 1'b0);
+    for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
+      slot_mask[slot] = (slot < out_bits(qam1024))
+          && (qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256));
     end
   endfunction
 
   // points per real axis
-  function automatic logic [4:0] axis_points(input mod_e modulation);
+  function automatic logic [5:0] axis_points(input mod_e modulation);
     case (modulation)
-      MOD_QPSK: axis_points = 5'd2;
-      MOD_QAM16: axis_points = 5'd4;
-      MOD_QAM64: axis_points = 5'd8;
-      default: axis_points = 5'd16;
+      MOD_QPSK: axis_points = 6'd2;
+      MOD_QAM16: axis_points = 6'd4;
+      MOD_QAM64: axis_points = 6'd8;
+      MOD_QAM1024: axis_points = 6'd32;
+      default: axis_points = 6'd16;
     endcase
   endfunction
 
@@ -302,6 +349,7 @@ package anp_pkg;
       MOD_QPSK: norm_const = NORM_QPSK;
       MOD_QAM16: norm_const = NORM_QAM16;
       MOD_QAM64: norm_const = NORM_QAM64;
+      MOD_QAM1024: norm_const = NORM_QAM1024;
       default: norm_const = NORM_QAM256;
     endcase
   endfunction
