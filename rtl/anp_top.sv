@@ -4,10 +4,12 @@ module anp_top
     parameter int unsigned NUM_LANES = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned KMAX = KMAX_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +46,11 @@ module anp_top
 );
 
   logic rst_sync_n;
+
+  // build check
+  if (QAM1024 && !QAM256) begin : g_build_check
+    $error("QAM1024 needs QAM256");
+  end
 
   // input stages
   typedef struct packed {
@@ -141,13 +148,13 @@ module anp_top
   lctx_t [NUM_LANES-1:0] lane_llr_ctx;
   logic [NUM_LANES-1:0] llr_disp_valid;
   result_t [NUM_LANES-1:0] llr_disp_res;
-  logic [NUM_LANES-1:0][NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr;
+  logic [NUM_LANES-1:0][OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr;
 
   // reorder to packer
   logic disp_pack_valid;
   logic pack_disp_ready;
   result_t disp_pack_res;
-  logic [NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr;
+  logic [OUT_BITS-1:0][LLR_W-1:0] disp_pack_llr;
 
   anp_reset_sync u_reset_sync (
       .clk       (clk),
@@ -159,6 +166,7 @@ module anp_top
       .NUM_LANES      (NUM_LANES),
       .SOFT_OUTPUT    (SOFT_OUTPUT),
       .QAM256         (QAM256),
+      .QAM1024        (QAM1024),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -265,7 +273,9 @@ module anp_top
       .ingest_qr_tag          (ingest_qr_tag)
   );
 
-  anp_qr u_qr (
+  anp_qr #(
+      .QAM1024(QAM1024)
+  ) u_qr (
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .ingest_qr_valid(ingest_qr_valid),
@@ -282,6 +292,7 @@ module anp_top
   );
 
   anp_matrix_store #(
+      .QAM1024        (QAM1024),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
   ) u_matrix_store (
       .clk                    (clk),
@@ -328,7 +339,9 @@ module anp_top
       .out_data (samp_rot_beat)
   );
 
-  anp_rotate u_rotate (
+  anp_rotate #(
+      .QAM1024(QAM1024)
+  ) u_rotate (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .s_samp_tdata        (samp_rot_beat.data),
@@ -360,6 +373,7 @@ module anp_top
       .NUM_LANES  (NUM_LANES),
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
       .LLR_W      (LLR_W)
   ) u_dispatch (
       .clk            (clk),
@@ -383,7 +397,8 @@ module anp_top
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     anp_search_lane #(
         .KMAX  (KMAX),
-        .QAM256(QAM256)
+        .QAM256 (QAM256),
+        .QAM1024(QAM1024)
     ) u_search_lane (
         .clk            (clk),
         .rst_n          (rst_sync_n),
@@ -401,6 +416,8 @@ module anp_top
     anp_llr_gen #(
         .SOFT_OUTPUT(SOFT_OUTPUT),
         .QAM256     (QAM256),
+        .QAM1024    (QAM1024),
+      .QAM1024    (QAM1024),
         .LLR_W      (LLR_W)
     ) u_llr_gen (
         .clk           (clk),
@@ -419,6 +436,7 @@ module anp_top
   anp_out_pack #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
       .LLR_W      (LLR_W)
   ) u_out_pack (
       .clk                  (clk),

@@ -5,10 +5,12 @@ module anp_top
     parameter int unsigned NUM_LANES = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned KMAX = KMAX_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input logic clk,
     input logic rst_n,
