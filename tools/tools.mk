@@ -4,7 +4,7 @@ NPROC := $(shell nproc)
 TOP ?= anp_top
 DESIGN_LIST ?= $(BUILD)/anp.f
 CHECKER_LIST ?= $(BUILD)/anp_chk.f
-LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 LLR_W=4 GROUPS_PER_BANK=65536
+LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 LLR_W=4 GROUPS_PER_BANK=65536 QAM1024=1
 
 # simulation of one test, see tools/run_test.sh
 run_test = TEST_NAME='$(1)' TEST_DIR='$(BUILD)/test/$(1)' TEST_LIST='$($(1).f)' \
