@@ -2,7 +2,8 @@
 """Draws one-line RTL mutants and runs them against the unit tests.
 
 draw: picks lines with shuf on a fixed random source, half in control logic,
-and appends them to the table. Rows already in the table are never redrawn.
+and appends them to the table. --since limits the pick to lines added since a
+revision. Rows already in the table are never redrawn.
 run: applies each mutant of a unit marked for CI to a copy of the tree and runs
 the unit's test there. A failing simulation kills the mutant. A build error, a
 missing line or a wall-clock time-out is not a kill.
@@ -121,7 +122,28 @@ def operator_for(text, offset):
     return None
 
 
-def candidates(units):
+def added_lines(since):
+    result = subprocess.run(
+        ["git", "diff", "--unified=0", since, "--", "rtl"],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    added = set()
+    file = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            span = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            first, count = int(span.group(1)), int(span.group(2) or "1")
+            added.update(f"{file}:{number}" for number in range(first, first + count))
+    return added
+
+
+def candidates(units, since=None):
+    only = added_lines(since) if since else None
     lines = {"control": [], "datapath": []}
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
         relative = path.relative_to(ROOT)
@@ -135,6 +157,8 @@ def candidates(units):
             if SKIP_LINE.match(text) or not text.strip():
                 continue
             if operator_for(text, 0) is None:
+                continue
+            if only is not None and f"{relative}:{number}" not in only:
                 continue
             kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "datapath"
             lines[kind].append(f"{relative}:{number}")
@@ -162,7 +186,7 @@ def draw(args):
         return 1
     rows = read_rows(TABLE)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = candidates(units)
+    pool = candidates(units, args.since)
     half = args.count // 2
     picks = []
     for kind, count in (("control", args.count - half), ("datapath", half)):
@@ -355,6 +379,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--unit", help="draw only lines of this unit")
+    draw_parser.add_argument("--since", help="draw only lines added since this revision")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--status", nargs="+", default=["ci"])
     run_parser.add_argument("--id", nargs="+", help="run only these rows")
