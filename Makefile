@@ -30,6 +30,19 @@ $(eval $(call unread_rule,lint-unread,))
 $(eval $(call unread_rule,lint-unread-full,--full))
 lint: lint-unread
 
+# a build that cannot be made must stop elaboration with its message
+.PHONY: elab-refuse
+elab-refuse: $(BUILD)/anp.f
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/refuse.log; \
+	if verilator --lint-only --timing --top-module anp_top -GQAM1024=1 -GQAM256=0 \
+	    $(LINT_WAIVERS) -f $(BUILD)/anp.f > $$log 2>&1; then \
+	  echo "elab-refuse: FAILED, QAM1024=1 QAM256=0 elaborated"; exit 1; \
+	elif grep -q "QAM1024 needs QAM256" $$log; then \
+	  echo "elab-refuse: QAM1024=1 QAM256=0 stopped with its message"; \
+	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
+elab: elab-refuse
+
 # flattened file lists
 .PHONY: FORCE
 FORCE:
