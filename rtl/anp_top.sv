@@ -417,7 +417,6 @@ module anp_top
         .SOFT_OUTPUT(SOFT_OUTPUT),
         .QAM256     (QAM256),
         .QAM1024    (QAM1024),
-      .QAM1024    (QAM1024),
         .LLR_W      (LLR_W)
     ) u_llr_gen (
         .clk           (clk),
