@@ -450,7 +450,7 @@ block counts groups and REs with counters and never divides.
 
 Configuration passes through three sets of registers.
 
-* The shadow set (CFG0 to CFG2) is written freely by software.
+* The shadow set (CFG0 to CFG3) is written freely by software.
 * The pending set is written only by an accepted commit, which copies the
   shadow set into it and arms it.
 * The active set is the configuration of the most recent job start.
