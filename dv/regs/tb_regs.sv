@@ -5,6 +5,7 @@ module tb_regs
     parameter int NUM_LANES       = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
+    parameter bit QAM1024         = QAM1024_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -41,12 +42,14 @@ module tb_regs
   int                          errors;
   string                       test_name;
   logic                        enable_bit;
+  logic        [         31:0] cfg3_written;
   desc_t                       started_jobs       [$];
 
   anp_regs #(
       .NUM_LANES      (NUM_LANES),
       .SOFT_OUTPUT    (SOFT_OUTPUT),
       .QAM256         (QAM256),
+      .QAM1024        (QAM1024),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -83,6 +86,7 @@ module tb_regs
       .NUM_LANES      (NUM_LANES),
       .SOFT_OUTPUT    (SOFT_OUTPUT),
       .QAM256         (QAM256),
+      .QAM1024        (QAM1024),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -254,7 +258,8 @@ module tb_regs
     #2 rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
-    enable_bit = 1'b0;
+    enable_bit   = 1'b0;
+    cfg3_written = '0;
     started_jobs.delete();
     idle(2);
   endtask
@@ -269,6 +274,7 @@ module tb_regs
     words.cfg0 = make_cfg0(4, 8, QAM256 ? 8'b11_10_01_00 : 8'b10_10_01_00, k, 4, 0);
     words.cfg1 = make_cfg1(subcarriers, 14);
     words.cfg2 = make_cfg2(16, (CLIP_MAX > 63) ? 63 : CLIP_MAX);
+    words.cfg3 = '0;
     return words;
   endfunction
 
@@ -277,10 +283,17 @@ module tb_regs
     return words;
   endfunction
 
+  task automatic write_cfg3(logic [31:0] word);
+    write_reg(ADDR_CFG3, word);
+    cfg3_written = word & CFG3_BITS;
+  endtask
+
+  // CFG3 is written only when it changes, so a sequence of CFG3 zero is that of release 1.0
   task automatic write_shadow(cfg_words_t words);
     write_reg(ADDR_CFG0, words.cfg0);
     write_reg(ADDR_CFG1, words.cfg1);
     write_reg(ADDR_CFG2, words.cfg2);
+    if (words.cfg3 !== cfg3_written) write_cfg3(words.cfg3);
   endtask
 
   task automatic set_enable(logic value);
@@ -298,9 +311,15 @@ module tb_regs
 
   task automatic expect_cfg(string what, cfg_words_t words);
     @(negedge clk);
-    if (regs_ingest_cfg !== words_to_cfg(words)) begin
+    if (regs_ingest_cfg !== words_to_cfg(words, QAM1024)) begin
       fail($sformatf(
-           "%s: regs_ingest_cfg %0h, expected %0h", what, regs_ingest_cfg, words_to_cfg(words)));
+           "%s: regs_ingest_cfg %0h, expected %0h",
+           what,
+           regs_ingest_cfg,
+           words_to_cfg(
+               words, QAM1024
+           )
+           ));
     end
   endtask
 
@@ -312,8 +331,9 @@ module tb_regs
       return;
     end
     record = started_jobs[count-1];
-    if (record.cfg !== words_to_cfg(words)) begin
-      fail($sformatf("%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words)));
+    if (record.cfg !== words_to_cfg(words, QAM1024)) begin
+      fail($sformatf(
+           "%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words, QAM1024)));
     end
     expect_value({what, " job id"}, 64'(record.job_id), 64'(job_id));
     expect_value({what, " slot"}, 64'(record.slot), 64'(slot));
@@ -333,6 +353,8 @@ module tb_regs
     read_expect(ADDR_CFG0, 32'h0);
     read_expect(ADDR_CFG1, 32'h0);
     read_expect(ADDR_CFG2, 32'h0);
+    read_expect(ADDR_CFG3, 32'h0);
+    read_expect(ADDR_BUILD1, build1_word(QAM1024));
     read_expect(ADDR_STAT_JOB, 32'h0, 32'h100);
     read_expect(ADDR_STAT_POP, 32'h0);
     expect_value("regs_ingest_enable", 64'(regs_ingest_enable), 64'(0));
@@ -342,17 +364,17 @@ module tb_regs
   endtask
 
   // refused and accepted commits
-  task automatic commit_case(string name, cfg_words_t words, logic [7:0] expected_default,
-                             logic [7:0] expected_small, inout cfg_words_t pending,
-                             inout logic armed, inout logic [7:0] last_refused);
-    logic [7:0] expected;
-    logic [7:0] reasons;
-    reasons  = commit_reasons(words, KMAX, QAM256, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK);
+  task automatic commit_case(string name, cfg_words_t words, reasons_t expected_default,
+                             reasons_t expected_small, inout cfg_words_t pending, inout logic armed,
+                             inout reasons_t last_refused);
+    reasons_t expected;
+    reasons_t reasons;
+    reasons  = commit_reasons(words, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK);
     expected = reasons;
     if (DEFAULT_BUILD) expected = expected_default;
     if (SMALL_BUILD) expected = expected_small;
     if (reasons !== expected)
-      fail($sformatf("%s: table %02h against rule %02h", name, expected, reasons));
+      fail($sformatf("%s: table %03h against rule %03h", name, expected, reasons));
 
     clear_irq(IRQ_COMMIT_ERR);
     write_shadow(words);
@@ -363,7 +385,7 @@ module tb_regs
     end else begin
       last_refused = expected;
     end
-    read_expect(ADDR_COMMIT_ERR, {24'b0, last_refused});
+    read_expect(ADDR_COMMIT_ERR, {22'b0, last_refused});
     read_expect(ADDR_IRQ_STATUS, (expected != '0) ? 32'(IRQ_COMMIT_ERR) : 32'h0);
     read_expect(ADDR_STATUS, {30'b0, armed ? 2'b11 : 2'b10}, 32'h3);
     if (armed) expect_cfg(name, pending);
@@ -374,8 +396,8 @@ module tb_regs
     cfg_words_t words;
     cfg_words_t pending;
     logic armed;
-    logic [7:0] last_refused;
-    logic [7:0] any_qam256;
+    reasons_t last_refused;
+    reasons_t any_qam256;
 
     base = good_cfg();
     pending = '0;
@@ -386,7 +408,7 @@ module tb_regs
     write_shadow(cfg_with_k(base, 0));
     commit();
     read_expect(ADDR_STATUS, 32'h0, 32'h3);
-    read_expect(ADDR_COMMIT_ERR, {24'b0, ERR_K});
+    read_expect(ADDR_COMMIT_ERR, {22'b0, ERR_K});
     clear_irq(IRQ_COMMIT_ERR);
     last_refused = ERR_K;
 
@@ -572,7 +594,7 @@ module tb_regs
 
     // committing the changed shadow is refused and the active set stays
     commit();
-    read_expect(ADDR_COMMIT_ERR, {24'b0, ERR_K | ERR_SIZE_ZERO | (SOFT_OUTPUT ? ERR_LLR_CLIP : 8'h0)
+    read_expect(ADDR_COMMIT_ERR, {22'b0, ERR_K | ERR_SIZE_ZERO | (SOFT_OUTPUT ? ERR_LLR_CLIP : '0)
                 });
     expect_cfg("active after refusal", base);
     pulse(start_pulse(8'd7));
@@ -924,8 +946,8 @@ module tb_regs
     logic error;
     int waits;
     unmapped = '{
-        12'h02C,
-        12'h030,
+        12'h034,
+        12'h038,
         12'h03C,
         12'h050,
         12'h054,
@@ -958,6 +980,7 @@ module tb_regs
     // read-only registers ignore writes without an error
     write_reg(ADDR_ID, 32'hFFFF_FFFF);
     write_reg(ADDR_BUILD, 32'h0);
+    write_reg(ADDR_BUILD1, 32'hFFFF_FFFF);
     write_reg(ADDR_STATUS, 32'hFFFF_FFFF);
     write_reg(ADDR_COMMIT_ERR, 32'hFFFF_FFFF);
     write_reg(ADDR_JOB_INFO, 32'hFFFF_FFFF);
@@ -996,6 +1019,16 @@ module tb_regs
     read_expect(ADDR_CFG1, CFG1_BITS);
     write_reg(ADDR_CFG2, 32'hFFFF_FFFF);
     read_expect(ADDR_CFG2, CFG2_BITS);
+    write_cfg3(32'hFFFF_FFFF);
+    read_expect(ADDR_CFG3, CFG3_BITS);
+    write_cfg3(32'h0);
+    write_with(ADDR_CFG3, 32'hFFFF_FFFF, 4'b1110, '0);
+    read_expect(ADDR_CFG3, 32'h0000_0F00);
+    write_with(ADDR_CFG3, 32'h0000_0A05, 4'b0001, '0);
+    read_expect(ADDR_CFG3, 32'h0000_0F05);
+    write_with(ADDR_CFG3, 32'h0000_0A05, 4'b0010, '0);
+    read_expect(ADDR_CFG3, 32'h0000_0A05);
+    write_cfg3(32'h0);
 
     // CTRL reads COMMIT as zero, its other bytes are ignored
     write_with(ADDR_CTRL, 32'hFFFF_FFFC, 4'hF, '0);
@@ -1061,7 +1094,8 @@ module tb_regs
     repeat (3) @(posedge clk);
     expect_value("pready in reset", 64'(pready), 64'(0));
     rst_n <= 1'b1;
-    enable_bit = 1'b0;
+    enable_bit   = 1'b0;
+    cfg3_written = '0;
     started_jobs.delete();
     if (mode == 2) begin
       @(negedge clk);
@@ -1143,6 +1177,210 @@ module tb_regs
     check_reset_values();
   endtask
 
+  // CFG3, BUILD1 and the reasons of bits 8 and 9
+  task automatic expect_codes(string what, logic [11:0] codes, logic [3:0] noise_exp);
+    @(negedge clk);
+    for (int layer = 0; layer < 4; layer++) begin
+      expect_value($sformatf("%s modulation %0d", what, layer),
+                   64'(regs_ingest_cfg.modulation[layer]), 64'(codes[3*layer+:3]));
+    end
+    expect_value({what, " noise_exp"}, 64'(regs_ingest_cfg.noise_exp), 64'(noise_exp));
+  endtask
+
+  task automatic test_q1024();
+    cfg_words_t base;
+    cfg_words_t words;
+    cfg_words_t pending;
+    logic armed;
+    reasons_t last_refused;
+    reasons_t q1024_refused;
+    reasons_t noise_refused;
+    logic [11:0] base_codes;
+
+    base = good_cfg();
+    pending = '0;
+    armed = 1'b0;
+    last_refused = '0;
+    q1024_refused = QAM1024 ? '0 : ERR_Q1024;
+    noise_refused = QAM1024 ? '0 : ERR_NOISE_EXP;
+    base_codes = QAM256 ? 12'b011_010_001_000 : 12'b010_010_001_000;
+
+    read_expect(ADDR_BUILD1, QAM1024 ? 32'h1 : 32'h0);
+    read_expect(ADDR_CFG3, 32'h0);
+
+    // an armed set first, so that a refusal is seen to keep it
+    commit_case("base", base, '0, '0, pending, armed, last_refused);
+    expect_codes("base", base_codes, 4'd0);
+
+    // 1024-QAM on used layers
+    words = base;
+    words.cfg3 = make_cfg3(4'b0001, 0);
+    commit_case("1024-qam layer 0", words, q1024_refused, ERR_Q1024, pending, armed, last_refused);
+    read_expect(ADDR_CFG3, 32'h0000_0001);
+    if (QAM1024) expect_codes("1024-qam layer 0", {base_codes[11:3], 3'd4}, 4'd0);
+    else expect_codes("kept after 1024-qam layer 0", base_codes, 4'd0);
+    words.cfg3 = make_cfg3(4'b1111, 0);
+    commit_case("1024-qam every layer", words, q1024_refused, ERR_Q1024, pending, armed,
+                last_refused);
+    if (QAM1024) expect_codes("1024-qam every layer", 12'b100_100_100_100, 4'd0);
+    words.cfg0 = make_cfg0(2, 4, 8'b11_11_11_11, 4, 4, 1);
+    words.cfg3 = make_cfg3(4'b0010, 0);
+    commit_case("1024-qam layer 1 of 2", words, q1024_refused, ERR_Q1024 | ERR_QAM256, pending,
+                armed, last_refused);
+    if (QAM1024) expect_codes("1024-qam layer 1 of 2", 12'b011_011_100_011, 4'd0);
+
+    // Q1024 of an unused layer is not a reason, nor does it reach the configuration
+    words = base;
+    words.cfg0[2:0] = 3'd2;
+    words.cfg3 = make_cfg3(4'b1100, 0);
+    commit_case("1024-qam unused layers", words, '0, '0, pending, armed, last_refused);
+    if (QAM1024) expect_codes("1024-qam unused layers", {6'b100_100, base_codes[5:0]}, 4'd0);
+    else expect_codes("1024-qam unused layers", base_codes, 4'd0);
+
+    // NOISE_EXP
+    words = base;
+    words.cfg3 = make_cfg3(4'b0000, 1);
+    commit_case("noise exp 1", words, noise_refused, ERR_NOISE_EXP, pending, armed, last_refused);
+    if (QAM1024) expect_codes("noise exp 1", base_codes, 4'd1);
+    words.cfg3 = make_cfg3(4'b0000, 15);
+    commit_case("noise exp 15", words, noise_refused, ERR_NOISE_EXP, pending, armed, last_refused);
+    if (QAM1024) expect_codes("noise exp 15", base_codes, 4'd15);
+    words.cfg0[2:0] = 3'd2;
+    words.cfg3 = make_cfg3(4'b1000, 3);
+    commit_case("noise exp with an unused 1024-qam layer", words, noise_refused, ERR_NOISE_EXP,
+                pending, armed, last_refused);
+
+    // with other reasons
+    words = cfg_with_k(base, 0);
+    words.cfg3 = make_cfg3(4'b0100, 9);
+    commit_case("k 0, 1024-qam and noise exp", words, ERR_K | q1024_refused | noise_refused,
+                ERR_K | ERR_Q1024 | ERR_NOISE_EXP, pending, armed, last_refused);
+    words = base;
+    words.cfg0[9:8] = 2'd3;
+    words.cfg3 = make_cfg3(4'b0001, 0);
+    commit_case("1024-qam over 256-qam", words, q1024_refused, ERR_Q1024 | ERR_QAM256, pending,
+                armed, last_refused);
+    if (QAM1024) expect_codes("1024-qam over 256-qam", {base_codes[11:3], 3'd4}, 4'd0);
+
+    // a job takes the last accepted set
+    words = base;
+    words.cfg3 = make_cfg3(4'b0100, 9);
+    commit_case("final", words, q1024_refused | noise_refused, ERR_Q1024 | ERR_NOISE_EXP, pending,
+                armed, last_refused);
+    set_enable(1'b1);
+    pulse(start_pulse(8'd40));
+    expect_started("final job", 1, pending, 0, 8'd40);
+    if (QAM1024) expect_codes("final job", {base_codes[11:9], 3'd4, base_codes[5:0]}, 4'd9);
+    else expect_codes("final job", base_codes, 4'd0);
+    read_expect(ADDR_STATUS, 32'h2, 32'h3);
+    read_expect(ADDR_IRQ_STATUS, 32'(IRQ_CFG_TAKEN), 32'(IRQ_CFG_TAKEN));
+    clear_irq(IRQ_CFG_TAKEN);
+    armed = 1'b0;
+
+    // a refusal without an armed set leaves the active set
+    words.cfg3 = make_cfg3(4'b0011, 2);
+    commit_case("refused after start", words, q1024_refused | noise_refused,
+                ERR_Q1024 | ERR_NOISE_EXP, pending, armed, last_refused);
+    if (!QAM1024) begin
+      expect_cfg("active after refusal", pending);
+      pulse(start_pulse(8'd41));
+      expect_started("job after refusal", 2, pending, 1, 8'd41);
+    end
+    read_expect(ADDR_COMMIT_ERR, {22'b0, last_refused});
+  endtask
+
+  // a release 1.0 sequence writes CFG0 to CFG2 only
+  function automatic cfg_t release_cfg(cfg_words_t words);
+    cfg_t cfg;
+    cfg = '0;
+    cfg.layers = words.cfg0[2:0];
+    cfg.antennas = words.cfg0[7:4];
+    cfg.modulation[0] = mod_e'({1'b0, words.cfg0[9:8]});
+    cfg.modulation[1] = mod_e'({1'b0, words.cfg0[11:10]});
+    cfg.modulation[2] = mod_e'({1'b0, words.cfg0[13:12]});
+    cfg.modulation[3] = mod_e'({1'b0, words.cfg0[15:14]});
+    cfg.k = words.cfg0[21:16];
+    cfg.group_size = words.cfg0[27:24];
+    cfg.bit_order = words.cfg0[28];
+    cfg.subcarriers = words.cfg1[11:0];
+    cfg.symbols = words.cfg1[23:16];
+    cfg.llr_scale = words.cfg2[7:0];
+    cfg.llr_clip = words.cfg2[14:8];
+    return cfg;
+  endfunction
+
+  task automatic test_release();
+    cfg_words_t words;
+    cfg_words_t accepted;
+    logic refused;
+    int jobs;
+    int refusals;
+
+    words = good_cfg();
+    write_reg(ADDR_CFG0, words.cfg0);
+    write_reg(ADDR_CFG1, words.cfg1);
+    write_reg(ADDR_CFG2, words.cfg2);
+    commit();
+    accepted = words;
+    set_enable(1'b1);
+    jobs = 0;
+    refusals = 0;
+
+    // every MODn combination at every layer count
+    for (int layers = 1; layers <= 4; layers++) begin
+      for (int code = 0; code < 256; code++) begin
+        words.cfg0 =
+            make_cfg0(layers, 8 - code % 4, 8'(code), 1 + code % KMAX, 4 + code % 9, code % 2);
+        refused = 1'b0;
+        for (int layer = 0; layer < layers; layer++) begin
+          if (!QAM256 && words.cfg0[8+2*layer+:2] == 2'd3) refused = 1'b1;
+        end
+        write_reg(ADDR_CFG0, words.cfg0);
+        commit();
+        if (refused) begin
+          refusals++;
+          read_expect(ADDR_COMMIT_ERR, 32'(ERR_QAM256));
+        end else begin
+          accepted = words;
+        end
+        @(negedge clk);
+        if (regs_ingest_cfg !== release_cfg(accepted)) begin
+          fail($sformatf(
+               "layers %0d modulation %02h: offered %0h, expected %0h",
+               layers,
+               code,
+               regs_ingest_cfg,
+               release_cfg(
+                   accepted
+               )
+               ));
+        end
+        if (code % 8 == 7) begin
+          pulse(start_pulse(8'(jobs)));
+          jobs++;
+          if (started_jobs[$].cfg !== release_cfg(accepted)) begin
+            fail($sformatf(
+                 "layers %0d modulation %02h: job took %0h, expected %0h",
+                 layers,
+                 code,
+                 started_jobs[$].cfg,
+                 release_cfg(
+                     accepted
+                 )
+                 ));
+          end
+          @(negedge clk);
+          if (regs_ingest_cfg !== release_cfg(accepted)) fail("active set after a job start");
+        end
+      end
+    end
+    read_expect(ADDR_CFG3, 32'h0);
+    $display("%0d jobs, %0d refused commits", jobs, refusals);
+    if (jobs != 128) fail("not every job started");
+    // 64, 112, 148 and 175 of the 256 codes put 256-QAM on a used layer
+    if (refusals != (QAM256 ? 0 : 499)) fail($sformatf("%0d refusals", refusals));
+  endtask
+
   // random traffic against the model
   function automatic logic [31:0] random_cfg0();
     int layers;
@@ -1175,6 +1413,16 @@ module tb_regs
   function automatic logic [31:0] random_cfg2();
     if ($urandom_range(3, 0) == 0) return $urandom();
     return make_cfg2($urandom(), $urandom_range(CLIP_MAX, 1));
+  endfunction
+
+  // mostly zero without QAM1024, where any other value blocks commits until the next write
+  function automatic logic [31:0] random_cfg3();
+    int pick;
+    pick = $urandom_range(7, 0);
+    if (pick == 0) return $urandom();
+    if (pick == 1) return make_cfg3(4'($urandom()), $urandom_range(15, 0));
+    if (pick == 2) return make_cfg3(4'($urandom()), 0);
+    return QAM1024 ? make_cfg3(4'($urandom()), $urandom_range(15, 0)) : 32'h0;
   endfunction
 
   task automatic run_random(int cycles, int resets);
@@ -1271,6 +1519,7 @@ module tb_regs
             ADDR_CFG0: data = random_cfg0();
             ADDR_CFG1: data = random_cfg1();
             ADDR_CFG2: data = random_cfg2();
+            ADDR_CFG3: data = random_cfg3();
             ADDR_CTRL:
             data = {
               $urandom_range(1, 0) == 0 ? 30'h0 : 30'($urandom()),
@@ -1303,7 +1552,8 @@ module tb_regs
       rst_n <= 1'b1;
     end
     idle(2);
-    enable_bit = regs_rot_enable;
+    enable_bit   = regs_rot_enable;
+    cfg3_written = 'x;
     if (resets > 0) begin
       $display("%0d resets in random traffic", resets_done);
       if (resets_done == 0) fail("no reset in random traffic");
@@ -1319,8 +1569,8 @@ module tb_regs
     $display("jobs %0d cfg taken %0d stats pushed %0d dropped %0d push with pop when full %0d",
              u_model.jobs_started, u_model.cfg_taken, u_model.stats_pushed, u_model.stats_dropped,
              u_model.push_pop_full);
-    $display("lost clears %0d reads checked %0d writes %0d", u_model.w1c_lost,
-             u_model.reads_checked, u_model.writes_done);
+    $display("lost clears %0d reads checked %0d writes %0d commits with CFG3 set %0d",
+             u_model.w1c_lost, u_model.reads_checked, u_model.writes_done, u_model.commits_q1024);
     if (u_model.commits_accepted < 20) fail("too few accepted commits");
     if (u_model.commits_refused < 20) fail("too few refused commits");
     if (u_model.commits_at_start < 1) fail("no commit met a job start");
@@ -1329,6 +1579,7 @@ module tb_regs
     if (u_model.push_pop_full < 1) fail("no push into a full fifo with a pop");
     if (u_model.w1c_lost < 1) fail("no clear met a set");
     if (u_model.reads_checked < 1000) fail("too few reads");
+    if (u_model.commits_q1024 < 10) fail("too few commits with CFG3 set");
   endtask
 
   // test selection
@@ -1345,6 +1596,7 @@ module tb_regs
     check_enable = 1'b0;
     errors = 0;
     enable_bit = 1'b0;
+    cfg3_written = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs_random";
 
     // the first reset comes before any clock edge, so a random start state is never sampled
@@ -1365,6 +1617,8 @@ module tb_regs
       "regs_apb": test_apb();
       "regs_reset": test_reset();
       "regs_random": test_random();
+      "regs_q1024": test_q1024();
+      "regs_release": test_release();
       default: fail("unknown test");
     endcase
 

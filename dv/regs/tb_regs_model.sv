@@ -5,6 +5,7 @@ module tb_regs_model
     parameter int NUM_LANES       = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
+    parameter bit QAM1024         = QAM1024_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -45,7 +46,7 @@ module tb_regs_model
   logic        [7:0] last_slot;
   logic        [6:0] irq_status;
   logic        [6:0] irq_enable;
-  logic        [7:0] commit_err;
+  reasons_t          commit_err;
   stat_entry_t       fifo             [$];
 
   // event counts for the coverage summary
@@ -58,6 +59,7 @@ module tb_regs_model
   int                stats_dropped;
   int                push_pop_full;
   int                w1c_lost;
+  int                commits_q1024;
   int                reads_checked;
   int                writes_done;
   int                errors_signalled;
@@ -80,7 +82,7 @@ module tb_regs_model
       end
       ADDR_IRQ_STATUS: value[6:0] = irq_status;
       ADDR_IRQ_ENABLE: value[6:0] = irq_enable;
-      ADDR_COMMIT_ERR: value[7:0] = commit_err;
+      ADDR_COMMIT_ERR: value[9:0] = commit_err;
       ADDR_JOB_INFO: begin
         value[7:0] = last_job_id;
         value[8] = started;
@@ -89,6 +91,8 @@ module tb_regs_model
       ADDR_CFG0: value = shadow.cfg0;
       ADDR_CFG1: value = shadow.cfg1;
       ADDR_CFG2: value = shadow.cfg2;
+      ADDR_CFG3: value = shadow.cfg3;
+      ADDR_BUILD1: value = build1_word(QAM1024);
       ADDR_STAT_JOB: begin
         if (fifo.size() > 0) begin
           value[7:0] = fifo[0].job_id;
@@ -172,9 +176,10 @@ module tb_regs_model
         end
         if (regs_rot_enable !== enable)
           mismatch("regs_rot_enable", 64'(regs_rot_enable), 64'(enable));
-        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active)) begin
-          mismatch("regs_ingest_cfg", 64'(regs_ingest_cfg), 64'(words_to_cfg(
-                   armed ? pending : active)));
+        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active, QAM1024)) begin
+          $error("%0t model: regs_ingest_cfg is %0h, expected %0h", $time, regs_ingest_cfg,
+                 words_to_cfg(armed ? pending : active, QAM1024));
+          errors++;
         end
         if (regs_ingest_job_id !== job_id)
           mismatch("regs_ingest_job_id", 64'(regs_ingest_job_id), 64'(job_id));
@@ -203,9 +208,11 @@ module tb_regs_model
             if (pstrb[0]) begin
               enable <= pwdata[0];
               if (pwdata[1]) begin
-                automatic logic [7:0] reasons;
-                reasons = commit_reasons(shadow, KMAX, QAM256, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK);
+                automatic reasons_t reasons;
+                reasons = commit_reasons(shadow, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W,
+                                         GROUPS_PER_BANK);
                 if (pulses.job_start) commits_at_start++;
+                if (shadow.cfg3 != '0) commits_q1024++;
                 if (reasons != '0) begin
                   commits_refused++;
                   commit_err <= reasons;
@@ -224,6 +231,7 @@ module tb_regs_model
           ADDR_CFG0: next_shadow.cfg0 = ((shadow.cfg0 & ~mask) | (pwdata & mask)) & CFG0_BITS;
           ADDR_CFG1: next_shadow.cfg1 = ((shadow.cfg1 & ~mask) | (pwdata & mask)) & CFG1_BITS;
           ADDR_CFG2: next_shadow.cfg2 = ((shadow.cfg2 & ~mask) | (pwdata & mask)) & CFG2_BITS;
+          ADDR_CFG3: next_shadow.cfg3 = ((shadow.cfg3 & ~mask) | (pwdata & mask)) & CFG3_BITS;
           default: ;
         endcase
       end

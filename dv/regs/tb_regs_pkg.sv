@@ -14,12 +14,14 @@ package tb_regs_pkg;
   localparam logic [11:0] ADDR_CFG0 = 12'h020;
   localparam logic [11:0] ADDR_CFG1 = 12'h024;
   localparam logic [11:0] ADDR_CFG2 = 12'h028;
+  localparam logic [11:0] ADDR_CFG3 = 12'h02C;
+  localparam logic [11:0] ADDR_BUILD1 = 12'h030;
   localparam logic [11:0] ADDR_STAT_JOB = 12'h040;
   localparam logic [11:0] ADDR_STAT_CLIP = 12'h044;
   localparam logic [11:0] ADDR_STAT_SAT = 12'h048;
   localparam logic [11:0] ADDR_STAT_POP = 12'h04C;
 
-  localparam int NUM_MAPPED = 15;
+  localparam int NUM_MAPPED = 17;
   localparam logic [11:0] MAPPED[NUM_MAPPED] = '{
       ADDR_ID,
       ADDR_BUILD,
@@ -32,6 +34,8 @@ package tb_regs_pkg;
       ADDR_CFG0,
       ADDR_CFG1,
       ADDR_CFG2,
+      ADDR_CFG3,
+      ADDR_BUILD1,
       ADDR_STAT_JOB,
       ADDR_STAT_CLIP,
       ADDR_STAT_SAT,
@@ -44,6 +48,7 @@ package tb_regs_pkg;
   localparam logic [31:0] CFG0_BITS = 32'h1F3F_FFF7;
   localparam logic [31:0] CFG1_BITS = 32'h00FF_0FFF;
   localparam logic [31:0] CFG2_BITS = 32'h0000_7FFF;
+  localparam logic [31:0] CFG3_BITS = 32'h0000_0F0F;
   localparam logic [31:0] IRQ_BITS = 32'h0000_007F;
 
   // control bits
@@ -65,19 +70,27 @@ package tb_regs_pkg;
   localparam logic [6:0] IRQ_JOB_SKIPPED = 7'h40;
 
   // commit reasons
-  localparam logic [7:0] ERR_K = 8'h01;
-  localparam logic [7:0] ERR_DIMENSIONS = 8'h02;
-  localparam logic [7:0] ERR_LAYERS_ANTENNAS = 8'h04;
-  localparam logic [7:0] ERR_QAM256 = 8'h08;
-  localparam logic [7:0] ERR_GROUP_SIZE = 8'h10;
-  localparam logic [7:0] ERR_SIZE_ZERO = 8'h20;
-  localparam logic [7:0] ERR_GROUP_LIMIT = 8'h40;
-  localparam logic [7:0] ERR_LLR_CLIP = 8'h80;
+  typedef logic [9:0] reasons_t;
+
+  localparam reasons_t ERR_K = 10'h001;
+  localparam reasons_t ERR_DIMENSIONS = 10'h002;
+  localparam reasons_t ERR_LAYERS_ANTENNAS = 10'h004;
+  localparam reasons_t ERR_QAM256 = 10'h008;
+  localparam reasons_t ERR_GROUP_SIZE = 10'h010;
+  localparam reasons_t ERR_SIZE_ZERO = 10'h020;
+  localparam reasons_t ERR_GROUP_LIMIT = 10'h040;
+  localparam reasons_t ERR_LLR_CLIP = 10'h080;
+  localparam reasons_t ERR_Q1024 = 10'h100;
+  localparam reasons_t ERR_NOISE_EXP = 10'h200;
+
+  // cfg_t modulation codes
+  localparam logic [2:0] CODE_QAM1024 = 3'd4;
 
   typedef struct packed {
     logic [31:0] cfg0;
     logic [31:0] cfg1;
     logic [31:0] cfg2;
+    logic [31:0] cfg3;
   } cfg_words_t;
 
   // one cycle of the ingest, rotation and packer outputs
@@ -128,14 +141,27 @@ package tb_regs_pkg;
     return word;
   endfunction
 
-  // the configuration carried by the three shadow words
-  function automatic cfg_t words_to_cfg(cfg_words_t words);
+  function automatic logic [31:0] make_cfg3(logic [3:0] q1024, int noise_exp);
+    logic [31:0] word;
+    word = '0;
+    word[3:0] = q1024;
+    word[11:8] = 4'(noise_exp);
+    return word;
+  endfunction
+
+  // the configuration carried by the shadow words
+  function automatic cfg_t words_to_cfg(cfg_words_t words, bit qam1024);
     cfg_t cfg;
     cfg.layers   = words.cfg0[2:0];
     cfg.antennas = words.cfg0[7:4];
     for (int layer = 0; layer < 4; layer++) begin
-      cfg.modulation[layer] = mod_e'(words.cfg0[8+2*layer+:2]);
+      if (qam1024 && words.cfg3[layer]) begin
+        cfg.modulation[layer] = mod_e'(CODE_QAM1024);
+      end else begin
+        cfg.modulation[layer] = mod_e'({1'b0, words.cfg0[8+2*layer+:2]});
+      end
     end
+    cfg.noise_exp = qam1024 ? words.cfg3[11:8] : 4'd0;
     cfg.k = words.cfg0[21:16];
     cfg.group_size = words.cfg0[27:24];
     cfg.bit_order = words.cfg0[28];
@@ -147,8 +173,8 @@ package tb_regs_pkg;
   endfunction
 
   // reasons for refusing a commit, integer arithmetic
-  function automatic logic [7:0] commit_reasons(cfg_words_t words, int kmax, bit qam256,
-                                                bit soft_output, int llr_w, int groups_per_bank);
+  function automatic reasons_t commit_reasons(cfg_words_t words, int kmax, bit qam256, bit qam1024,
+                                              bit soft_output, int llr_w, int groups_per_bank);
     int layers;
     int antennas;
     int k;
@@ -156,7 +182,8 @@ package tb_regs_pkg;
     int subcarriers;
     int symbols;
     int llr_clip;
-    logic [7:0] reasons;
+    int noise_exp;
+    reasons_t reasons;
     layers = int'(words.cfg0[2:0]);
     antennas = int'(words.cfg0[7:4]);
     k = int'(words.cfg0[21:16]);
@@ -164,12 +191,18 @@ package tb_regs_pkg;
     subcarriers = int'(words.cfg1[11:0]);
     symbols = int'(words.cfg1[23:16]);
     llr_clip = int'(words.cfg2[14:8]);
+    noise_exp = int'(words.cfg3[11:8]);
     reasons = '0;
     if (k == 0 || k > kmax) reasons |= ERR_K;
     if (layers == 0 || layers > 4 || antennas == 0 || antennas > 8) reasons |= ERR_DIMENSIONS;
     if (layers > antennas) reasons |= ERR_LAYERS_ANTENNAS;
     for (int layer = 0; layer < 4; layer++) begin
-      if (!qam256 && layer < layers && words.cfg0[8+2*layer+:2] == 2'd3) reasons |= ERR_QAM256;
+      if (layer < layers) begin
+        if (!qam256 && !(qam1024 && words.cfg3[layer]) && words.cfg0[8+2*layer+:2] == 2'd3) begin
+          reasons |= ERR_QAM256;
+        end
+        if (!qam1024 && words.cfg3[layer]) reasons |= ERR_Q1024;
+      end
     end
     if (group_size == 0 || group_size > 12) reasons |= ERR_GROUP_SIZE;
     if (subcarriers == 0 || symbols == 0) reasons |= ERR_SIZE_ZERO;
@@ -178,6 +211,7 @@ package tb_regs_pkg;
     end
     if (soft_output && (llr_clip == 0 || llr_clip > (2 ** (llr_w - 1)) - 1))
       reasons |= ERR_LLR_CLIP;
+    if (!qam1024 && noise_exp != 0) reasons |= ERR_NOISE_EXP;
     return reasons;
   endfunction
 
@@ -192,6 +226,10 @@ package tb_regs_pkg;
     word[15:8] = 8'(kmax);
     word[31:16] = (groups_per_bank == 65536) ? 16'h0 : 16'(groups_per_bank);
     return word;
+  endfunction
+
+  function automatic logic [31:0] build1_word(bit qam1024);
+    return {31'b0, qam1024};
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);

@@ -1,6 +1,7 @@
 # register file and job control
 REGS_SMALL := NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 KMAX=8 LLR_W=5 GROUPS_PER_BANK=256
 REGS_LLR6 := KMAX=16 LLR_W=6 GROUPS_PER_BANK=512
+REGS_QAM1024 := QAM1024=1
 
 TESTS += regs_commit
 regs_commit.f        := dv/regs/tb_regs.f
@@ -111,3 +112,117 @@ regs_random_llr6.top      := tb_regs
 regs_random_llr6.seed     := 194
 regs_random_llr6.params   := $(REGS_LLR6)
 regs_random_llr6.plusargs := +test=regs_random
+
+TESTS += regs_q1024
+regs_q1024.f        := dv/regs/tb_regs.f
+regs_q1024.top      := tb_regs
+regs_q1024.seed     := 201
+regs_q1024.plusargs := +test=regs_q1024
+
+TESTS += regs_q1024_small
+regs_q1024_small.f        := dv/regs/tb_regs.f
+regs_q1024_small.top      := tb_regs
+regs_q1024_small.seed     := 202
+regs_q1024_small.params   := $(REGS_SMALL)
+regs_q1024_small.plusargs := +test=regs_q1024
+
+TESTS += regs_release
+regs_release.f        := dv/regs/tb_regs.f
+regs_release.top      := tb_regs
+regs_release.seed     := 211
+regs_release.plusargs := +test=regs_release
+
+TESTS += regs_release_small
+regs_release_small.f        := dv/regs/tb_regs.f
+regs_release_small.top      := tb_regs
+regs_release_small.seed     := 212
+regs_release_small.params   := $(REGS_SMALL)
+regs_release_small.plusargs := +test=regs_release
+
+
+# 1024-QAM build
+
+TESTS += regs_commit_qam1024
+regs_commit_qam1024.f        := dv/regs/tb_regs.f
+regs_commit_qam1024.top      := tb_regs
+regs_commit_qam1024.seed     := 301
+regs_commit_qam1024.params   := $(REGS_QAM1024)
+regs_commit_qam1024.plusargs := +test=regs_commit
+
+TESTS += regs_shadow_qam1024
+regs_shadow_qam1024.f        := dv/regs/tb_regs.f
+regs_shadow_qam1024.top      := tb_regs
+regs_shadow_qam1024.seed     := 311
+regs_shadow_qam1024.params   := $(REGS_QAM1024)
+regs_shadow_qam1024.plusargs := +test=regs_shadow
+
+TESTS += regs_commit_meet_qam1024
+regs_commit_meet_qam1024.f        := dv/regs/tb_regs.f
+regs_commit_meet_qam1024.top      := tb_regs
+regs_commit_meet_qam1024.seed     := 321
+regs_commit_meet_qam1024.params   := $(REGS_QAM1024)
+regs_commit_meet_qam1024.plusargs := +test=regs_commit_meet
+
+TESTS += regs_enable_qam1024
+regs_enable_qam1024.f        := dv/regs/tb_regs.f
+regs_enable_qam1024.top      := tb_regs
+regs_enable_qam1024.seed     := 331
+regs_enable_qam1024.params   := $(REGS_QAM1024)
+regs_enable_qam1024.plusargs := +test=regs_enable
+
+TESTS += regs_reuse_qam1024
+regs_reuse_qam1024.f        := dv/regs/tb_regs.f
+regs_reuse_qam1024.top      := tb_regs
+regs_reuse_qam1024.seed     := 341
+regs_reuse_qam1024.params   := $(REGS_QAM1024)
+regs_reuse_qam1024.plusargs := +test=regs_reuse
+
+TESTS += regs_irq_qam1024
+regs_irq_qam1024.f        := dv/regs/tb_regs.f
+regs_irq_qam1024.top      := tb_regs
+regs_irq_qam1024.seed     := 351
+regs_irq_qam1024.params   := $(REGS_QAM1024)
+regs_irq_qam1024.plusargs := +test=regs_irq
+
+TESTS += regs_stats_qam1024
+regs_stats_qam1024.f        := dv/regs/tb_regs.f
+regs_stats_qam1024.top      := tb_regs
+regs_stats_qam1024.seed     := 361
+regs_stats_qam1024.params   := $(REGS_QAM1024)
+regs_stats_qam1024.plusargs := +test=regs_stats
+
+TESTS += regs_apb_qam1024
+regs_apb_qam1024.f        := dv/regs/tb_regs.f
+regs_apb_qam1024.top      := tb_regs
+regs_apb_qam1024.seed     := 371
+regs_apb_qam1024.params   := $(REGS_QAM1024)
+regs_apb_qam1024.plusargs := +test=regs_apb
+
+TESTS += regs_reset_qam1024
+regs_reset_qam1024.f        := dv/regs/tb_regs.f
+regs_reset_qam1024.top      := tb_regs
+regs_reset_qam1024.seed     := 381
+regs_reset_qam1024.params   := $(REGS_QAM1024)
+regs_reset_qam1024.plusargs := +test=regs_reset
+regs_reset_qam1024.dut      := tb_regs.u_dut
+
+TESTS += regs_random_qam1024
+regs_random_qam1024.f        := dv/regs/tb_regs.f
+regs_random_qam1024.top      := tb_regs
+regs_random_qam1024.seed     := 391
+regs_random_qam1024.params   := $(REGS_QAM1024)
+regs_random_qam1024.plusargs := +test=regs_random
+
+TESTS += regs_q1024_qam1024
+regs_q1024_qam1024.f        := dv/regs/tb_regs.f
+regs_q1024_qam1024.top      := tb_regs
+regs_q1024_qam1024.seed     := 401
+regs_q1024_qam1024.params   := $(REGS_QAM1024)
+regs_q1024_qam1024.plusargs := +test=regs_q1024
+
+TESTS += regs_release_qam1024
+regs_release_qam1024.f        := dv/regs/tb_regs.f
+regs_release_qam1024.top      := tb_regs
+regs_release_qam1024.seed     := 411
+regs_release_qam1024.params   := $(REGS_QAM1024)
+regs_release_qam1024.plusargs := +test=regs_release

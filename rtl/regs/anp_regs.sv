@@ -4,6 +4,7 @@ module anp_regs
     parameter int NUM_LANES       = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
+    parameter bit QAM1024         = QAM1024_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -48,6 +49,8 @@ module anp_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG0 = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG1 = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG2 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG3 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD1 = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_JOB = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_CLIP = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_SAT = 12'h048;
@@ -69,6 +72,8 @@ module anp_regs
   localparam int CFG1_SYMBOLS = 16;
   localparam int CFG2_LLR_SCALE = 0;
   localparam int CFG2_LLR_CLIP = 8;
+  localparam int CFG3_Q1024 = 0;
+  localparam int CFG3_NOISE_EXP = 8;
 
   localparam int BUILD_NUM_LANES = 0;
   localparam int BUILD_SOFT_OUTPUT = 2;
@@ -76,6 +81,7 @@ module anp_regs
   localparam int BUILD_LLR_W = 4;
   localparam int BUILD_KMAX = 8;
   localparam int BUILD_GROUPS = 16;
+  localparam int BUILD1_QAM1024 = 0;
 
   localparam int STATUS_ARMED = 0;
   localparam int STATUS_CONFIGURED = 1;
@@ -102,7 +108,25 @@ module anp_regs
     logic cfg_taken;
   } irq_bits_t;
 
+  // the shadow registers as written, MODn and Q1024 apart
   typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    logic [ANT_W-1:0] antennas;
+    logic [NUM_LAYERS-1:0][MOD_W-1:0] modulation;
+    logic [K_W-1:0] k;
+    logic [GSIZE_W-1:0] group_size;
+    logic [SUBC_W-1:0] subcarriers;
+    logic [SYMB_W-1:0] symbols;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [NUM_LAYERS-1:0] q1024;
+    logic [NEXP_W-1:0] noise_exp;
+  } shadow_t;
+
+  typedef struct packed {
+    logic noise_exp;
+    logic q1024;
     logic llr_clip;
     logic group_limit;
     logic size_zero;
@@ -130,6 +154,7 @@ module anp_regs
   logic                         cfg0_write;
   logic                         cfg1_write;
   logic                         cfg2_write;
+  logic                         cfg3_write;
   logic                         stat_pop_write;
 
   logic                         enable_q;
@@ -141,15 +166,18 @@ module anp_regs
   logic        [APB_DATA_W-1:0] cfg0_word;
   logic        [APB_DATA_W-1:0] cfg1_word;
   logic        [APB_DATA_W-1:0] cfg2_word;
+  logic        [APB_DATA_W-1:0] cfg3_word;
   // reserved bits of the merged words are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [APB_DATA_W-1:0] cfg0_next;
   logic        [APB_DATA_W-1:0] cfg1_next;
   logic        [APB_DATA_W-1:0] cfg2_next;
+  logic        [APB_DATA_W-1:0] cfg3_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  cfg_t                         shadow_q;
-  cfg_t                         shadow_d;
+  shadow_t                      shadow_q;
+  shadow_t                      shadow_d;
   logic                         shadow_en;
+  cfg_t                         shadow_cfg;
   cfg_t                         pending_q;
   cfg_t                         active_q;
 
@@ -157,6 +185,7 @@ module anp_regs
   commit_err_t                  commit_err_q;
   logic        [CAPACITY_W-1:0] group_capacity;
   logic                         llr_clip_high;
+  logic        [NUM_LAYERS-1:0] layer_used;
   logic                         commit_request;
   logic                         commit_accept;
   logic                         commit_refuse;
@@ -199,7 +228,7 @@ module anp_regs
     case (paddr)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS: addr_mapped = 1'b1;
       ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_COMMIT_ERR, ADDR_JOB_INFO: addr_mapped = 1'b1;
-      ADDR_CFG0, ADDR_CFG1, ADDR_CFG2: addr_mapped = 1'b1;
+      ADDR_CFG0, ADDR_CFG1, ADDR_CFG2, ADDR_CFG3, ADDR_BUILD1: addr_mapped = 1'b1;
       ADDR_STAT_JOB, ADDR_STAT_CLIP, ADDR_STAT_SAT, ADDR_STAT_POP: addr_mapped = 1'b1;
       default: addr_mapped = 1'b0;
     endcase
@@ -222,6 +251,7 @@ module anp_regs
   assign cfg0_write = apb_write && (paddr == ADDR_CFG0);
   assign cfg1_write = apb_write && (paddr == ADDR_CFG1);
   assign cfg2_write = apb_write && (paddr == ADDR_CFG2);
+  assign cfg3_write = apb_write && (paddr == ADDR_CFG3);
   assign stat_pop_write = apb_write && (paddr == ADDR_STAT_POP);
 
   // enable
@@ -258,16 +288,21 @@ module anp_regs
     cfg2_word[CFG2_LLR_CLIP+:LLR_CLIP_W] = shadow_q.llr_clip;
   end
 
+  always_comb begin
+    cfg3_word = '0;
+    cfg3_word[CFG3_Q1024+:NUM_LAYERS] = shadow_q.q1024;
+    cfg3_word[CFG3_NOISE_EXP+:NEXP_W] = shadow_q.noise_exp;
+  end
+
   assign cfg0_next = cfg0_write ? ((cfg0_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg0_word;
   assign cfg1_next = cfg1_write ? ((cfg1_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg1_word;
   assign cfg2_next = cfg2_write ? ((cfg2_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg2_word;
+  assign cfg3_next = cfg3_write ? ((cfg3_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg3_word;
 
   always_comb begin
-    shadow_d.layers   = cfg0_next[CFG0_LAYERS+:LAYERS_W];
+    shadow_d.layers = cfg0_next[CFG0_LAYERS+:LAYERS_W];
     shadow_d.antennas = cfg0_next[CFG0_ANTENNAS+:ANT_W];
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      shadow_d.modulation[layer] = mod_e'(cfg0_next[CFG0_MOD+MOD_W*layer+:MOD_W]);
-    end
+    shadow_d.modulation = cfg0_next[CFG0_MOD+:NUM_LAYERS*MOD_W];
     shadow_d.k = cfg0_next[CFG0_K+:K_W];
     shadow_d.group_size = cfg0_next[CFG0_GROUP_SIZE+:GSIZE_W];
     shadow_d.bit_order = cfg0_next[CFG0_BIT_ORDER];
@@ -275,15 +310,40 @@ module anp_regs
     shadow_d.symbols = cfg1_next[CFG1_SYMBOLS+:SYMB_W];
     shadow_d.llr_scale = cfg2_next[CFG2_LLR_SCALE+:LLR_SCALE_W];
     shadow_d.llr_clip = cfg2_next[CFG2_LLR_CLIP+:LLR_CLIP_W];
+    shadow_d.q1024 = cfg3_next[CFG3_Q1024+:NUM_LAYERS];
+    shadow_d.noise_exp = cfg3_next[CFG3_NOISE_EXP+:NEXP_W];
   end
 
-  assign shadow_en = cfg0_write || cfg1_write || cfg2_write;
+  assign shadow_en = cfg0_write || cfg1_write || cfg2_write || cfg3_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= '0;
     end else if (shadow_en) begin
       shadow_q <= shadow_d;
+    end
+  end
+
+  // configuration the shadow set commits
+  always_comb begin
+    shadow_cfg.layers   = shadow_q.layers;
+    shadow_cfg.antennas = shadow_q.antennas;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      shadow_cfg.modulation[layer] = mod_e'({1'b0, shadow_q.modulation[layer]});
+    end
+    shadow_cfg.k = shadow_q.k;
+    shadow_cfg.group_size = shadow_q.group_size;
+    shadow_cfg.subcarriers = shadow_q.subcarriers;
+    shadow_cfg.symbols = shadow_q.symbols;
+    shadow_cfg.llr_scale = shadow_q.llr_scale;
+    shadow_cfg.llr_clip = shadow_q.llr_clip;
+    shadow_cfg.bit_order = shadow_q.bit_order;
+    shadow_cfg.noise_exp = '0;
+    if (QAM1024) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        if (shadow_q.q1024[layer]) shadow_cfg.modulation[layer] = MOD_QAM1024;
+      end
+      shadow_cfg.noise_exp = shadow_q.noise_exp;
     end
   end
 
@@ -297,14 +357,20 @@ module anp_regs
   assign group_capacity = CAPACITY_W'(shadow_q.group_size) << GROUP_SHIFT;
 
   always_comb begin
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      layer_used[layer] = LAYERS_W'(layer) < shadow_q.layers;
+    end
+  end
+
+  always_comb begin
     commit_check = '0;
     commit_check.k = (shadow_q.k == '0) || (shadow_q.k > K_W'(KMAX));
     commit_check.dimensions = (shadow_q.layers == '0) || (shadow_q.layers > LAYERS_W'(NUM_LAYERS))
         || (shadow_q.antennas == '0) || (shadow_q.antennas > ANT_W'(NUM_ANT));
     commit_check.layers_antennas = ANT_W'(shadow_q.layers) > shadow_q.antennas;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      if (!QAM256 && (LAYERS_W'(layer) < shadow_q.layers)
-          && (shadow_q.modulation[layer] == MOD_QAM256)) begin
+      if (!QAM256 && layer_used[layer] && !(QAM1024 && shadow_q.q1024[layer])
+          && (shadow_q.modulation[layer] == MOD_W'(MOD_QAM256))) begin
         commit_check.qam256 = 1'b1;
       end
     end
@@ -313,6 +379,8 @@ module anp_regs
     commit_check.size_zero = (shadow_q.subcarriers == '0) || (shadow_q.symbols == '0);
     commit_check.group_limit = CAPACITY_W'(shadow_q.subcarriers) > group_capacity;
     commit_check.llr_clip = SOFT_OUTPUT && ((shadow_q.llr_clip == '0) || llr_clip_high);
+    commit_check.q1024 = !QAM1024 && ((shadow_q.q1024 & layer_used) != '0);
+    commit_check.noise_exp = !QAM1024 && (shadow_q.noise_exp != '0);
   end
 
   assign commit_request = ctrl_write && pstrb[0] && pwdata[CTRL_COMMIT];
@@ -335,7 +403,7 @@ module anp_regs
     if (!rst_n) begin
       pending_q <= '0;
     end else if (commit_accept) begin
-      pending_q <= shadow_q;
+      pending_q <= shadow_cfg;
     end
   end
 
@@ -479,6 +547,8 @@ module anp_regs
       ADDR_CFG0: read_word = cfg0_word;
       ADDR_CFG1: read_word = cfg1_word;
       ADDR_CFG2: read_word = cfg2_word;
+      ADDR_CFG3: read_word = cfg3_word;
+      ADDR_BUILD1: read_word[BUILD1_QAM1024] = QAM1024;
       ADDR_STAT_JOB: begin
         read_word[JOB_ID_W-1:0]   = stats_apb_job_id;
         read_word[STAT_JOB_VALID] = stats_apb_valid;

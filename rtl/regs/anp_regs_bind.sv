@@ -1,5 +1,7 @@
 bind anp_regs anp_regs_chk #(
-    .IRQ_W(IRQ_W)
+    .QAM1024     (QAM1024),
+    .IRQ_W       (IRQ_W),
+    .COMMIT_ERR_W(COMMIT_ERR_W)
 ) u_regs_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -12,10 +14,16 @@ bind anp_regs anp_regs_chk #(
     .enable_q             (enable_q),
     .configured_q         (configured_q),
     .armed_q              (armed_q),
+    .shadow_layers        (shadow_q.layers),
+    .shadow_modulation    (shadow_q.modulation),
+    .shadow_q1024         (shadow_q.q1024),
+    .shadow_noise_exp     (shadow_q.noise_exp),
     .pending_q            (pending_q),
     .active_q             (active_q),
+    .commit_request       (commit_request),
     .commit_accept        (commit_accept),
     .commit_refuse        (commit_refuse),
+    .commit_err_q         (commit_err_q),
     .ingest_regs_job_start(ingest_regs_job_start),
     .regs_ingest_job_id   (regs_ingest_job_id),
     .regs_ingest_cfg      (regs_ingest_cfg),

@@ -1,31 +1,39 @@
 module anp_regs_chk
   import anp_pkg::*;
 #(
-    parameter int IRQ_W = 7
+    parameter bit QAM1024      = QAM1024_DEF,
+    parameter int IRQ_W        = 7,
+    parameter int COMMIT_ERR_W = 10
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
-    input logic [APB_DATA_W-1:0] prdata,
-    input logic                  pready,
-    input logic                  pslverr,
-    input logic                  enable_q,
-    input logic                  configured_q,
-    input logic                  armed_q,
-    input cfg_t                  pending_q,
-    input cfg_t                  active_q,
-    input logic                  commit_accept,
-    input logic                  commit_refuse,
-    input logic                  ingest_regs_job_start,
-    input logic [  JOB_ID_W-1:0] regs_ingest_job_id,
-    input cfg_t                  regs_ingest_cfg,
-    input logic                  regs_ingest_enable,
-    input logic                  regs_rot_enable,
-    input logic [     IRQ_W-1:0] irq_status_q,
-    input logic [     IRQ_W-1:0] irq_enable_q,
-    input logic                  irq
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               psel,
+    input logic                               penable,
+    input logic                               pwrite,
+    input logic [  APB_DATA_W-1:0]            prdata,
+    input logic                               pready,
+    input logic                               pslverr,
+    input logic                               enable_q,
+    input logic                               configured_q,
+    input logic                               armed_q,
+    input logic [    LAYERS_W-1:0]            shadow_layers,
+    input logic [  NUM_LAYERS-1:0][MOD_W-1:0] shadow_modulation,
+    input logic [  NUM_LAYERS-1:0]            shadow_q1024,
+    input logic [      NEXP_W-1:0]            shadow_noise_exp,
+    input cfg_t                               pending_q,
+    input cfg_t                               active_q,
+    input logic                               commit_request,
+    input logic                               commit_accept,
+    input logic                               commit_refuse,
+    input logic [COMMIT_ERR_W-1:0]            commit_err_q,
+    input logic                               ingest_regs_job_start,
+    input logic [    JOB_ID_W-1:0]            regs_ingest_job_id,
+    input cfg_t                               regs_ingest_cfg,
+    input logic                               regs_ingest_enable,
+    input logic                               regs_rot_enable,
+    input logic [       IRQ_W-1:0]            irq_status_q,
+    input logic [       IRQ_W-1:0]            irq_enable_q,
+    input logic                               irq
 );
 
   logic chk_rst_n;
@@ -38,6 +46,50 @@ module anp_regs_chk
 
   localparam int IRQ_CFG_TAKEN = 0;
   localparam int IRQ_COMMIT_ERR = 2;
+  localparam int ERR_Q1024 = 8;
+  localparam int ERR_NOISE_EXP = 9;
+
+  logic [NUM_LAYERS-1:0] q1024_used;
+  logic                  noise_exp_set;
+  logic                  codes_known;
+  logic                  codes_in_build;
+  logic                  pending_formed;
+
+  always_comb begin
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      q1024_used[layer] = shadow_q1024[layer] && (LAYERS_W'(layer) < shadow_layers);
+    end
+  end
+
+  assign noise_exp_set = shadow_noise_exp != '0;
+
+  // modulation codes and noise exponent of the offered sets
+  always_comb begin
+    codes_known = 1'b1;
+    codes_in_build = QAM1024 || ((pending_q.noise_exp == '0) && (active_q.noise_exp == '0));
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if ((pending_q.modulation[layer] > MOD_QAM1024)
+          || (active_q.modulation[layer] > MOD_QAM1024)) begin
+        codes_known = 1'b0;
+      end
+      if (!QAM1024 && (pending_q.modulation[layer] == MOD_QAM1024
+          || active_q.modulation[layer] == MOD_QAM1024)) begin
+        codes_in_build = 1'b0;
+      end
+    end
+  end
+
+  // the pending set a commit of the current shadow set would give
+  always_comb begin
+    pending_formed = pending_q.noise_exp == (QAM1024 ? shadow_noise_exp : '0);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (QAM1024 && shadow_q1024[layer]) begin
+        if (pending_q.modulation[layer] != MOD_QAM1024) pending_formed = 1'b0;
+      end else if (pending_q.modulation[layer] != mod_e'({1'b0, shadow_modulation[layer]})) begin
+        pending_formed = 1'b0;
+      end
+    end
+  end
 
   // apb completer
   a_ready_in_access :
@@ -104,6 +156,37 @@ module anp_regs_chk
       active_q
   ));
 
+  a_codes_known :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) codes_known);
+
+  a_codes_in_build :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) codes_in_build);
+
+  // the shadow is unchanged in the cycle after a commit, which is a ctrl write
+  a_pending_formed :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) commit_accept |=> pending_formed);
+
+  // 1024-QAM reasons
+  a_q1024_refused :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_refuse |=> commit_err_q[ERR_Q1024] == (!QAM1024 && $past(
+      q1024_used
+  ) != '0));
+
+  a_q1024_refuses :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_request && !QAM1024 && (q1024_used != '0) |-> commit_refuse);
+
+  a_noise_exp_refused :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_refuse |=> commit_err_q[ERR_NOISE_EXP] == (!QAM1024 && $past(
+      noise_exp_set
+  )));
+
+  a_noise_exp_refuses :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_request && !QAM1024 && noise_exp_set |-> commit_refuse);
+
   a_offered_cfg :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       regs_ingest_cfg == (armed_q ? pending_q : active_q));
@@ -133,6 +216,9 @@ module anp_regs_chk
 
   c_commit_at_start :
   cover property (@(posedge clk) disable iff (!chk_rst_n) commit_accept && ingest_regs_job_start && armed_q);
+
+  c_q1024_commit :
+  cover property (@(posedge clk) disable iff (!chk_rst_n) commit_request && (q1024_used != '0));
 
   c_refused_at_start :
   cover property (@(posedge clk) disable iff (!chk_rst_n) commit_refuse && ingest_regs_job_start);
