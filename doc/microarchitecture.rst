@@ -52,6 +52,22 @@ Register file and channel framing
 ``anp_regs`` offers the configuration that a job starting in the current cycle
 takes (the pending set when armed, else the active set) and its job id.
 
+The shadow set holds the register fields as written, with MODn and the Q1024
+bits of CFG3 kept apart. An accepted commit forms the pending ``cfg_t`` from
+them. ``modulation[n]`` is ``MOD_QAM1024`` when Q1024 bit n is set, else MODn
+extended with a zero, and ``noise_exp`` is NOISE_EXP. In a build without
+``QAM1024`` the register file never forms the ``MOD_QAM1024`` code and ties
+``noise_exp`` to zero whatever CFG3 holds, so synthesis removes the top
+modulation bit and the noise exponent from the pending and active sets. A
+commit that would need either is refused with COMMIT_ERR bit 8 or 9 and never
+reaches a job. CFG3 and BUILD1 are decoded in every build.
+
+The 256-QAM check (COMMIT_ERR bit 3) reads MODn as in release 1.0 in a build
+without ``QAM1024``, also on a layer whose Q1024 bit is set. Such a layer with
+MODn = 3 in a build without ``QAM256`` therefore gives bits 3 and 8 together.
+In the 1024-QAM build a layer with its Q1024 bit set is never refused for its
+MODn.
+
 ``anp_chan_ingest_frame`` holds the only copy of the ``s_chan`` job framing.
 It applies the framing rules of the interface specification (slot numbers,
 beat count, ``tlast``, the last-group flag and the group count) to each beat
