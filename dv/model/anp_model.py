@@ -6,9 +6,11 @@ NUM_LEVELS = 8
 PED_MAX = 0xFFFF
 PED_SHIFT = 17
 NULL_NORM = 1 << 10
+PED_UNIT_MAX = 15
 
-AXIS_POINTS = (2, 4, 8, 16)
-NORM_CONST = (46341, 20724, 10112, 5026)
+MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256, MOD_QAM1024 = range(5)
+AXIS_POINTS = (2, 4, 8, 16, 32)
+NORM_CONST = (46341, 20724, 10112, 5026, 2510)
 
 isqrt = math.isqrt
 
@@ -30,6 +32,24 @@ def usat(x, n):
 
 def bitlen(x):
     return x.bit_length()
+
+
+# widths that differ in the 1024-qam build
+
+def z_width(qam1024):
+    return 23 if qam1024 else 22
+
+
+def u_width(qam1024):
+    return 23 if qam1024 else 22
+
+
+def bits_per_layer(qam1024):
+    return 10 if qam1024 else 8
+
+
+def out_bits(qam1024):
+    return NUM_LAYERS * bits_per_layer(qam1024)
 
 
 def _seed(i):
@@ -60,10 +80,12 @@ def rsqrt(x):
 # configuration
 
 def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
-             subcarriers=12, symbols=1, llr_scale=16, llr_clip=127, bit_order=0):
+             subcarriers=12, symbols=1, llr_scale=16, llr_clip=127, bit_order=0, noise_exp=0,
+             qam1024=0):
     return dict(layers=layers, antennas=antennas, modulation=list(modulation), k=k,
                 group_size=group_size, subcarriers=subcarriers, symbols=symbols,
-                llr_scale=llr_scale, llr_clip=llr_clip, bit_order=bit_order)
+                llr_scale=llr_scale, llr_clip=llr_clip, bit_order=bit_order,
+                noise_exp=noise_exp, qam1024=qam1024)
 
 
 # qr unit
@@ -71,7 +93,7 @@ def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
 def zero_entry():
     return dict(qh=[[(0, 0)] * NUM_ANT for _ in range(NUM_LAYERS)],
                 r_diag=[0] * 4, r_off=[(0, 0)] * 6, perm=[0, 1, 2, 3],
-                beta=[0] * 4, rho=[0] * 4, ns_mant=0, ns_exp=0, exponent=0)
+                beta=[0] * 4, rho=[0] * 4, ns_mant=0, ns_exp=0, exponent=0, ped_unit=0)
 
 
 OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
@@ -82,10 +104,12 @@ def qr_group(h, noise, cfg):
     n_lay = cfg['layers']
     n_ant = cfg['antennas']
     mods = cfg['modulation']
+    qam1024 = cfg.get('qam1024', 0)
+    noise_exp = cfg.get('noise_exp', 0) if qam1024 else 0
 
     # scaling
     a24 = [[(0, 0)] * NUM_LAYERS for _ in range(12)]
-    sigma = isqrt(noise << 26)
+    sigma = isqrt(noise << (26 - noise_exp))
     for l in range(n_lay):
         c = NORM_CONST[mods[l]]
         for a in range(n_ant):
@@ -154,16 +178,20 @@ def qr_group(h, noise, cfg):
             r_full[k][j] = r_row[k][perm[j]]
     r_off = [r_full[k][j] for k, j in OFF_PAIRS]
 
-    # noise scale
+    # ped unit and noise scale
+    ped_unit = 0
+    if qam1024 and noise:
+        ped_unit = min(PED_UNIT_MAX, max(0, 11 + noise_exp - bitlen(noise) - 2 * g))
     if noise == 0:
         ns_mant, ns_exp = 0xFFFF, 0
     else:
         y, s = rsqrt(noise)
         ns_mant = usat((y * y) >> 16, 16)
-        ns_exp = 41 + 2 * g - 2 * s
+        ns_exp = 41 + 2 * g - 2 * s - noise_exp + ped_unit
 
     return dict(qh=[q_full[k][:NUM_ANT] for k in range(NUM_LAYERS)], r_diag=r_diag, r_off=r_off,
                 perm=perm, beta=beta, rho=rho, ns_mant=ns_mant, ns_exp=ns_exp, exponent=g,
+                ped_unit=ped_unit,
                 q_full=q_full, r_full=r_full, a24=a24, a_norm=a_norm, a_final=a, bias=bias)
 
 
@@ -173,6 +201,7 @@ def rotate(entry, y, cfg):
     n_lay = cfg['layers']
     n_ant = cfg['antennas']
     shift = 14 - entry['exponent']
+    width = z_width(cfg.get('qam1024', 0))
     z = [(0, 0)] * NUM_LAYERS
     for k in range(n_lay):
         re = im = 0
@@ -181,11 +210,13 @@ def rotate(entry, y, cfg):
             yr, yi = y[a]
             re += qr_ * yr + qi * yi
             im += qr_ * yi - qi * yr
-        z[k] = (sat(rnd(re, shift), 22), sat(rnd(im, shift), 22))
+        z[k] = (sat(rnd(re, shift), width), sat(rnd(im, shift), width))
     return z
 
 
 def narrow_flag(n_lay, k, mod_top):
+    if mod_top == MOD_QAM1024:
+        return 0
     return int(n_lay == 2 and k >= 2 * AXIS_POINTS[mod_top] ** 2)
 
 
@@ -194,7 +225,8 @@ def context(entry, cfg, job_id, last, pad):
     ctx = dict(k=cfg['k'], layers=n_lay, modulation=[0] * 4, perm=[0] * 4, narrow=0,
                r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
                llr_scale=cfg['llr_scale'], llr_clip=cfg['llr_clip'], bit_order=cfg['bit_order'],
-               ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'], job_id=job_id,
+               ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'],
+               ped_unit=entry.get('ped_unit', 0), qam1024=cfg.get('qam1024', 0), job_id=job_id,
                last=int(last), pad=int(pad))
     for j in range(n_lay):
         k = n_lay - 1 - j
