@@ -295,7 +295,8 @@ def residual(ctx, z_det, j, x):
         xr, xi = x[jj]
         re -= rr * xr - ri * xi
         im -= rr * xi + ri * xr
-    return sat(re, 22), sat(im, 22)
+    width = u_width(ctx.get('qam1024', 0))
+    return sat(re, width), sat(im, width)
 
 
 def children(ctx, z_det, level, parent, slot):
@@ -320,6 +321,7 @@ def children(ctx, z_det, level, parent, slot):
     s_max = p_axis - 1
     order = axis_order(v0 * r, rho, s_max)
     count = min(level_cap(ctx, level), p_axis)
+    shift = PED_SHIFT - ctx.get('ped_unit', 0)
 
     out = []
     for rank in range(width):
@@ -329,7 +331,7 @@ def children(ctx, z_det, level, parent, slot):
         s = order[rank]
         e = v0 - r * s
         delta = e * e + beta * (s_max * s_max - s * s)
-        ped = min(PED_MAX, parent['ped'] + min(PED_MAX, delta >> PED_SHIFT))
+        ped = min(PED_MAX, parent['ped'] + min(PED_MAX, delta >> shift))
         x = list(parent['x'])
         x[j] = (x[j][0], s) if imag else (s, x[j][1])
         out.append(dict(invalid=0, ped=ped, parent_slot=slot, child_rank=rank, x=x, u_im=u_im))
@@ -381,11 +383,13 @@ def layer_bits(sym, modulation, bit_order):
 
 def symbol_bits(ctx, x):
     # label bits per llr slot, none for unused slots
-    bits = [None] * 32
+    qam1024 = ctx.get('qam1024', 0)
+    per_layer = bits_per_layer(qam1024)
+    bits = [None] * out_bits(qam1024)
     for j in range(ctx['layers']):
         layer = ctx['perm'][j]
         for n, bit in enumerate(layer_bits(x[j], ctx['modulation'][j], ctx['bit_order'])):
-            bits[8 * layer + n] = bit
+            bits[per_layer * layer + n] = bit
     return bits
 
 
@@ -395,7 +399,7 @@ def llr(ctx, final, soft=True):
     ml = valid[0]
     ml_bits = symbol_bits(ctx, ml['x'])
     hard = [b if b is not None else 0 for b in ml_bits]
-    llrs = [0] * 32
+    llrs = [0] * len(ml_bits)
     clip_count = 0
     if soft:
         others = [(e['ped'], symbol_bits(ctx, e['x'])) for e in valid[1:]]

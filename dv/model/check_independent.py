@@ -131,6 +131,8 @@ def check_qr(report, rng, groups):
 # exhaustive ml
 
 def fixed_metric(ctx, z_det, symbols):
+    width = m.u_width(ctx.get('qam1024', 0))
+    shift = 17 - ctx.get('ped_unit', 0)
     ped = 0
     for j in range(ctx['layers']):
         ur, ui = z_det[j]
@@ -139,12 +141,12 @@ def fixed_metric(ctx, z_det, symbols):
             xr, xi = symbols[jj]
             ur -= rr * xr - ri * xi
             ui -= rr * xi + ri * xr
-        ur, ui = m.sat(ur, 22), m.sat(ui, 22)
+        ur, ui = m.sat(ur, width), m.sat(ui, width)
         s_max = m.AXIS_POINTS[ctx['modulation'][j]] - 1
         for v0, s in ((ur, symbols[j][0]), (ui, symbols[j][1])):
             e = v0 - ctx['r_diag'][j] * s
             delta = e * e + ctx['beta'][j] * (s_max * s_max - s * s)
-            ped = min(0xFFFF, ped + min(0xFFFF, delta >> 17))
+            ped = min(0xFFFF, ped + min(0xFFFF, delta >> shift))
     return ped
 
 
@@ -293,6 +295,193 @@ def check_caps(report, rng, batch):
                       % (name, k, snr, batch, ber[0], ber[1], ber[2], 100 * differ_cap, 100 * differ_fix))
 
 
+# 1024-qam build
+
+ENERGY_1024 = 682
+QAM1024 = m.MOD_QAM1024
+
+
+def noise_field(sigma2, noise_exp):
+    return int(min(0xFFFF, round(sigma2 * (1 << (20 + noise_exp)))))
+
+
+def suitable_noise_exp(sigma2):
+    # largest exponent that keeps the noise field within 16 bits
+    for noise_exp in range(15, -1, -1):
+        if sigma2 * (1 << (20 + noise_exp)) < 0xFFFF:
+            return noise_exp
+    return 0
+
+
+def check_q1024_qr(report, rng, groups):
+    worst = 0.0
+    checked = 0
+    sign_ok = True
+    exp_lo, exp_hi = 99, 0
+    for _ in range(groups):
+        layers = int(rng.integers(1, 5))
+        antennas = int(rng.integers(layers, 9))
+        mods = [QAM1024 if rng.random() < 0.6 else int(rng.integers(0, 4)) for _ in range(4)]
+        snr = float(rng.uniform(15, 55))
+        gain = float(rng.choice([1.0, 0.2, 0.02, 2.5]))
+        h = rayleigh(rng, layers, antennas) * gain
+        sigma2 = RX_POWER / 10 ** (snr / 10)
+        noise_exp = int(rng.integers(0, 16)) if rng.random() < 0.3 else suitable_noise_exp(sigma2)
+        noise = noise_field(sigma2, noise_exp)
+        cfg = m.make_cfg(layers=layers, antennas=antennas, modulation=mods, noise_exp=noise_exp, qam1024=1)
+        entry = m.qr_group(h_ints(h), noise, cfg)
+        if noise:
+            exp_lo, exp_hi = min(exp_lo, entry['ns_exp']), max(exp_hi, entry['ns_exp'])
+        sign_ok &= all(d >= 0 for d in entry['r_diag']) and 0 <= entry['ped_unit'] <= 15
+        live = all(sum(c * c for val in entry['q_full'][k] for c in val) > 0 for k in range(layers))
+        if saturated(entry) or not live:
+            continue
+        checked += 1
+        perm = entry['perm'][:layers]
+        a_n = np.array([[complex(*entry['a_norm'][i][p]) for p in perm] for i in range(12)]) / 2 ** 17
+        q = np.array([[complex(*entry['q_full'][k][i]) for k in range(layers)] for i in range(12)]) / 2 ** 14
+        r = np.array([[complex(*entry['r_full'][k][j]) for j in range(layers)] for k in range(layers)]) / 2 ** 15
+        scale = np.sqrt((np.abs(a_n) ** 2).sum(axis=0)).max()
+        worst = max(worst, np.abs(a_n - q @ r).max() / scale)
+    report.expect(worst < QR_BOUND and sign_ok and 1 <= exp_lo and exp_hi <= 49,
+                  'q1024 qr: %d groups with NOISE_EXP, worst max|A_n - QR| = 2^%.2f of the largest column norm, '
+                  'noise-scale exponent %d to %d (limit 1 to 49)' % (checked, np.log2(worst), exp_lo, exp_hi))
+
+
+def gray_38211(bits):
+    # 1024-qam point of TS 38.211 clause 5.1.7, unnormalized
+    def axis(b):
+        return (1 - 2 * b[0]) * (16 - (1 - 2 * b[1]) * (8 - (1 - 2 * b[2]) * (4 - (1 - 2 * b[3])
+                                                                      * (2 - (1 - 2 * b[4])))))
+    return axis(bits[0::2]), axis(bits[1::2])
+
+
+def check_q1024_labels(report):
+    table_ok = True
+    for word in range(1024):
+        bits = [(word >> (9 - n)) & 1 for n in range(10)]
+        point = gray_38211(bits)
+        table_ok &= m.layer_bits(point, QAM1024, 0) == bits
+        table_ok &= m.layer_bits(point, QAM1024, 1) == bits[0::2] + bits[1::2]
+    adjacent_ok = True
+    for s in range(-31, 31, 2):
+        a, b = m.axis_bits(s, 5), m.axis_bits(s + 2, 5)
+        adjacent_ok &= sum(x != y for x, y in zip(a, b)) == 1
+    report.expect(table_ok, 'q1024 labels: all 1024 points match TS 38.211 clause 5.1.7 in both bit orders')
+    report.expect(adjacent_ok, 'q1024 labels: neighbouring axis points differ in exactly one bit')
+
+    # slots 10l + b in the 1024-qam build, any modulation
+    cfg = m.make_cfg(layers=4, antennas=4, modulation=[QAM1024, 0, 3, 1], k=4, qam1024=1)
+    ctx = m.context(m.zero_entry(), cfg, 0, 0, 0)
+    ctx['perm'] = [2, 0, 3, 1]
+    ctx['modulation'] = [cfg['modulation'][layer] for layer in ctx['perm']]
+    x = [(-31, 29), (1, -3), (-7, 15), (-1, 1)]
+    bits = m.symbol_bits(ctx, x)
+    expect = [None] * 40
+    for j, layer in enumerate(ctx['perm']):
+        mod = cfg['modulation'][layer]
+        b = m.AXIS_POINTS[mod].bit_length() - 1
+        axis_i, axis_q = m.axis_bits(x[j][0], b), m.axis_bits(x[j][1], b)
+        for n in range(b):
+            expect[10 * layer + 2 * n] = axis_i[n]
+            expect[10 * layer + 2 * n + 1] = axis_q[n]
+    report.expect(bits == expect, 'q1024 labels: bit b of layer l in slot 10l+b for 1024-QAM, QPSK, '
+                  '256-QAM and 16-QAM layers')
+
+
+def exhaustive_q1024(ctx, z_det):
+    # fixed-point ml, the metric of the second layer is separable per axis
+    width = m.u_width(1)
+    shift = 17 - ctx['ped_unit']
+    axis = np.arange(-31, 32, 2, dtype=object)
+    best = None
+    layers = ctx['layers']
+
+    def axis_ped(v0, j):
+        r, beta = ctx['r_diag'][j], ctx['beta'][j]
+        e = v0 - r * axis
+        return [min(0xFFFF, int(d) >> shift) for d in e * e + beta * (31 * 31 - axis * axis)]
+
+    def add(ped, inc):
+        return min(0xFFFF, ped + inc)
+
+    top_re = axis_ped(m.sat(z_det[0][0], width), 0)
+    top_im = axis_ped(m.sat(z_det[0][1], width), 0)
+    for a, xr in enumerate(axis):
+        for b, xi in enumerate(axis):
+            ped = add(add(0, top_re[a]), top_im[b])
+            if layers == 2:
+                rr, ri = ctx['r_off'][0]
+                ur = m.sat(z_det[1][0] - (rr * int(xr) - ri * int(xi)), width)
+                ui = m.sat(z_det[1][1] - (rr * int(xi) + ri * int(xr)), width)
+                ped = add(add(ped, min(axis_ped(ur, 1))), min(axis_ped(ui, 1)))
+            if best is None or ped < best:
+                best = ped
+    return best
+
+
+def check_q1024_ml(report, rng, vectors):
+    for layers in (1, 2):
+        cfg_base = dict(layers=layers, antennas=layers + 2, modulation=[QAM1024] * 4, k=32, qam1024=1)
+        worse = float_hit = 0
+        for n in range(vectors):
+            snr = 45 + 5 * (n % 2)
+            sigma2 = RX_POWER / 10 ** (snr / 10)
+            noise_exp = suitable_noise_exp(sigma2)
+            cfg = m.make_cfg(noise_exp=noise_exp, **cfg_base)
+            h = rayleigh(rng, layers, layers + 2)
+            mods = [QAM1024] * layers
+            sym = grid_symbols(rng, mods)
+            x = np.array([complex(*s) / np.sqrt(ENERGY_1024) for s in sym])
+            y = h @ x + np.sqrt(sigma2 / 2) * (rng.standard_normal(layers + 2)
+                                               + 1j * rng.standard_normal(layers + 2))
+            hq, yq = h_ints(h), y_ints(y)
+            entry = m.qr_group(hq, noise_field(sigma2, noise_exp), cfg)
+            ctx = m.context(entry, cfg, 0, 0, 0)
+            z_det = m.det_order(m.rotate(entry, yq, cfg), layers)
+            final = m.search(ctx, z_det)
+            best = exhaustive_q1024(ctx, z_det)
+            chosen = fixed_metric(ctx, z_det, final[0]['x'])
+            if final[0]['ped'] != best or chosen != best:
+                worse += 1
+            layer_x = [None] * layers
+            for j in range(layers):
+                layer_x[ctx['perm'][j]] = tuple(final[0]['x'][j])
+            float_hit += layer_x == sym
+        report.expect(worse == 0, 'q1024 ml: %dx%d 1024-QAM K=32 at 45 and 50 dB, %d vectors, model equals '
+                      'exhaustive fixed-point ML, %d differ' % (layers + 2, layers, vectors, worse))
+        report.say('      transmitted symbols recovered in %d of %d vectors' % (float_hit, vectors))
+
+
+def check_q1024_noise_exp(report, rng, vectors):
+    # the same job at NOISE_EXP 0 and at a larger exponent gives nearly the same llrs
+    diffs = []
+    flips = 0
+    for n in range(vectors):
+        layers = 2
+        snr = float(rng.uniform(28, 34))
+        sigma2 = RX_POWER / 10 ** (snr / 10)
+        h = rayleigh(rng, layers, 4)
+        sym = grid_symbols(rng, [QAM1024] * layers)
+        x = np.array([complex(*s) / np.sqrt(ENERGY_1024) for s in sym])
+        y = h @ x + np.sqrt(sigma2 / 2) * (rng.standard_normal(4) + 1j * rng.standard_normal(4))
+        hq, yq = h_ints(h), y_ints(y)
+        out = []
+        for noise_exp in (0, suitable_noise_exp(sigma2)):
+            cfg = m.make_cfg(layers=layers, antennas=4, modulation=[QAM1024] * 4, k=16, llr_scale=16,
+                             llr_clip=127, noise_exp=noise_exp, qam1024=1)
+            entry = m.qr_group(hq, noise_field(sigma2, noise_exp), cfg)
+            out.append(m.detect(entry, yq, cfg))
+        flips += out[0]['hard'] != out[1]['hard']
+        diffs += [abs(a - b) for a, b in zip(out[0]['llr'], out[1]['llr']) if abs(a) < 127 and abs(b) < 127]
+    diffs = np.array(diffs)
+    close = np.mean(diffs <= 1)
+    report.expect(close >= 0.9, 'q1024 noise exponent: 2x4 1024-QAM at 28 to 34 dB, %d vectors at NOISE_EXP 0 '
+                  'and at the largest exponent that fits, %.1f%% of unclipped LLRs within 1 (at least 90%%), '
+                  'mean difference %.2f, %d vectors with other hard bits'
+                  % (vectors, 100 * close, diffs.mean(), flips))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--quick', action='store_true')
@@ -307,6 +496,12 @@ def main():
     check_ml(report, rng, 700 if args.quick else 7000)
     check_adversarial(report)
     check_caps(report, rng, 20000 if args.quick else 200000)
+
+    rng = np.random.default_rng(args.seed + 1)
+    check_q1024_qr(report, rng, 500 if args.quick else 5000)
+    check_q1024_labels(report)
+    check_q1024_ml(report, rng, 100 if args.quick else 1000)
+    check_q1024_noise_exp(report, rng, 200 if args.quick else 2000)
 
     report.say('%s in %.0f s' % ('FAIL' if report.failed else 'PASS', time.time() - start))
     if args.out:
