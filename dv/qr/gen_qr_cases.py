@@ -2,13 +2,14 @@
 """Stimulus and expected entries for the QR unit testbench.
 
 Writes into the test folder:
-  qr_stim.hex    per group a header line (bank group noise layers antennas
-                 mod0 mod1 mod2 mod3) and 32 beat lines (Q << 16 | I)
+  qr_stim.hex    per group a header line (bank group noise noise_exp layers
+                 antennas mod0 mod1 mod2 mod3) and 32 beat lines (Q << 16 | I)
   qr_expect.hex  per group one line: bank group entry, the entry packed as
                  grp_entry_t
   qr_cases.txt   the name of every group, in order
 Expected values come from the reference model. A NumPy check then rebuilds the
-normalized augmented matrix from the model's Q and R.
+normalized augmented matrix from the model's Q and R, and a floating-point check
+compares the noise scale with the noise variance it stands for.
 """
 
 import argparse
@@ -28,6 +29,8 @@ NUM_ANT = 8
 NUM_LAYERS = 4
 GROUP_W = 10
 BOUND = 2.0 ** -9
+MOD_QAM1024 = 4
+PED_UNIT_MAX = 15
 
 
 # entry packing, most significant field first as in grp_entry_t
@@ -63,6 +66,7 @@ def pack_entry(entry):
     put(entry["ns_mant"], 16)
     put(entry["ns_exp"], 6)
     put(entry["exponent"], 5)
+    put(entry.get("ped_unit", 0), 4)
     return value, width
 
 
@@ -103,11 +107,12 @@ def random_mods(rng):
 
 
 class Case:
-    def __init__(self, name, h, noise, layers, antennas, mods, bank):
+    def __init__(self, name, h, noise, layers, antennas, mods, bank, noise_exp=0, qam1024=0):
         self.name = name
         self.h = h
         self.noise = noise
-        self.cfg = model.make_cfg(layers=layers, antennas=antennas, modulation=mods)
+        self.cfg = model.make_cfg(layers=layers, antennas=antennas, modulation=mods,
+                                  noise_exp=noise_exp, qam1024=qam1024)
         self.bank = bank
         self.group = 0
         self.entry = model.qr_group(h, noise, self.cfg)
@@ -240,12 +245,136 @@ def set_banks(rng):
     return cases
 
 
+# 1024-qam build, cases carry the noise exponent as a seventh item
+
+def q1024_mods(rng):
+    return [MOD_QAM1024 if rng.random() < 0.5 else rng.randint(0, 3) for _ in range(NUM_LAYERS)]
+
+
+def with_qam1024(rng, mods, layers):
+    if MOD_QAM1024 not in mods[:layers]:
+        mods[rng.randrange(layers)] = MOD_QAM1024
+    return mods
+
+
+def set_q1024_random(rng):
+    cases = []
+    for layers in range(1, NUM_LAYERS + 1):
+        for antennas in range(layers, NUM_ANT + 1):
+            for rep in range(2):
+                amp = rng.choice((32767, 16384, 3000, 300, 40))
+                cases.append((f"q1024 random n{layers} m{antennas} amp{amp}",
+                              random_channel(rng, amp), random_noise(rng), layers, antennas,
+                              q1024_mods(rng), rng.randint(0, 15)))
+
+    # every mix with 1024-QAM on a used layer up to three layers, then random mixes of four
+    for layers in range(1, NUM_LAYERS):
+        for code in range(5 ** layers):
+            mods = [(code // 5 ** l) % 5 for l in range(layers)]
+            if MOD_QAM1024 not in mods:
+                continue
+            mods += [rng.randint(0, 4) for _ in range(NUM_LAYERS - layers)]
+            antennas = rng.randint(layers, NUM_ANT)
+            sigma = rng.choice((8000, 2000, 200))
+            cases.append((f"q1024 mix n{layers} m{antennas} mods{mods[:layers]}",
+                          gauss_channel(rng, sigma), random_noise(rng), layers, antennas, mods,
+                          rng.randint(0, 15)))
+    for index in range(64):
+        mods = with_qam1024(rng, [rng.randint(0, 4) for _ in range(NUM_LAYERS)], NUM_LAYERS)
+        antennas = rng.randint(NUM_LAYERS, NUM_ANT)
+        cases.append((f"q1024 mix n4 m{antennas} mods{mods}",
+                      gauss_channel(rng, rng.choice((8000, 2000, 200))), random_noise(rng),
+                      NUM_LAYERS, antennas, mods, rng.randint(0, 15)))
+    return cases
+
+
+def set_q1024_noise(rng):
+    cases = []
+
+    # every noise exponent with zero, tiny, middle and full-scale noise values
+    for noise_exp in range(16):
+        for noise in (0, 1, 2, 5, 0x155, 0x8000, 0xFFFF, rng.randint(1, 0xFFFF)):
+            layers = rng.randint(1, NUM_LAYERS)
+            mods = with_qam1024(rng, q1024_mods(rng), layers)
+            cases.append((f"q1024 ne{noise_exp} noise {noise}",
+                          gauss_channel(rng, rng.choice((12000, 4000, 600))), noise, layers,
+                          rng.randint(layers, NUM_ANT), mods, noise_exp))
+
+    # both clamps of the ped unit and the ends of the noise-scale exponent
+    full = [[(32767 if (a + l) % 2 else -32768, 32767) for l in range(NUM_LAYERS)]
+            for a in range(NUM_ANT)]
+    for noise_exp in (0, 1, 8, 14, 15):
+        for noise in (1, 3, 0x1000, 0xFFFF):
+            cases.append((f"q1024 full scale ne{noise_exp} noise {noise}", full, noise, 4, 8,
+                          [MOD_QAM1024, 3, MOD_QAM1024, 0], noise_exp))
+            cases.append((f"q1024 tiny channel ne{noise_exp} noise {noise}",
+                          random_channel(rng, 2), noise, 2, 8, [MOD_QAM1024, 1, 0, 0], noise_exp))
+
+    # zero channel where the noise rows reach the exponent (see set_q1024_zero)
+    for noise_exp, noise in ((0, 0), (0, 1), (0, 0xFFFF), (15, 0), (15, 0xFFFF)):
+        cases.append((f"q1024 zero channel ne{noise_exp} noise {noise}", zero_channel(), noise, 4,
+                      8, [MOD_QAM1024] * 4, noise_exp))
+
+    # samples at -15 dBFS rms over 4 layers, from 20 to 50 dB SNR
+    sigma = math.sqrt(10 ** -1.5 / (2 * NUM_LAYERS)) * 32768
+    for snr in (20, 30, 40, 45, 50):
+        for noise_exp in (0, 5, 9, 12, 15):
+            variance = 10 ** (-1.5 - snr / 10)
+            noise = min(0xFFFF, round(variance * 2 ** (20 + noise_exp)))
+            cases.append((f"q1024 snr {snr} ne{noise_exp} noise {noise}",
+                          gauss_channel(rng, sigma), noise, 4, 8, [MOD_QAM1024] * 4, noise_exp))
+
+    # rank-deficient channels without noise
+    for noise_exp in (0, 9):
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][2] = h[a][0]
+        cases.append((f"q1024 equal columns 0 2 ne{noise_exp}", h, 0, 4, 8,
+                       [MOD_QAM1024, 2, MOD_QAM1024, 0], noise_exp))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][1] = (0, 0)
+        cases.append((f"q1024 zero column 1 ne{noise_exp}", h, 0, 4, 8, [MOD_QAM1024] * 4,
+                      noise_exp))
+    return cases
+
+
+# a zero channel with noise rows below 256 has P = 0, so g = 0 and the rows round to a null
+# matrix, which misses the accuracy bound
+def set_q1024_zero(rng):
+    cases = []
+    for noise_exp in (0, 1, 8, 14, 15):
+        for noise in (0, 1, 3, 0x1000, 0xFFFF):
+            cases.append((f"q1024 zero channel ne{noise_exp} noise {noise}", zero_channel(),
+                          noise, 4, 8, [MOD_QAM1024] * 4, noise_exp))
+            cases.append((f"q1024 zero channel n1 ne{noise_exp} noise {noise}", zero_channel(),
+                          noise, 1, 1, [MOD_QAM1024, 0, 0, 0], noise_exp))
+    return cases
+
+
+def set_q1024_banks(rng):
+    cases = []
+    for index in range(40):
+        layers = rng.randint(1, NUM_LAYERS)
+        antennas = rng.randint(layers, NUM_ANT)
+        cases.append((f"q1024 banks {index}", gauss_channel(rng, rng.choice((9000, 1500))),
+                      random_noise(rng), layers, antennas, q1024_mods(rng), rng.randint(0, 15)))
+    return cases
+
+
 SETS = {
     "random": set_random,
     "corner": set_corner,
     "banks": set_banks,
     "gaps": set_banks,
+    "q1024_random": set_q1024_random,
+    "q1024_noise": set_q1024_noise,
+    "q1024_zero": set_q1024_zero,
+    "q1024_banks": set_q1024_banks,
 }
+
+# what a set must reach in the 1024-QAM build: noise exponents, ped units, both clamps
+COVERAGE_SETS = ("q1024_noise",)
 
 
 def build(set_name, seed):
@@ -253,10 +382,12 @@ def build(set_name, seed):
     raw = SETS[set_name](rng)
     cases = []
     group = [rng.randint(0, 900), rng.randint(0, 900)]
-    for index, (name, h, noise, layers, antennas, mods) in enumerate(raw):
+    qam1024 = int(set_name.startswith("q1024"))
+    for index, (name, h, noise, layers, antennas, mods, *rest) in enumerate(raw):
         # alternate banks in runs so that both descriptors are live at once
         bank = (index // rng.choice((1, 1, 2, 3))) % 2 if set_name != "random" else index % 2
-        case = Case(name, h, noise, layers, antennas, mods, bank)
+        noise_exp = rest[0] if rest else 0
+        case = Case(name, h, noise, layers, antennas, mods, bank, noise_exp, qam1024)
         case.group = group[bank] % (1 << GROUP_W)
         group[bank] += 1
         cases.append(case)
@@ -278,8 +409,9 @@ def augmented(case, exact_scaling):
     """
     cfg = case.cfg
     g = case.entry["exponent"]
+    noise_exp = cfg["noise_exp"]
     a_n = np.zeros((12, NUM_LAYERS), dtype=complex)
-    sigma = math.isqrt(case.noise << 26)
+    sigma = math.isqrt(case.noise << (26 - noise_exp))
     for l in range(cfg["layers"]):
         c = model.NORM_CONST[cfg["modulation"][l]]
         for a in range(cfg["antennas"]):
@@ -289,7 +421,7 @@ def augmented(case, exact_scaling):
             else:
                 value = complex(rnd(re * c, 8), rnd(im * c, 8))
             a_n[a, l] = value * 2.0 ** (g - 6 - 17)
-        noise_row = (math.sqrt(case.noise * 2.0 ** 26) * c / 65536 if exact_scaling
+        noise_row = (math.sqrt(case.noise * 2.0 ** (26 - noise_exp)) * c / 65536 if exact_scaling
                      else rnd(sigma * c, 16))
         a_n[8 + l, l] = noise_row * 2.0 ** (g - 6 - 17)
     return a_n
@@ -323,6 +455,41 @@ def accuracy(case, exact_scaling=False):
         return 0.0
     error = np.max(np.abs(a_perm - q @ r))
     return error / largest
+
+
+# independent check: the noise scale stands for 2^(7 - 2g + NE - p) / noise
+
+NOISE_SCALE_BOUND = 2.0 ** -10
+
+
+def noise_scale_error(case):
+    entry = case.entry
+    unit = entry.get("ped_unit", 0)
+    if case.noise == 0:
+        exact = entry["ns_mant"] == 0xFFFF and entry["ns_exp"] == 0 and unit == 0
+        return 0.0 if exact else math.inf
+    if not 1 <= entry["ns_exp"] <= 49 or not 0 <= unit <= PED_UNIT_MAX:
+        return math.inf
+    want = 2.0 ** (7 - 2 * entry["exponent"] + case.cfg["noise_exp"] - unit) / case.noise
+    got = entry["ns_mant"] * 2.0 ** -entry["ns_exp"]
+    return abs(got / want - 1)
+
+
+def coverage_misses(cases):
+    noise_exps = {case.cfg["noise_exp"] for case in cases}
+    units = {case.entry["ped_unit"] for case in cases if case.noise != 0}
+    misses = [f"noise exponent {ne}" for ne in range(16) if ne not in noise_exps]
+    if 0 not in units:
+        misses.append("ped unit clamped at 0")
+    if PED_UNIT_MAX not in units:
+        misses.append("ped unit clamped at 15")
+    if not units & set(range(1, PED_UNIT_MAX)):
+        misses.append("ped unit between the clamps")
+    if not any(case.noise == 0 for case in cases):
+        misses.append("noise 0")
+    if not any(case.noise == 0xFFFF for case in cases):
+        misses.append("noise 0xFFFF")
+    return misses
 
 
 def check_tables():
@@ -366,7 +533,14 @@ def main():
     worst_exact_name = ""
     checked = 0
     failed = []
+    worst_scale = 0.0
+    worst_scale_name = ""
     for case in cases:
+        error = noise_scale_error(case)
+        if error > worst_scale:
+            worst_scale, worst_scale_name = error, case.name
+        if error >= NOISE_SCALE_BOUND:
+            failed.append((case.name, f"noise scale off by {error:.3g}"))
         if saturated(case.entry):
             continue
         ratio = accuracy(case)
@@ -377,15 +551,18 @@ def main():
         if exact > worst_exact:
             worst_exact, worst_exact_name = exact, case.name
         if ratio >= BOUND:
-            failed.append((case.name, ratio))
+            failed.append((case.name, f"accuracy bound missed: {ratio * 512:.4f} x 2^-9"))
+    if args.set in COVERAGE_SETS:
+        failed += [(args.set, f"not reached: {miss}") for miss in coverage_misses(cases)]
 
     with open(out / "qr_stim.hex", "w") as stim, open(out / "qr_expect.hex", "w") as expect, \
             open(out / "qr_cases.txt", "w") as names:
         for case in cases:
             cfg = case.cfg
             mods = cfg["modulation"]
-            stim.write(f"{case.bank:x} {case.group:x} {case.noise:x} {cfg['layers']:x} "
-                       f"{cfg['antennas']:x} {mods[0]:x} {mods[1]:x} {mods[2]:x} {mods[3]:x}\n")
+            stim.write(f"{case.bank:x} {case.group:x} {case.noise:x} {cfg['noise_exp']:x} "
+                       f"{cfg['layers']:x} {cfg['antennas']:x} "
+                       f"{mods[0]:x} {mods[1]:x} {mods[2]:x} {mods[3]:x}\n")
             for beat in range(32):
                 re, im = case.h[beat % 8][beat // 8]
                 stim.write(f"{((im & 0xFFFF) << 16) | (re & 0xFFFF):08x}\n")
@@ -396,11 +573,12 @@ def main():
     summary = (f"{args.set}: {len(cases)} groups, {checked} checked against QR, worst "
                f"max|A_n - QR| = {worst * 512:.4f} x 2^-9 of the largest column norm "
                f"({worst_name}); against the unrounded channel "
-               f"{worst_exact * 512:.4f} x 2^-9 ({worst_exact_name})")
+               f"{worst_exact * 512:.4f} x 2^-9 ({worst_exact_name}); noise scale within "
+               f"{worst_scale:.2g} ({worst_scale_name or 'no noise'})")
     (out / "qr_accuracy.txt").write_text(summary + "\n")
     print(summary)
-    for name, ratio in failed:
-        print(f"accuracy bound missed: {name}: {ratio * 512:.4f} x 2^-9")
+    for name, message in failed:
+        print(f"{name}: {message}")
     return 1 if failed else 0
 
 

@@ -1,6 +1,8 @@
-module tb_anp_qr;
-
+module tb_anp_qr
   import anp_pkg::*;
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+);
 
   localparam int unsigned GROUP_BEATS = NUM_ANT * NUM_LAYERS;
   localparam int unsigned MAX_GROUPS = 1024;
@@ -11,6 +13,7 @@ module tb_anp_qr;
     logic bank;
     logic [GROUP_W-1:0] group;
     logic [NOISE_W-1:0] noise;
+    logic [NEXP_W-1:0] noise_exp;
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
     mod_e [NUM_LAYERS-1:0] modulation;
@@ -31,7 +34,9 @@ module tb_anp_qr;
   logic [GROUP_W-1:0] qr_store_group;
   grp_entry_t qr_store_entry;
 
-  anp_qr u_dut (
+  anp_qr #(
+      .QAM1024(QAM1024)
+  ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .ingest_qr_valid(ingest_qr_valid),
@@ -91,8 +96,9 @@ module tb_anp_qr;
     desc.cfg.layers   = LAYERS_W'($urandom_range(1, NUM_LAYERS));
     desc.cfg.antennas = ANT_W'($urandom_range(1, NUM_ANT));
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      desc.cfg.modulation[layer] = mod_e'($urandom_range(0, 3));
+      desc.cfg.modulation[layer] = mod_e'($urandom_range(0, QAM1024 ? 4 : 3));
     end
+    desc.cfg.noise_exp = QAM1024 ? NEXP_W'($urandom) : '0;
     desc.cfg.k = K_W'($urandom);
     desc.cfg.group_size = GSIZE_W'($urandom);
     desc.cfg.subcarriers = SUBC_W'($urandom);
@@ -111,13 +117,14 @@ module tb_anp_qr;
     desc.cfg.layers = stim[index].layers;
     desc.cfg.antennas = stim[index].antennas;
     desc.cfg.modulation = stim[index].modulation;
+    desc.cfg.noise_exp = stim[index].noise_exp;
     return desc;
   endfunction
 
   task automatic read_cases();
     int fd;
     int count;
-    logic [31:0] fields[9];
+    logic [31:0] fields[10];
     logic [31:0] word;
     logic [31:0] bank;
     logic [31:0] group;
@@ -129,7 +136,7 @@ module tb_anp_qr;
     while (num_groups < MAX_GROUPS) begin
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h",
           fields[0],
           fields[1],
           fields[2],
@@ -138,18 +145,25 @@ module tb_anp_qr;
           fields[5],
           fields[6],
           fields[7],
-          fields[8]
+          fields[8],
+          fields[9]
       );
-      if (count != 9) begin
+      if (count != 10) begin
         break;
       end
       stim[num_groups].bank = fields[0][0];
       stim[num_groups].group = GROUP_W'(fields[1]);
       stim[num_groups].noise = NOISE_W'(fields[2]);
-      stim[num_groups].layers = LAYERS_W'(fields[3]);
-      stim[num_groups].antennas = ANT_W'(fields[4]);
+      stim[num_groups].noise_exp = NEXP_W'(fields[3]);
+      stim[num_groups].layers = LAYERS_W'(fields[4]);
+      stim[num_groups].antennas = ANT_W'(fields[5]);
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        stim[num_groups].modulation[layer] = mod_e'(fields[5+layer][1:0]);
+        stim[num_groups].modulation[layer] = mod_e'(fields[6+layer][MOD_CODE_W-1:0]);
+      end
+      if (!QAM1024 && (stim[num_groups].noise_exp != '0
+          || stim[num_groups].modulation[0][MOD_W] || stim[num_groups].modulation[1][MOD_W]
+          || stim[num_groups].modulation[2][MOD_W] || stim[num_groups].modulation[3][MOD_W])) begin
+        $fatal(1, "group %0d needs the 1024-QAM build", num_groups);
       end
       for (int beat = 0; beat < GROUP_BEATS; beat++) begin
         if ($fscanf(fd, "%h", word) != 1) begin
@@ -208,6 +222,9 @@ module tb_anp_qr;
     end
     if (got.exponent !== want.exponent) begin
       $display("  exponent got %0d expected %0d", got.exponent, want.exponent);
+    end
+    if (got.ped_unit !== want.ped_unit) begin
+      $display("  ped unit got %0d expected %0d", got.ped_unit, want.ped_unit);
     end
   endtask
 

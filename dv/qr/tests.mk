@@ -27,3 +27,35 @@ qr_gaps_reset.seed     := 104
 qr_gaps_reset.plusargs := +scramble=1 +gap_percent=30 +reset_group=17
 qr_gaps_reset.gen      := python3 dv/qr/gen_qr_cases.py --set gaps --seed 104 --out $(TEST_DIR)
 qr_gaps_reset.dut      := anp_qr
+
+# 1024-QAM build: mixed constellations, noise exponents and the ped unit
+TESTS += qr_q1024_random
+qr_q1024_random.f      := dv/qr/qr_tb.f
+qr_q1024_random.top    := tb_anp_qr
+qr_q1024_random.seed   := 111
+qr_q1024_random.params := QAM1024=1
+qr_q1024_random.gen    := python3 dv/qr/gen_qr_cases.py --set q1024_random --seed 111 --out $(TEST_DIR)
+
+TESTS += qr_q1024_noise
+qr_q1024_noise.f      := dv/qr/qr_tb.f
+qr_q1024_noise.top    := tb_anp_qr
+qr_q1024_noise.seed   := 112
+qr_q1024_noise.params := QAM1024=1
+qr_q1024_noise.gen    := python3 dv/qr/gen_qr_cases.py --set q1024_noise --seed 112 --out $(TEST_DIR)
+
+# zero channel with noise rows below the exponent's reach
+TESTS += qr_q1024_zero
+qr_q1024_zero.f      := dv/qr/qr_tb.f
+qr_q1024_zero.top    := tb_anp_qr
+qr_q1024_zero.seed   := 113
+qr_q1024_zero.params := QAM1024=1
+qr_q1024_zero.gen    := python3 dv/qr/gen_qr_cases.py --set q1024_zero --seed 113 --out $(TEST_DIR)
+
+TESTS += qr_q1024_banks_gaps
+qr_q1024_banks_gaps.f        := dv/qr/qr_tb.f
+qr_q1024_banks_gaps.top      := tb_anp_qr
+qr_q1024_banks_gaps.seed     := 114
+qr_q1024_banks_gaps.params   := QAM1024=1
+qr_q1024_banks_gaps.plusargs := +scramble=1 +gap_percent=30 +reset_group=23
+qr_q1024_banks_gaps.gen      := python3 dv/qr/gen_qr_cases.py --set q1024_banks --seed 114 --out $(TEST_DIR)
+qr_q1024_banks_gaps.dut      := anp_qr

@@ -1,7 +1,9 @@
 module anp_qr
   import anp_pkg::*;
   import anp_qr_pkg::*;
-(
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       ingest_qr_valid,
@@ -24,7 +26,9 @@ module anp_qr
   qr_ctx_t step_ctx[NUM_LAYERS+1];
   qr_res_all_t step_res[NUM_LAYERS+1];
 
-  anp_qr_scale u_scale (
+  anp_qr_scale #(
+      .QAM1024(QAM1024)
+  ) u_scale (
       .clk             (clk),
       .rst_n           (rst_n),
       .ingest_qr_valid (ingest_qr_valid),
@@ -92,6 +96,7 @@ module anp_qr
     entry.ns_mant  = final_ctx.ns_mant;
     entry.ns_exp   = final_ctx.ns_exp;
     entry.exponent = final_ctx.exponent;
+    entry.ped_unit = QAM1024 ? final_ctx.ped_unit : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

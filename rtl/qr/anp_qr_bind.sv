@@ -1,4 +1,4 @@
-bind anp_qr anp_qr_chk u_qr_chk (.*);
+bind anp_qr anp_qr_chk #(.QAM1024(QAM1024)) u_qr_chk (.*);
 
 bind anp_qr_step anp_qr_step_chk u_qr_step_chk (
     .clk             (clk),

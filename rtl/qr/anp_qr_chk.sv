@@ -1,6 +1,8 @@
 module anp_qr_chk
   import anp_pkg::*;
-(
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       ingest_qr_valid,
@@ -29,6 +31,8 @@ module anp_qr_chk
   localparam int unsigned MAX_PENDING = 16;
 
   localparam int unsigned PTR_W = $clog2(MAX_PENDING);
+  localparam logic [NSE_W-1:0] NS_EXP_MIN = NSE_W'(1);
+  localparam logic [NSE_W-1:0] NS_EXP_MAX = NSE_W'(49);
 
   // group tracking, a ring of outstanding tags with their start cycle
   logic beat_accept;
@@ -39,12 +43,15 @@ module anp_qr_chk
   logic [31:0] cycle_q;
   mtag_t pending_tag_q[MAX_PENDING];
   logic [31:0] pending_start_q[MAX_PENDING];
+  logic [NOISE_W-1:0] pending_noise_q[MAX_PENDING];
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W:0] count_q;
   logic tag_match;
   logic perm_unique;
   logic [31:0] oldest_age;
+  logic oldest_noise_zero;
+  logic desc_narrow;
 
   assign beat_accept = ingest_qr_valid && qr_ingest_ready;
   assign group_done  = beat_accept && (ingest_qr_beat == 5'(GROUP_BEATS - 1));
@@ -75,6 +82,7 @@ module anp_qr_chk
       if (group_done) begin
         pending_tag_q[tail_q] <= group_tag_q;
         pending_start_q[tail_q] <= cycle_q;
+        pending_noise_q[tail_q] <= group_noise_q;
         tail_q <= (tail_q == PTR_W'(MAX_PENDING - 1)) ? '0 : tail_q + 1'b1;
       end
       if (qr_store_valid && (count_q != '0)) begin
@@ -85,8 +93,21 @@ module anp_qr_chk
     end
   end
 
-  assign tag_match  = (count_q != '0) && (pending_tag_q[head_q] == {qr_store_bank, qr_store_group});
+  assign tag_match = (count_q != '0) && (pending_tag_q[head_q] == {qr_store_bank, qr_store_group});
   assign oldest_age = (count_q != '0) ? cycle_q - pending_start_q[head_q] : '0;
+  assign oldest_noise_zero = (pending_noise_q[head_q] == '0);
+
+  // without 1024-QAM a committed job has no noise exponent and no code above 256-QAM
+  always_comb begin
+    desc_t desc;
+    desc = store_qr_desc[ingest_qr_tag.bank];
+    desc_narrow = (desc.cfg.noise_exp == '0);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if ((LAYERS_W'(layer) < desc.cfg.layers) && (desc.cfg.modulation[layer] > MOD_QAM256)) begin
+        desc_narrow = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     perm_unique = 1'b1;
@@ -153,6 +174,28 @@ module anp_qr_chk
       qr_store_valid |-> qr_store_entry.r_diag[0][R_W-1] == 1'b0
       && qr_store_entry.r_diag[1][R_W-1] == 1'b0 && qr_store_entry.r_diag[2][R_W-1] == 1'b0
       && qr_store_entry.r_diag[3][R_W-1] == 1'b0);
+
+  // noise scale and ped unit
+  a_noise_zero_scale :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && oldest_noise_zero |->
+      qr_store_entry.ns_mant == '1 && qr_store_entry.ns_exp == '0
+      && qr_store_entry.ped_unit == '0);
+
+  a_noise_scale_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && !oldest_noise_zero |->
+      qr_store_entry.ns_exp inside {[NS_EXP_MIN : NS_EXP_MAX]});
+
+  if (!QAM1024) begin : g_default_build
+    a_desc_narrow :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        beat_accept && (ingest_qr_beat == '0) |-> desc_narrow);
+
+    a_ped_unit_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        qr_store_valid |-> qr_store_entry.ped_unit == '0);
+  end
 
   a_perm_unique :
   assert property (@(posedge clk) disable iff (!chk_rst_n) qr_store_valid |-> perm_unique);

@@ -35,6 +35,7 @@ package anp_qr_pkg;
     logic signed [EXP_W-1:0] exponent;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
     logic [NUM_LAYERS-1:0] remaining;
     logic [NUM_LAYERS-1:0][NORM_W-1:0] nu;
     logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias;

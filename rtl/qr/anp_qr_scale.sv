@@ -1,7 +1,9 @@
 module anp_qr_scale
   import anp_pkg::*;
   import anp_qr_pkg::*;
-(
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    ingest_qr_valid,
@@ -21,6 +23,8 @@ module anp_qr_scale
   localparam int unsigned T_W = A24_W - 8;
   localparam int unsigned SQUARE_W = 2 * T_W - 1;
   localparam int unsigned SIGMA_W = 21;
+  localparam int unsigned RADICAND_W = QAM1024 ? NOISE_W + 2 : NOISE_W;
+  localparam int unsigned ROOT_W = RADICAND_W / 2 + 13;
   localparam int unsigned NOISE_PROD_W = SIGMA_W + 16;
   localparam int unsigned NOISE_T_W = NOISE_ROW_W - 8;
   localparam int unsigned NOISE_SQUARE_W = 2 * NOISE_T_W;
@@ -39,6 +43,11 @@ module anp_qr_scale
       return {1'b1, {(A_W - 1) {1'b0}}};
     end
     return value[A_W-1:0];
+  endfunction
+
+  // codes above 256-QAM exist only in the 1024-QAM build
+  function automatic mod_e layer_mod(input mod_e code);
+    return QAM1024 ? code : mod_e'(code[MOD_W-1:0]);
   endfunction
 
   // beat input
@@ -118,7 +127,7 @@ module anp_qr_scale
   assign in_layer = in_beat_q[4:3];
   assign in_antenna = in_beat_q[2:0];
   assign in_used = (LAYERS_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
-  assign in_coef = $signed({1'b0, norm_const(group_mod_q[in_layer])});
+  assign in_coef = $signed({1'b0, norm_const(layer_mod(group_mod_q[in_layer]))});
   assign in_re = in_used ? in_data_q.re : '0;
   assign in_im = in_used ? in_data_q.im : '0;
 
@@ -268,17 +277,65 @@ module anp_qr_scale
 
   assign noise_start = in_valid_q && (in_beat_q == '0);
 
+  logic [RADICAND_W-1:0] radicand;
+  logic root_valid;
+  logic [ROOT_W-1:0] root;
+
   anp_qr_isqrt #(
-      .IN_W     (NOISE_W),
+      .IN_W     (RADICAND_W),
       .PAD_PAIRS(13)
   ) u_isqrt (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (noise_start),
-      .in_value (group_noise_q),
-      .out_valid(sigma_valid),
-      .out_root (sigma)
+      .in_value (radicand),
+      .out_valid(root_valid),
+      .out_root (root)
   );
+
+  // noise exponent, ISQRT(noise << (26 - NE)) as ISQRT((noise << NE[0]) << 26) >> ceil(NE / 2)
+  // read only in the 1024-QAM build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NEXP_W-1:0] group_noise_exp_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (QAM1024) begin : g_noise_exp
+    logic [NEXP_W-1:0] root_shift;
+    logic sigma_valid_q;
+    logic [SIGMA_W-1:0] sigma_q;
+
+    always_ff @(posedge clk) begin
+      if (group_start) begin
+        group_noise_exp_q <= group_desc.cfg.noise_exp;
+      end
+    end
+
+    assign radicand   = RADICAND_W'(group_noise_q) << group_noise_exp_q[0];
+    assign root_shift = (group_noise_exp_q >> 1) + NEXP_W'(group_noise_exp_q[0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sigma_valid_q <= 1'b0;
+      end else begin
+        sigma_valid_q <= root_valid;
+      end
+    end
+
+    // the shifted root is below 2^21 for every NE
+    always_ff @(posedge clk) begin
+      if (root_valid) begin
+        sigma_q <= SIGMA_W'(root >> root_shift);
+      end
+    end
+
+    assign sigma_valid = sigma_valid_q;
+    assign sigma       = sigma_q;
+  end else begin : g_no_noise_exp
+    assign group_noise_exp_q = '0;
+    assign radicand          = group_noise_q;
+    assign sigma_valid       = root_valid;
+    assign sigma             = root;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +360,7 @@ module anp_qr_scale
     always_ff @(posedge clk) begin
       if (sigma_valid) begin
         noise_prod_q[layer] <= (LAYERS_W'(layer) < group_layers_q) ?
-            sigma * norm_const(group_mod_q[layer]) : '0;
+            sigma * norm_const(layer_mod(group_mod_q[layer])) : '0;
       end
     end
 
@@ -327,7 +384,10 @@ module anp_qr_scale
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*Y_W-1:0] ns_square_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  // the 1024-QAM build takes the shift into its own exponent term instead
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [S_W-1:0] ns_shift_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ns_zero_q;
   logic [NSM_W-1:0] ns_mant;
 
@@ -364,6 +424,7 @@ module anp_qr_scale
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
   logic [NSE_W-1:0] ns_exp;
+  logic [PU_W-1:0] ped_unit;
   logic emit_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,7 +474,47 @@ module anp_qr_scale
   assign exponent = (power_bitlen == '0) ? '0 : EXP_W'((8'sd28 - $signed(
       {2'b00, power_bitlen}
   )) >>> 1);
-  assign ns_exp = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
+  if (QAM1024) begin : g_ped_unit
+    logic [NSE_W-1:0] noise_bitlen;
+    logic signed [7:0] unit_base_q;
+    logic signed [7:0] exp_base_q;
+    logic signed [7:0] unit_trial;
+
+    always_comb begin
+      noise_bitlen = '0;
+      for (int bit_index = 0; bit_index < NOISE_W; bit_index++) begin
+        if (group_noise_q[bit_index]) begin
+          noise_bitlen = NSE_W'(bit_index + 1);
+        end
+      end
+    end
+
+    // the noise terms are taken while the group's noise is still held
+    always_ff @(posedge clk) begin
+      if (ns_valid) begin
+        unit_base_q <= 8'sd11 + $signed({4'b0, group_noise_exp_q}) - $signed({2'b0, noise_bitlen});
+        exp_base_q  <= 8'sd41 - 8'(ns_shift <<< 1) - $signed({4'b0, group_noise_exp_q});
+      end
+    end
+
+    // p = min(15, max(0, 11 + NE - bitlen(noise) - 2g)), E = 41 + 2g - 2s - NE + p
+    assign unit_trial = unit_base_q - 8'(exponent <<< 1);
+
+    always_comb begin
+      if (unit_trial < 0) begin
+        ped_unit = '0;
+      end else if (unit_trial > 8'sd15) begin
+        ped_unit = PU_W'(PED_UNIT_MAX);
+      end else begin
+        ped_unit = unit_trial[PU_W-1:0];
+      end
+    end
+
+    assign ns_exp = NSE_W'(exp_base_q + 8'(exponent <<< 1) + $signed({4'b0, ped_unit}));
+  end else begin : g_no_ped_unit
+    assign ped_unit = '0;
+    assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
+  end
 
   always_ff @(posedge clk) begin
     if (max_valid_q) begin
@@ -422,6 +523,7 @@ module anp_qr_scale
       scale_step_ctx.exponent  <= exponent;
       scale_step_ctx.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
       scale_step_ctx.ns_exp    <= ns_zero_q ? '0 : ns_exp;
+      scale_step_ctx.ped_unit  <= ns_zero_q ? '0 : ped_unit;
       scale_step_ctx.remaining <= NUM_LAYERS'((1 << final_layers_q) - 1);
       scale_step_ctx.nu        <= '0;
       scale_step_ctx.bias      <= '0;

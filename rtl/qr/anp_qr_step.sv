@@ -629,6 +629,7 @@ module anp_qr_step
       ctx_out_q.exponent  <= ctx_in_q.exponent;
       ctx_out_q.ns_mant   <= ctx_in_q.ns_mant;
       ctx_out_q.ns_exp    <= ctx_in_q.ns_exp;
+      ctx_out_q.ped_unit  <= ctx_in_q.ped_unit;
       ctx_out_q.remaining <= remaining_out;
       ctx_out_q.bias      <= bias_in;
     end
