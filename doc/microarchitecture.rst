@@ -121,7 +121,8 @@ reaches the QR unit, and closes it with ``ingest_store_close``,
 ``ingest_store_close_bank`` and ``ingest_store_groups`` (the number of groups
 sent) after the last one. The store moves the bank
 from FILL to READY once it is closed and the QR unit has written as many
-groups as were sent. The QR unit reads the modulation, layers and antennas
+groups as were sent. The QR unit reads the modulation, layers and antennas,
+and in the 1024-QAM build the noise exponent,
 from ``store_bank_desc[tag.bank]`` and writes a ``grp_entry_t`` with
 ``qr_store_valid``, bank and group. It is never stalled by the store.
 
@@ -165,11 +166,27 @@ stage holds no select on the pass. The q stage rounds the bitwise inverse of
 the product with the same constant as q, which gives exactly -q.im, and clamps
 it to the mirrored range of -32767 to 32768.
 
-The QR and rotation units are the same in every build, because none of their
+The QR and rotation units are the same in every build without ``QAM1024``, because none of their
 widths exists only for 256-QAM: the largest normalization constant (46341, for
 QPSK) sets the scaling product and the column powers, and the smallest nonzero
 inputs of any modulation reach the top of the exponent range, which sets the
 shift ranges, so 256-QAM adds only the constant 5026 to the constant select.
+
+In the 1024-QAM build the scaling stage adds the noise exponent NE and the PED
+unit. The root of the noise is taken as ``ISQRT((noise << NE[0]) << 26)``, one
+bit pair wider than in the default build, and shifted right by ``ceil(NE/2)``
+in one more register, which equals ``ISQRT(noise << (26 - NE))``. The noise
+rows therefore arrive two cycles later than in the default build. That is
+still after the previous group's last read of them and before the column
+powers need them, so the interval of 32 cycles and the latency of 230 cycles
+from beat 0 to the entry write are unchanged. When the reciprocal square root
+of the noise is ready, the stage registers ``11 + NE - bitlen(noise)`` and
+``41 - 2s - NE`` while the group's noise and descriptor are still held. In the
+cycle that writes the group state, the exponent g turns them into the PED unit
+and the noise-scale exponent. The PED unit travels in ``qr_ctx_t`` through the
+column steps to ``grp_entry_t.ped_unit``. The default build masks the
+modulation codes to 2 bits and drives the PED unit to zero, so that synthesis
+removes the new terms there.
 
 Rotation and store
 ------------------
