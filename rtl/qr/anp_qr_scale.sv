@@ -25,6 +25,8 @@ module anp_qr_scale
   localparam int unsigned SIGMA_W = 21;
   localparam int unsigned RADICAND_W = QAM1024 ? NOISE_W + 2 : NOISE_W;
   localparam int unsigned ROOT_W = RADICAND_W / 2 + 13;
+  localparam int unsigned NOISE_BITLEN_W = $clog2(NOISE_W + 1);
+  localparam int unsigned TERM_W = 8;
   localparam int unsigned NOISE_PROD_W = SIGMA_W + 16;
   localparam int unsigned NOISE_T_W = NOISE_ROW_W - 8;
   localparam int unsigned NOISE_SQUARE_W = 2 * NOISE_T_W;
@@ -475,16 +477,16 @@ module anp_qr_scale
       {2'b00, power_bitlen}
   )) >>> 1);
   if (QAM1024) begin : g_ped_unit
-    logic [NSE_W-1:0] noise_bitlen;
-    logic signed [7:0] unit_base_q;
-    logic signed [7:0] exp_base_q;
-    logic signed [7:0] unit_trial;
+    logic [NOISE_BITLEN_W-1:0] noise_bitlen;
+    logic signed [TERM_W-1:0] unit_base_q;
+    logic signed [TERM_W-1:0] exp_base_q;
+    logic signed [TERM_W-1:0] unit_trial;
 
     always_comb begin
       noise_bitlen = '0;
       for (int bit_index = 0; bit_index < NOISE_W; bit_index++) begin
         if (group_noise_q[bit_index]) begin
-          noise_bitlen = NSE_W'(bit_index + 1);
+          noise_bitlen = NOISE_BITLEN_W'(bit_index + 1);
         end
       end
     end
@@ -492,25 +494,25 @@ module anp_qr_scale
     // the noise terms are taken while the group's noise is still held
     always_ff @(posedge clk) begin
       if (ns_valid) begin
-        unit_base_q <= 8'sd11 + $signed({4'b0, group_noise_exp_q}) - $signed({2'b0, noise_bitlen});
-        exp_base_q  <= 8'sd41 - 8'(ns_shift <<< 1) - $signed({4'b0, group_noise_exp_q});
+        unit_base_q <= TERM_W'(11) + TERM_W'(group_noise_exp_q) - TERM_W'(noise_bitlen);
+        exp_base_q  <= TERM_W'(41) - TERM_W'(ns_shift <<< 1) - TERM_W'(group_noise_exp_q);
       end
     end
 
     // p = min(15, max(0, 11 + NE - bitlen(noise) - 2g)), E = 41 + 2g - 2s - NE + p
-    assign unit_trial = unit_base_q - 8'(exponent <<< 1);
+    assign unit_trial = unit_base_q - TERM_W'(exponent <<< 1);
 
     always_comb begin
       if (unit_trial < 0) begin
         ped_unit = '0;
-      end else if (unit_trial > 8'sd15) begin
+      end else if (unit_trial > $signed(TERM_W'(PED_UNIT_MAX))) begin
         ped_unit = PU_W'(PED_UNIT_MAX);
       end else begin
         ped_unit = unit_trial[PU_W-1:0];
       end
     end
 
-    assign ns_exp = NSE_W'(exp_base_q + 8'(exponent <<< 1) + $signed({4'b0, ped_unit}));
+    assign ns_exp = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit));
   end else begin : g_no_ped_unit
     assign ped_unit = '0;
     assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
