@@ -178,8 +178,8 @@ bit pair wider than in the default build, and shifted right by ``ceil(NE/2)``
 in one more register, which equals ``ISQRT(noise << (26 - NE))``. The noise
 rows therefore arrive two cycles later than in the default build. That is
 still after the previous group's last read of them and before the column
-powers need them, so the interval of 32 cycles and the latency of 230 cycles
-from beat 0 to the entry write are unchanged. When the reciprocal square root
+powers need them, so the interval of 32 cycles and the latency from beat 0 to
+the entry write (230 cycles in the unit testbench) are unchanged. When the reciprocal square root
 of the noise is ready, the stage registers ``11 + NE - bitlen(noise)`` and
 ``41 - 2s - NE`` while the group's noise and descriptor are still held. In the
 cycle that writes the group state, the exponent g turns them into the PED unit
