@@ -11,6 +11,8 @@ import anp_model as model  # noqa: E402
 
 NUM_ANT = 8
 NUM_LAYERS = 4
+MOD_CODE_W = 3
+Z_W_MAX = 23
 
 
 class Packer:
@@ -36,7 +38,7 @@ def pack_cfg(p, cfg):
     p.add(cfg['layers'], 3)
     p.add(cfg['antennas'], 4)
     for layer in reversed(range(NUM_LAYERS)):
-        p.add(cfg['modulation'][layer], 2)
+        p.add(cfg['modulation'][layer], MOD_CODE_W)
     p.add(cfg['k'], 6)
     p.add(cfg['group_size'], 4)
     p.add(cfg['subcarriers'], 12)
@@ -44,6 +46,7 @@ def pack_cfg(p, cfg):
     p.add(cfg['llr_scale'], 8)
     p.add(cfg['llr_clip'], 7)
     p.add(cfg['bit_order'], 1)
+    p.add(cfg.get('noise_exp', 0), 4)
 
 
 def pack_desc(cfg, job_id, slot):
@@ -72,17 +75,18 @@ def pack_entry(entry):
     p.add(entry['ns_mant'], 16)
     p.add(entry['ns_exp'], 6)
     p.add(entry['exponent'], 5)
+    p.add(entry.get('ped_unit', 0), 4)
     return p.hex()
 
 
 def pack_vec(z_det, ctx):
     p = Packer()
     for index in reversed(range(NUM_LAYERS)):
-        p.cplx(z_det[index], 22)
+        p.cplx(z_det[index], Z_W_MAX)
     p.add(ctx['k'], 6)
     p.add(ctx['layers'], 3)
     for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['modulation'][index], 2)
+        p.add(ctx['modulation'][index], MOD_CODE_W)
     for index in reversed(range(NUM_LAYERS)):
         p.add(ctx['perm'][index], 2)
     p.add(ctx['narrow'], 1)
@@ -99,6 +103,7 @@ def pack_vec(z_det, ctx):
     p.add(ctx['bit_order'], 1)
     p.add(ctx['ns_mant'], 16)
     p.add(ctx['ns_exp'], 6)
+    p.add(ctx.get('ped_unit', 0), 4)
     p.add(ctx['job_id'], 8)
     p.add(ctx['last'], 1)
     p.add(ctx['pad'], 1)

@@ -1,6 +1,7 @@
 module tb_matrix_store #(
     parameter int GROUPS_PER_BANK = 16,
-    parameter int RANDOM_CYCLES   = 20000
+    parameter int RANDOM_CYCLES   = 20000,
+    parameter bit QAM1024         = 1'b0
 );
 
   import anp_pkg::*;
@@ -32,7 +33,8 @@ module tb_matrix_store #(
   logic [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count;
 
   anp_matrix_store #(
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+      .GROUPS_PER_BANK(GROUPS_PER_BANK),
+      .QAM1024        (QAM1024)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -80,6 +82,7 @@ module tb_matrix_store #(
   int errors;
   int cycle;
   int reads_checked;
+  int ped_unit_reads;
   int skips_seen;
 
   initial begin
@@ -112,6 +115,28 @@ module tb_matrix_store #(
       bits[index+:32] = $urandom();
     end
     return desc_t'(bits);
+  endfunction
+
+  // what a build keeps: without 1024-QAM no ped_unit, noise_exp or top modulation bit
+  function automatic grp_entry_t kept_entry(input grp_entry_t entry);
+    grp_entry_t result;
+    result = entry;
+    if (!QAM1024) begin
+      result.ped_unit = '0;
+    end
+    return result;
+  endfunction
+
+  function automatic desc_t kept_desc(input desc_t desc);
+    desc_t result;
+    result = desc;
+    if (!QAM1024) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        result.cfg.modulation[layer] = mod_e'(desc.cfg.modulation[layer] & 3'b011);
+      end
+      result.cfg.noise_exp = '0;
+    end
+    return result;
   endfunction
 
   task automatic model_reset();
@@ -170,7 +195,7 @@ module tb_matrix_store #(
           BANK_FREE: begin
             if (ingest_store_start && ingest_store_start_bank == bank[0]) begin
               next_state[bank]   = BANK_FILL;
-              model_desc[bank]   = ingest_store_desc;
+              model_desc[bank]   = kept_desc(ingest_store_desc);
               model_count[bank]  = 0;
               model_closed[bank] = 1'b0;
               model_groups[bank] = 0;
@@ -181,7 +206,7 @@ module tb_matrix_store #(
               next_state[bank] = BANK_READY;
             end
             if (qr_store_valid && qr_store_bank == bank[0]) begin
-              model_mem[bank][qr_store_group] = qr_store_entry;
+              model_mem[bank][qr_store_group] = kept_entry(qr_store_entry);
               model_count[bank]++;
             end
             if (ingest_store_close && ingest_store_close_bank == bank[0]) begin
@@ -235,6 +260,9 @@ module tb_matrix_store #(
       // the entry holds until the next read completes, also across a reset
       if (expected_read_valid) begin
         reads_checked++;
+        if (expected_read.ped_unit != '0) begin
+          ped_unit_reads++;
+        end
       end
       if (read_seen) begin
         if (store_rot_rd_entry !== expected_read) begin
@@ -385,6 +413,7 @@ module tb_matrix_store #(
   initial begin
     errors = 0;
     reads_checked = 0;
+    ped_unit_reads = 0;
     skips_seen = 0;
     rst_n = 1'b0;
     idle_inputs();
@@ -419,11 +448,13 @@ module tb_matrix_store #(
     end
     repeat (4) step();
 
-    if (reads_checked < 1000 || skips_seen == 0) begin
-      $error("too little traffic: %0d reads, %0d skips", reads_checked, skips_seen);
+    if (reads_checked < 1000 || skips_seen == 0 || (QAM1024 && ped_unit_reads < 500)) begin
+      $error("too little traffic: %0d reads, %0d with a ped_unit, %0d skips", reads_checked,
+             ped_unit_reads, skips_seen);
       errors++;
     end
-    $display("store: %0d reads checked, %0d skips", reads_checked, skips_seen);
+    $display("store: %0d reads checked, %0d with a ped_unit, %0d skips", reads_checked,
+             ped_unit_reads, skips_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end

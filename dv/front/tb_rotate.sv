@@ -1,4 +1,6 @@
-module tb_rotate;
+module tb_rotate #(
+    parameter bit QAM1024 = 1'b0
+);
 
   import anp_pkg::*;
 
@@ -35,7 +37,9 @@ module tb_rotate;
   logic disp_rot_ready;
   vec_t rot_disp_vec;
 
-  anp_rotate u_dut (
+  anp_rotate #(
+      .QAM1024(QAM1024)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .s_samp_tdata        (s_samp_tdata),

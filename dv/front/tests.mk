@@ -3,6 +3,12 @@ front_store.f        := dv/front/tb_matrix_store.f
 front_store.top      := tb_matrix_store
 front_store.seed     := 1
 
+TESTS += front_store_q1024
+front_store_q1024.f      := dv/front/tb_matrix_store.f
+front_store_q1024.top    := tb_matrix_store
+front_store_q1024.seed   := 4
+front_store_q1024.params := QAM1024=1
+
 TESTS += front_ingest
 front_ingest.f       := dv/front/tb_chan_ingest.f
 front_ingest.top     := tb_chan_ingest

@@ -1,7 +1,8 @@
 module anp_matrix_store
   import anp_pkg::*;
 #(
-    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
+    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
+    parameter bit QAM1024 = QAM1024_DEF
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -29,11 +30,29 @@ module anp_matrix_store
 );
 
   localparam int ADDR_W = (GROUPS_PER_BANK > 1) ? $clog2(GROUPS_PER_BANK) : 1;
+  localparam int ENTRY_W = grp_entry_width(QAM1024);
 
-  logic [GRP_ENTRY_W-1:0] bank_rdata[NUM_BANKS];
+  logic [ENTRY_W-1:0] entry_wdata;
+  logic [ENTRY_W-1:0] bank_rdata[NUM_BANKS];
   logic read_valid_q;
   logic read_bank_q;
-  grp_entry_t read_entry_q;
+  logic [ENTRY_W-1:0] read_entry_q;
+
+  // descriptor fields the build keeps
+  function automatic desc_t build_desc(input desc_t desc);
+    desc_t result;
+    result = desc;
+    if (!QAM1024) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        result.cfg.modulation[layer] = mod_e'({1'b0, desc.cfg.modulation[layer][MOD_W-1:0]});
+      end
+      result.cfg.noise_exp = '0;
+    end
+    return result;
+  endfunction
+
+  // ped_unit is the low end of an entry, so a build without it stores the upper bits
+  assign entry_wdata = qr_store_entry[GRP_ENTRY_W-1-:ENTRY_W];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     bank_state_e state_q;
@@ -142,19 +161,19 @@ module anp_matrix_store
     assign ram_addr = write_hit ? ADDR_W'(qr_store_group) : ADDR_W'(rot_store_rd_group);
 
     anp_ram_sp #(
-        .WIDTH(GRP_ENTRY_W),
+        .WIDTH(ENTRY_W),
         .DEPTH(GROUPS_PER_BANK)
     ) u_ram (
         .clk  (clk),
         .en   (ram_en),
         .we   (write_hit),
         .addr (ram_addr),
-        .wdata(qr_store_entry),
+        .wdata(entry_wdata),
         .rdata(bank_rdata[bank])
     );
 
     assign store_bank_state[bank] = state_q;
-    assign store_bank_desc[bank]  = desc_q;
+    assign store_bank_desc[bank]  = build_desc(desc_q);
     assign store_bank_count[bank] = count_q;
   end
 
@@ -182,6 +201,9 @@ module anp_matrix_store
     end
   end
 
-  assign store_rot_rd_entry = read_entry_q;
+  always_comb begin
+    store_rot_rd_entry = '0;
+    store_rot_rd_entry[GRP_ENTRY_W-1-:ENTRY_W] = read_entry_q;
+  end
 
 endmodule

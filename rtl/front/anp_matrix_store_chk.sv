@@ -1,7 +1,8 @@
 module anp_matrix_store_chk
   import anp_pkg::*;
 #(
-    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
+    parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
+    parameter bit QAM1024 = QAM1024_DEF
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -93,6 +94,22 @@ module anp_matrix_store_chk
 
   a_no_write_and_read :
   assert property (qr_store_valid && rot_store_rd_valid |-> qr_store_bank != rot_store_rd_bank);
+
+  // fields of the 1024-QAM build read as zero in the others
+  if (!QAM1024) begin : g_no_qam1024
+    a_entry_no_ped_unit :
+    assert property (store_rot_rd_entry.ped_unit == '0);
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      a_desc_no_noise_exp :
+      assert property (store_bank_desc[bank].cfg.noise_exp == '0);
+
+      for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+        a_desc_no_qam1024 :
+        assert property (store_bank_desc[bank].cfg.modulation[layer] != MOD_QAM1024);
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_legal_transition :

@@ -1,6 +1,8 @@
 module anp_rotate
   import anp_pkg::*;
-(
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+) (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic        [SAMP_DATA_W-1:0]               s_samp_tdata,
@@ -30,6 +32,7 @@ module anp_rotate
 
   localparam int FIFO_DEPTH = 6;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int Z_WIDTH = z_width(QAM1024);
 
   // layer and pair indices are cut to the width of their arrays, so that no read can
   // pass the end even for a layer count that a commit would refuse
@@ -41,7 +44,7 @@ module anp_rotate
     vctx_t ctx;
   } ctx_entry_t;
 
-  typedef cplxz_t [NUM_LAYERS-1:0] z_vec_t;
+  typedef logic [NUM_LAYERS-1:0][1:0][Z_WIDTH-1:0] z_vec_t;
 
   typedef struct packed {
     logic [LAYERS_W-1:0] layers;
@@ -165,6 +168,28 @@ module anp_rotate
       MOD_QAM64: narrow_limit = 10'd128;
       default:   narrow_limit = 10'd512;
     endcase
+  endfunction
+
+  // modulation code as the build reads it, the top bit only with 1024-QAM
+  function automatic mod_e build_modulation(input mod_e modulation);
+    logic [MOD_CODE_W-1:0] code;
+    code = modulation;
+    if (!QAM1024) begin
+      code[MOD_CODE_W-1:MOD_W] = '0;
+    end
+    return mod_e'(code);
+  endfunction
+
+  function automatic vctx_t build_ctx(input vctx_t ctx);
+    vctx_t result;
+    result = ctx;
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      result.modulation[index] = build_modulation(ctx.modulation[index]);
+    end
+    if (!QAM1024) begin
+      result.ped_unit = '0;
+    end
+    return result;
   endfunction
 
   assign beat_slot = s_samp_tuser;
@@ -369,6 +394,7 @@ module anp_rotate
     ctx_s1.bit_order = job_s1.bit_order;
     ctx_s1.ns_mant = entry_s1.ns_mant;
     ctx_s1.ns_exp = entry_s1.ns_exp;
+    ctx_s1.ped_unit = QAM1024 ? entry_s1.ped_unit : '0;
     ctx_s1.job_id = job_s1.job_id;
     ctx_s1.last = last_s1;
     ctx_s1.pad = pad_s1;
@@ -381,7 +407,7 @@ module anp_rotate
         ctx_s1.beta[index] = entry_s1.beta[step_index];
         ctx_s1.rho[index] = entry_s1.rho[step_index];
         ctx_s1.perm[index] = entry_s1.perm[step_index];
-        ctx_s1.modulation[index] = job_s1.modulation[entry_s1.perm[step_index]];
+        ctx_s1.modulation[index] = build_modulation(job_s1.modulation[entry_s1.perm[step_index]]);
       end
     end
 
@@ -394,7 +420,8 @@ module anp_rotate
       end
     end
 
-    ctx_s1.narrow = (layers == LAYERS_W'(2)) &&
+    // the limit of 1024-QAM, 2048, is above any K
+    ctx_s1.narrow = (layers == LAYERS_W'(2)) && (ctx_s1.modulation[0] != MOD_QAM1024) &&
         (10'(job_s1.k) >= narrow_limit(ctx_s1.modulation[0]));
   end
 
@@ -417,7 +444,9 @@ module anp_rotate
     end
   end
 
-  anp_rotate_mult u_mult (
+  anp_rotate_mult #(
+      .QAM1024(QAM1024)
+  ) u_mult (
       .clk              (clk),
       .rst_n            (rst_n),
       .rot_mult_valid   (mult_valid),
@@ -462,15 +491,16 @@ module anp_rotate
 
   assign rot_disp_valid = z_pop_valid;
 
-  // detection order, z[j] is step layers-1-j
+  // detection order, z[j] is step layers-1-j, sign-extended to the container width
   always_comb begin
     logic [PERM_W-1:0] z_index;
-    rot_disp_vec.ctx = ctx_pop.ctx;
+    rot_disp_vec.ctx = build_ctx(ctx_pop.ctx);
     rot_disp_vec.z   = '0;
     for (int index = 0; index < NUM_LAYERS; index++) begin
       z_index = PERM_W'(int'(ctx_pop.ctx.layers) - 1 - index);
       if (LAYERS_W'(index) < ctx_pop.ctx.layers) begin
-        rot_disp_vec.z[index] = z_pop[z_index];
+        rot_disp_vec.z[index].re = Z_W_MAX'($signed(z_pop[z_index][0]));
+        rot_disp_vec.z[index].im = Z_W_MAX'($signed(z_pop[z_index][1]));
       end
     end
   end

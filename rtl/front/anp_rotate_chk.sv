@@ -1,6 +1,8 @@
 module anp_rotate_chk
   import anp_pkg::*;
-(
+#(
+    parameter bit QAM1024 = QAM1024_DEF
+) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic        [SAMP_DATA_W-1:0]               s_samp_tdata,
@@ -33,6 +35,8 @@ module anp_rotate_chk
     input logic                                        job_end,
     input logic                                        next_bank_q
 );
+
+  localparam int Z_WIDTH = z_width(QAM1024);
 
   logic chk_rst_n;
 
@@ -79,6 +83,34 @@ module anp_rotate_chk
   a_pad_is_last :
   assert property (rot_disp_valid && rot_disp_vec.ctx.pad |-> rot_disp_vec.ctx.last &&
       rot_disp_vec.z == '0);
+
+  // a z component that the build's width holds, sign-extended into the container
+  function automatic bit z_in_build(input logic [Z_W_MAX-1:0] value);
+    return (value[Z_W_MAX-1:Z_WIDTH-1] == '0) || (value[Z_W_MAX-1:Z_WIDTH-1] == '1);
+  endfunction
+
+  for (genvar index = 0; index < NUM_LAYERS; index++) begin : g_layer
+    a_z_in_build :
+    assert property (rot_disp_valid |-> z_in_build(
+        rot_disp_vec.z[index].re
+    ) && z_in_build(
+        rot_disp_vec.z[index].im
+    ));
+
+    if (!QAM1024) begin : g_no_qam1024
+      a_no_qam1024 :
+      assert property (rot_disp_valid |-> rot_disp_vec.ctx.modulation[index] != MOD_QAM1024);
+    end
+  end
+
+  a_narrow_not_qam1024 :
+  assert property (rot_disp_valid && rot_disp_vec.ctx.modulation[0] == MOD_QAM1024 |->
+      !rot_disp_vec.ctx.narrow);
+
+  if (!QAM1024) begin : g_no_qam1024
+    a_no_ped_unit :
+    assert property (rot_disp_valid |-> rot_disp_vec.ctx.ped_unit == '0);
+  end
 
   // store use
   a_ready_needs_enable :

@@ -1,15 +1,18 @@
 module anp_rotate_mult
   import anp_pkg::*;
-(
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      rot_mult_valid,
-    input  logic                                      rot_mult_phase,
-    input  cplx16_t     [           1:0][NUM_ANT-1:0] rot_mult_qh,
-    input  cplx16_t     [   NUM_ANT-1:0]              rot_mult_y,
-    input  logic signed [     EXP_W-1:0]              rot_mult_exponent,
-    output logic                                      mult_rot_valid,
-    output cplxz_t      [NUM_LAYERS-1:0]              mult_rot_z
+#(
+    parameter  bit QAM1024 = QAM1024_DEF,
+    localparam int Z_WIDTH = z_width(QAM1024)
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   rot_mult_valid,
+    input  logic                                                   rot_mult_phase,
+    input  cplx16_t     [           1:0][NUM_ANT-1:0]              rot_mult_qh,
+    input  cplx16_t     [   NUM_ANT-1:0]                           rot_mult_y,
+    input  logic signed [     EXP_W-1:0]                           rot_mult_exponent,
+    output logic                                                   mult_rot_valid,
+    output logic        [NUM_LAYERS-1:0][        1:0][Z_WIDTH-1:0] mult_rot_z
 );
 
   localparam int PROD_W = 2 * SAMPLE_W;
@@ -23,8 +26,8 @@ module anp_rotate_mult
   localparam int MAX_SHIFT = 18;
   localparam int ROWS = 2;
   localparam int STAGES = 6;
-  localparam logic signed [ROUND_W-1:0] Z_MAX = ROUND_W'((1 << (Z_W - 1)) - 1);
-  localparam logic signed [ROUND_W-1:0] Z_MIN = -ROUND_W'(1 << (Z_W - 1));
+  localparam logic signed [ROUND_W-1:0] Z_MAX = ROUND_W'((1 << (Z_WIDTH - 1)) - 1);
+  localparam logic signed [ROUND_W-1:0] Z_MIN = -ROUND_W'(1 << (Z_WIDTH - 1));
 
   typedef struct packed {
     logic signed [PROD_W-1:0] re_re;
@@ -44,8 +47,8 @@ module anp_rotate_mult
   logic signed [SUM4_W-1:0] sum_s4[ROWS][NUM_ANT/4][2];
   logic signed [SUM8_W-1:0] sum_s5[ROWS][2];
   logic signed [ROUND_W-1:0] round_s6[ROWS][2];
-  logic signed [Z_W-1:0] z_s6[ROWS][2];
-  cplxz_t [ROWS-1:0] z_low_q;
+  logic signed [Z_WIDTH-1:0] z_s6[ROWS][2];
+  logic [ROWS-1:0][1:0][Z_WIDTH-1:0] z_low_q;
 
   // shift 14 - g, held to the range of legal exponents
   always_comb begin
@@ -162,11 +165,11 @@ module anp_rotate_mult
         logic signed [ROUND_W-1:0] shifted;
         shifted = round_s6[row][part] >>> shift_q[5];
         if (shifted > Z_MAX) begin
-          z_s6[row][part] = {1'b0, {(Z_W - 1) {1'b1}}};
+          z_s6[row][part] = {1'b0, {(Z_WIDTH - 1) {1'b1}}};
         end else if (shifted < Z_MIN) begin
-          z_s6[row][part] = {1'b1, {(Z_W - 1) {1'b0}}};
+          z_s6[row][part] = {1'b1, {(Z_WIDTH - 1) {1'b0}}};
         end else begin
-          z_s6[row][part] = Z_W'(shifted);
+          z_s6[row][part] = Z_WIDTH'(shifted);
         end
       end
     end
@@ -176,8 +179,8 @@ module anp_rotate_mult
   always_ff @(posedge clk) begin
     if (valid_q[5] && !phase_q[5]) begin
       for (int row = 0; row < ROWS; row++) begin
-        z_low_q[row].re <= z_s6[row][0];
-        z_low_q[row].im <= z_s6[row][1];
+        z_low_q[row][0] <= z_s6[row][0];
+        z_low_q[row][1] <= z_s6[row][1];
       end
     end
   end
@@ -188,8 +191,8 @@ module anp_rotate_mult
     mult_rot_z[0] = z_low_q[0];
     mult_rot_z[1] = z_low_q[1];
     for (int row = 0; row < ROWS; row++) begin
-      mult_rot_z[ROWS+row].re = z_s6[row][0];
-      mult_rot_z[ROWS+row].im = z_s6[row][1];
+      mult_rot_z[ROWS+row][0] = z_s6[row][0];
+      mult_rot_z[ROWS+row][1] = z_s6[row][1];
     end
   end
 
