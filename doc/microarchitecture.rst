@@ -193,6 +193,23 @@ and then rows 2 and 3, and the first RE of a job issues at the earliest in
 the second cycle after the job start. Groups beyond the written count
 (``store_bank_count``) are not read, and their REs take the zero entry.
 
+Each bank of the store is one single-port RAM of ``GROUPS_PER_BANK`` words of
+``grp_entry_width(QAM1024)`` bits. ``ped_unit`` is the low end of
+``grp_entry_t``, so a build without 1024-QAM stores the upper 1,555 bits and
+reads ``ped_unit`` back as zero, and the 1024-QAM build stores all 1,559. Both
+widths fit the same 28 macros a bank in the default depth. Without 1024-QAM
+the store also gives each descriptor with ``noise_exp`` and the top bit of
+every modulation code at zero.
+
+The multiplier saturates z to ``z_width(QAM1024)`` bits, 22 or 23 in the
+1024-QAM build, and the result queue holds that width. Only the output to the
+dispatcher sign-extends z into the 23-bit fields of ``cplxz_t``. The context
+carries the group's ``ped_unit`` and the 3-bit modulation code. Without
+1024-QAM the rotation unit forces ``ped_unit`` and the top modulation bit to
+zero where it forms the context and again at the output of the context queue,
+so the flops behind them drive nothing and synthesis removes them. A 1024-QAM
+layer at detection index 0 never sets ``narrow``.
+
 Dispatch, lanes and reorder
 ---------------------------
 
@@ -361,6 +378,14 @@ package. Every such bit is listed with its reason in
      - Group bits above the bank depth in a build with 64 groups a bank
        (``top_small``), which stay zero because a job of more groups than a
        bank holds is refused at commit
+   * - ``anp_matrix_store``
+     - ``qr_store_entry``
+     - ``ped_unit`` (3:0)
+     - Stored only in a build with 1024-QAM
+   * - ``anp_matrix_store``
+     - ``ingest_store_desc``
+     - ``noise_exp`` (19:16)
+     - Kept only in a build with 1024-QAM
 
 ``make lint`` runs ``lint/unread_inputs.py``, which elaborates the top in the
 default build and with the parameters of ``top_small``, keeps the units of the
@@ -368,8 +393,9 @@ layout as modules, removes logic that drives nothing, and fails on an input
 bit of a kept unit that no logic of the unit reads and that has no row in the
 list, and on a row that no longer matches such a bit. ``make lint-unread-full``
 also runs the optimizer on each unit, which finds bits that only constant or
-never-selected logic reads (the rows for ``prev_step_ctx`` and
-``pe_sort_block``), and takes about 20 minutes for the default build.
+never-selected logic reads (the rows for ``prev_step_ctx``,
+``pe_sort_block`` and ``ingest_store_desc``), and takes about 20 minutes for
+the default build.
 
 LLR generator and packer
 ------------------------
