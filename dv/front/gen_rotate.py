@@ -121,8 +121,8 @@ def s16(rng):
     return rng.randint(-32768, 32767)
 
 
-def random_entry(rng, exponent):
-    return dict(
+def random_entry(rng, exponent, qam1024=0):
+    entry = dict(
         qh=[[(s16(rng), s16(rng)) for _ in range(NUM_ANT)] for _ in range(NUM_LAYERS)],
         r_diag=[rng.randint(0, 32767) for _ in range(NUM_LAYERS)],
         r_off=[(s16(rng), s16(rng)) for _ in range(6)],
@@ -132,6 +132,9 @@ def random_entry(rng, exponent):
         ns_mant=rng.getrandbits(16),
         ns_exp=rng.randint(1, 49),
         exponent=exponent)
+    if qam1024:
+        entry['ped_unit'] = rng.randint(0, 15)
+    return entry
 
 
 def random_samples(rng, scale):
@@ -152,7 +155,7 @@ def newer(s, t):
     return 1 <= (s - t) % 256 <= 128
 
 
-def random_cfg(rng, short):
+def random_cfg(rng, short, qam1024=0):
     layers = rng.randint(1, 4)
     if short:
         subcarriers = rng.randint(1, 3)
@@ -160,32 +163,96 @@ def random_cfg(rng, short):
     else:
         subcarriers = rng.randint(1, 30)
         symbols = rng.randint(1, 3)
-    return model.make_cfg(
+    top_code = model.MOD_QAM1024 if qam1024 else model.MOD_QAM256
+    cfg = model.make_cfg(
         layers=layers, antennas=rng.randint(layers, 8),
-        modulation=[rng.randint(0, 3) for _ in range(NUM_LAYERS)], k=rng.randint(1, 63),
+        modulation=[rng.randint(0, top_code) for _ in range(NUM_LAYERS)], k=rng.randint(1, 63),
         group_size=rng.randint(1, 12), subcarriers=subcarriers, symbols=symbols,
         llr_scale=rng.getrandbits(8), llr_clip=rng.randint(1, 127), bit_order=rng.randint(0, 1))
+    if qam1024:
+        cfg['qam1024'] = 1
+        cfg['noise_exp'] = rng.randint(0, 15)
+    return cfg
 
 
-def build(rng, scenario, job_total):
+# samples that rotate to chosen values at the largest exponent, where the shift is 1. Every
+# row of qh is 32767 on antennas 0 to 6 and 1 on antenna 7, times 1, -1, i or -i, so step 0
+# gives z = (re, im) and the others its negation and its quarter turns
+EDGE_VALUES = (2097151, 2097152, 4194303, 4194304, -2097152, -2097153, -4194304, -4194305)
+EDGE_SIGNS = ((1, 0), (-1, 0), (0, 1), (0, -1))
+
+
+def edge_entry(qam1024):
+    entry = model.zero_entry()
+    entry['qh'] = [[(32767 * sr, 32767 * si) for _ in range(NUM_ANT - 1)] + [(sr, si)]
+                   for sr, si in EDGE_SIGNS]
+    entry['perm'] = [3, 1, 0, 2]
+    entry['exponent'] = 13
+    if qam1024:
+        entry['ped_unit'] = 9
+    return entry
+
+
+def edge_axis(value):
+    # 2 * value = 32767 * coarse + fine, spread over antennas 0 to 6 and antenna 7
+    coarse = round(2 * value / 32767)
+    fine = 2 * value - 32767 * coarse
+    parts = []
+    for _ in range(NUM_ANT - 1):
+        part = max(-32768, min(32767, coarse))
+        parts.append(part)
+        coarse -= part
+    assert coarse == 0 and -32768 <= fine <= 32767
+    return parts + [fine]
+
+
+def edge_samples(value_re, value_im):
+    return list(zip(edge_axis(value_re), edge_axis(value_im)))
+
+
+def edge_job(rng, job_id, slot, qam1024):
+    values = [(re, im) for re in EDGE_VALUES for im in EDGE_VALUES[::3]]
+    values += [(-4194305 * 8, 4194304 * 8), (rng.randint(-2 ** 22, 2 ** 22), 2 ** 25)]
+    cfg = model.make_cfg(layers=4, antennas=8, modulation=[4 if qam1024 else 3, 3, 2, 0], k=32,
+                         group_size=12, subcarriers=len(values), symbols=1)
+    if qam1024:
+        cfg['qam1024'] = 1
+    groups = groups_of(cfg)
+    job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=groups,
+               entries=[edge_entry(qam1024) for _ in range(groups)])
+    beats = [(slot, int(index == len(values) - 1), edge_samples(*pair))
+             for index, pair in enumerate(values)]
+    return job, beats
+
+
+def build(rng, scenario, job_total, qam1024):
     jobs = []
     beats = []
     slot = rng.randint(0, 255)
     exponent = -4
-    for job_id in range(job_total):
+    first = 0
+    if scenario == 'edge':
+        job, edge_beats = edge_job(rng, 0, slot, qam1024)
+        jobs.append(job)
+        beats += edge_beats
+        slot = (slot + 1) % 256
+        first = 1
+    for job_id in range(first, job_total):
         short = scenario == 'short'
-        cfg = random_cfg(rng, short)
+        cfg = random_cfg(rng, short, qam1024)
         if job_id % 7 == 3 and not short:
             cfg['layers'] = 2
             cfg['modulation'][0] = cfg['modulation'][1] = rng.randint(0, 1)
             cfg['k'] = rng.choice([8, 32, 40, 63])
+            if qam1024 and rng.randint(0, 1):
+                cfg['modulation'][0] = cfg['modulation'][1] = model.MOD_QAM1024
         groups = groups_of(cfg)
         count = groups
         if not short and rng.random() < 0.3:
             count = rng.randint(0, groups - 1)
         entries = []
         for _ in range(count):
-            entries.append(random_entry(rng, exponent))
+            entries.append(random_entry(rng, exponent, qam1024))
             exponent = -4 if exponent == 13 else exponent + 1
         job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=count, entries=entries)
         jobs.append(job)
@@ -215,9 +282,9 @@ def build(rng, scenario, job_total):
                     beats.append((slot, rng.randint(0, 1), random_samples(rng, 0)))
         slot = (slot + 1) % 256
     # a final clean job closes the stream
-    cfg = random_cfg(rng, True)
+    cfg = random_cfg(rng, True, qam1024)
     jobs.append(dict(cfg=cfg, job_id=job_total & 0xFF, slot=slot, count=groups_of(cfg),
-                     entries=[random_entry(rng, 0) for _ in range(groups_of(cfg))]))
+                     entries=[random_entry(rng, 0, qam1024) for _ in range(groups_of(cfg))]))
     for index in range(cfg['subcarriers'] * cfg['symbols']):
         beats.append((slot, int(index == cfg['subcarriers'] * cfg['symbols'] - 1),
                       random_samples(rng, 0)))
@@ -282,10 +349,11 @@ def main():
     parser.add_argument('--scenario', default='mixed')
     parser.add_argument('--jobs', type=int, default=60)
     parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--qam1024', action='store_true', help='the 1024-QAM build')
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    jobs, beats = build(rng, args.scenario, args.jobs)
+    jobs, beats = build(rng, args.scenario, args.jobs, int(args.qam1024))
     vectors, frame_errors, skips = expect(jobs, beats)
 
     os.makedirs(args.out, exist_ok=True)

@@ -35,3 +35,34 @@ front_rotate_short.top      := tb_rotate
 front_rotate_short.seed     := 3
 front_rotate_short.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 5
 front_rotate_short.plusargs := +valid_pct=100 +ready_pct=100
+
+TESTS += front_rotate_edge
+front_rotate_edge.f        := dv/front/tb_rotate.f
+front_rotate_edge.top      := tb_rotate
+front_rotate_edge.seed     := 4
+front_rotate_edge.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 30 --seed 7
+front_rotate_edge.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_q1024
+front_rotate_q1024.f        := dv/front/tb_rotate.f
+front_rotate_q1024.top      := tb_rotate
+front_rotate_q1024.seed     := 5
+front_rotate_q1024.params   := QAM1024=1
+front_rotate_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 60 --seed 13 --qam1024
+front_rotate_q1024.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_stall_q1024
+front_rotate_stall_q1024.f        := dv/front/tb_rotate.f
+front_rotate_stall_q1024.top      := tb_rotate
+front_rotate_stall_q1024.seed     := 6
+front_rotate_stall_q1024.params   := QAM1024=1
+front_rotate_stall_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 17 --qam1024
+front_rotate_stall_q1024.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
+
+TESTS += front_rotate_short_q1024
+front_rotate_short_q1024.f        := dv/front/tb_rotate.f
+front_rotate_short_q1024.top      := tb_rotate
+front_rotate_short_q1024.seed     := 7
+front_rotate_short_q1024.params   := QAM1024=1
+front_rotate_short_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 19 --qam1024
+front_rotate_short_q1024.plusargs := +valid_pct=100 +ready_pct=100
