@@ -247,6 +247,15 @@ module anp_config_formal
   assume property (@(posedge clk) regs_ingest_cfg.symbols >= SYMB_W'(1)
       && 32'(regs_ingest_cfg.symbols) <= SYMBOLS_LIMIT);
 
+  // the register file's cfg in a build without 1024-QAM, whose descriptors the store keeps
+  // without noise_exp and the top modulation bit
+  assume property (@(posedge clk) regs_ingest_cfg.noise_exp == '0);
+
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer_mod
+    assume property (@(posedge clk) regs_ingest_cfg.modulation[layer] inside
+        {MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256});
+  end
+
   // qr unit, one write per group in group order
   localparam int QUEUE_W = $clog2(QR_QUEUE + 1);
 
