@@ -58,6 +58,14 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+The matrix store and rotation tests also run on the 1024-QAM build. There the
+rotation generator draws 1024-QAM layers, noise exponents and PED units, and
+the store test checks that every entry reads back with its ``ped_unit``. In
+the default build the store test checks that ``ped_unit``, ``noise_exp`` and
+the top modulation bit read as zero. The edge case of the rotation tests runs
+on both builds and rotates samples at exponent 13 to values at and beyond the
+22-bit and 23-bit limits of z.
+
 The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
 shapes that make the wrappers pick every macro of their tables except
 ``fakeram7_64x256``, which never gives the least area. Each test checks every
@@ -629,7 +637,9 @@ with the real unit. ``config.bmc`` checks all properties and invariants on the
 whole harness to depth 48. On the shared build machine the four tasks took
 2.6, 1.2, 0.3 and 5.2 minutes. The harness connects the framing unit straight
 to the ingest, as if the ``s_chan`` stage held no beat, because the stage only
-delays the beats and their marks.
+delays the beats and their marks. Its configuration carries no NOISE_EXP and
+no 1024-QAM code, as the register file of a build without 1024-QAM gives it,
+because the store of that build keeps neither.
 
 The split proofs also prove the invariants below, each as an assertion of its
 own. The read side closes with the free ingest alone, and the write property
