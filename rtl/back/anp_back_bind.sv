@@ -1,6 +1,7 @@
 bind anp_llr_gen anp_llr_gen_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
     .QAM256     (QAM256),
+    .QAM1024    (QAM1024),
     .LLR_W      (LLR_W)
 ) u_llr_gen_chk (
     .clk           (clk),
@@ -17,6 +18,7 @@ bind anp_llr_gen anp_llr_gen_chk #(
 
 bind anp_dispatch anp_dispatch_chk #(
     .NUM_LANES(NUM_LANES),
+    .QAM1024  (QAM1024),
     .LLR_W    (LLR_W)
 ) u_dispatch_chk (
     .clk            (clk),
@@ -41,6 +43,7 @@ bind anp_dispatch anp_dispatch_chk #(
 bind anp_out_pack anp_out_pack_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
     .QAM256     (QAM256),
+    .QAM1024    (QAM1024),
     .LLR_W      (LLR_W)
 ) u_out_pack_chk (
     .clk                  (clk),

@@ -4,8 +4,10 @@ module anp_dispatch
     parameter int unsigned NUM_LANES = NUM_LANES_DEF,
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH
+    parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024)
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -18,11 +20,11 @@ module anp_dispatch
     input  logic    [NUM_LANES-1:0]                          lane_disp_empty,
     input  logic    [NUM_LANES-1:0]                          llr_disp_valid,
     input  result_t [NUM_LANES-1:0]                          llr_disp_res,
-    input  logic    [NUM_LANES-1:0][NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    input  logic    [NUM_LANES-1:0][OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr,
     output logic                                             disp_pack_valid,
     input  logic                                             pack_disp_ready,
     output result_t                                          disp_pack_res,
-    output logic    [ NUM_BITS-1:0][   LLR_W-1:0]            disp_pack_llr
+    output logic    [ OUT_BITS-1:0][   LLR_W-1:0]            disp_pack_llr
 );
 
   localparam int unsigned CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1);
@@ -33,19 +35,20 @@ module anp_dispatch
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // stored word, slots the build never fills and a hard build's clip count and llrs left out
-  localparam int unsigned LAYER_SLOTS = QAM256 ? BITS_PER_LAYER : LAYER_SLOTS_NO256;
+  localparam int unsigned LAYER_BITS = layer_bits(QAM1024);
+  localparam int unsigned LAYER_SLOTS = (QAM256 || QAM1024) ? LAYER_BITS : LAYER_SLOTS_NO256;
   localparam int unsigned KEPT_SLOTS = NUM_LAYERS * LAYER_SLOTS;
   localparam int unsigned HARD_WORD_W = KEPT_SLOTS + JOB_ID_W + 3;
   localparam int unsigned SOFT_WORD_W = CLIP_COUNT_W + KEPT_SLOTS * LLR_W;
   localparam int unsigned STORE_W = SOFT_OUTPUT ? HARD_WORD_W + SOFT_WORD_W : HARD_WORD_W;
 
-  // the clip count is kept in the soft word
+  // the clip count is kept in the soft word, and hard bits past the build's slots are zero
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [HARD_WORD_W-1:0] hard_word(input result_t result);
     hard_word = '0;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       for (int position = 0; position < LAYER_SLOTS; position++) begin
-        hard_word[LAYER_SLOTS*layer+position] = result.hard[BITS_PER_LAYER*layer+position];
+        hard_word[LAYER_SLOTS*layer+position] = result.hard[LAYER_BITS*layer+position];
       end
     end
     hard_word[KEPT_SLOTS+:JOB_ID_W] = result.job_id;
@@ -59,7 +62,7 @@ module anp_dispatch
     hard_result = '0;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       for (int position = 0; position < LAYER_SLOTS; position++) begin
-        hard_result.hard[BITS_PER_LAYER*layer+position] = word[LAYER_SLOTS*layer+position];
+        hard_result.hard[LAYER_BITS*layer+position] = word[LAYER_SLOTS*layer+position];
       end
     end
     hard_result.job_id  = word[KEPT_SLOTS+:JOB_ID_W];
@@ -277,7 +280,7 @@ module anp_dispatch
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           for (int position = 0; position < LAYER_SLOTS; position++) begin
             lane_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W] =
-                llr_disp_llr[lane][BITS_PER_LAYER*layer+position];
+                llr_disp_llr[lane][LAYER_BITS*layer+position];
           end
         end
       end
@@ -295,7 +298,7 @@ module anp_dispatch
       disp_pack_llr            = '0;
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
         for (int position = 0; position < LAYER_SLOTS; position++) begin
-          disp_pack_llr[BITS_PER_LAYER*layer+position] =
+          disp_pack_llr[LAYER_BITS*layer+position] =
               out_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W];
         end
       end

@@ -2,8 +2,10 @@ module anp_dispatch_chk
   import anp_pkg::*;
 #(
     parameter  int unsigned NUM_LANES = NUM_LANES_DEF,
+    parameter  bit          QAM1024   = QAM1024_DEF,
     parameter  int unsigned LLR_W     = LLR_W_DEF,
-    localparam int unsigned CREDIT_W  = $clog2(RESULT_DEPTH + 1)
+    localparam int unsigned CREDIT_W  = $clog2(RESULT_DEPTH + 1),
+    localparam int unsigned OUT_BITS  = out_bits(QAM1024)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,7 +20,7 @@ module anp_dispatch_chk
     input logic                                  disp_pack_valid,
     input logic                                  pack_disp_ready,
     input result_t                               disp_pack_res,
-    input logic    [ NUM_BITS-1:0][   LLR_W-1:0] disp_pack_llr,
+    input logic    [ OUT_BITS-1:0][   LLR_W-1:0] disp_pack_llr,
     input logic    [NUM_LANES-1:0][CREDIT_W-1:0] credit_q,
     input logic    [NUM_LANES-1:0][CREDIT_W-1:0] stored_q,
     input logic    [NUM_LANES-1:0]               lane_release
@@ -178,6 +180,12 @@ module anp_dispatch_chk
   a_order :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       disp_pack_valid && pack_disp_ready |-> out_head_known && out_head_seq == expected_seq);
+
+  if (OUT_BITS < NUM_BITS_MAX) begin : g_narrow
+    a_hard_above_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        disp_pack_valid |-> disp_pack_res.hard[NUM_BITS_MAX-1:OUT_BITS] == '0);
+  end
 
   a_reset_idle :
   assert property (@(posedge clk) !chk_rst_n |-> !disp_pack_valid && disp_lane_valid == '0);

@@ -3,7 +3,9 @@ module anp_llr_gen
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
-    parameter int unsigned LLR_W = LLR_W_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -14,11 +16,15 @@ module anp_llr_gen
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
-    output logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
-  localparam int unsigned LAYER_SLOTS = QAM256 ? BITS_PER_LAYER : LAYER_SLOTS_NO256;
+  localparam int unsigned LAYER_BITS = layer_bits(QAM1024);
+  localparam int unsigned LAYER_SLOTS = (QAM256 || QAM1024) ? LAYER_BITS : LAYER_SLOTS_NO256;
   localparam int unsigned AXIS_BITS = LAYER_SLOTS / 2;
+  localparam int unsigned AXIS_LABEL_W = LAYER_BITS / 2;
+  localparam int unsigned SYM_BITS = QAM1024 ? SYM_W_MAX : SYM_W;
+  localparam int unsigned MOD_BITS = QAM1024 ? MOD_CODE_W : MOD_W;
   localparam int unsigned LABEL_BITS = NUM_LAYERS * LAYER_SLOTS;
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
@@ -45,15 +51,24 @@ module anp_llr_gen
     fold = (magnitude > threshold) ? magnitude - threshold : threshold - magnitude;
   endfunction
 
-  // gray labels of one axis value, four bits whatever the build
-  function automatic logic [BITS_PER_LAYER/2-1:0] axis_label(input logic signed [SYM_W-1:0] value,
-                                                             input mod_e modulation);
-    logic [SYM_W-2:0] magnitude;
-    logic [SYM_W-2:0] folded;
-    magnitude = value[SYM_W-1] ? (SYM_W - 1)'(-value) : value[SYM_W-2:0];
+  // modulation code of the build, the top bit only with 1024-QAM
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mod_e build_mod(input mod_e modulation);
+    return mod_e'(MOD_CODE_W'(modulation[MOD_BITS-1:0]));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // gray labels of one axis value, four bits, or five with 1024-QAM
+  function automatic logic [AXIS_LABEL_W-1:0] axis_label(input logic signed [SYM_BITS-1:0] value,
+                                                         input mod_e modulation);
+    logic [SYM_BITS-2:0] magnitude_wide;
+    logic [   SYM_W-2:0] magnitude;
+    logic [   SYM_W-2:0] folded;
+    magnitude_wide = value[SYM_BITS-1] ? (SYM_BITS - 1)'(-value) : value[SYM_BITS-2:0];
+    magnitude = magnitude_wide[SYM_W-2:0];
     folded = magnitude;
     axis_label = '0;
-    axis_label[0] = value[SYM_W-1];
+    axis_label[0] = value[SYM_BITS-1];
     case (modulation)
       MOD_QAM16: begin
         axis_label[1] = magnitude > 4'd2;
@@ -72,20 +87,32 @@ module anp_llr_gen
           axis_label[3] = folded > 4'd2;
         end
       end
+      MOD_QAM1024: begin
+        if (QAM1024) begin
+          axis_label[1] = magnitude_wide > (SYM_BITS - 1)'(16);
+          // the magnitude is below 32, so its low four bits give |m - 16| directly or negated
+          folded = axis_label[1] ? magnitude : (SYM_W - 1)'(-magnitude);
+          axis_label[2] = folded > 4'd8;
+          folded = fold(folded, 4'd8);
+          axis_label[3] = folded > 4'd4;
+          folded = fold(folded, 4'd4);
+          axis_label[AXIS_LABEL_W-1] = folded > 4'd2;
+        end
+      end
       default: begin
       end
     endcase
   endfunction
 
-  // the fourth label bit is dropped without 256-QAM
+  // the fourth label bit is dropped without 256-QAM, and symbol bits above the build's width
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic label_t vector_label(input sym_t [NUM_LAYERS-1:0] symbol,
                                           input mod_e [NUM_LAYERS-1:0] modulation);
-    logic [BITS_PER_LAYER/2-1:0] re_label;
-    logic [BITS_PER_LAYER/2-1:0] im_label;
+    logic [AXIS_LABEL_W-1:0] re_label;
+    logic [AXIS_LABEL_W-1:0] im_label;
     for (int index = 0; index < NUM_LAYERS; index++) begin
-      re_label = axis_label(symbol[index].re, modulation[index]);
-      im_label = axis_label(symbol[index].im, modulation[index]);
+      re_label = axis_label(symbol[index].re[SYM_BITS-1:0], modulation[index]);
+      im_label = axis_label(symbol[index].im[SYM_BITS-1:0], modulation[index]);
       vector_label[index][0] = re_label[AXIS_BITS-1:0];
       vector_label[index][1] = im_label[AXIS_BITS-1:0];
     end
@@ -103,6 +130,7 @@ module anp_llr_gen
   label_t                             ml_label_q;
   logic                               vector_sat_q;
   lctx_t                              vector_ctx;
+  mod_e   [NUM_LAYERS-1:0]            vector_modulation;
 
   logic                               done_valid;
   side_t                              done_side;
@@ -112,8 +140,14 @@ module anp_llr_gen
   assign pair_first = lane_llr_valid && lane_llr_first;
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
 
+  always_comb begin
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      vector_modulation[index] = build_mod(vector_ctx.modulation[index]);
+    end
+  end
+
   // the first entry of a list is the ml candidate
-  assign ml_entry_label = vector_label(lane_llr_entry[0].x, vector_ctx.modulation);
+  assign ml_entry_label = vector_label(lane_llr_entry[0].x, vector_modulation);
   assign ml_label = lane_llr_first ? ml_entry_label : ml_label_q;
   assign entry_valid[0] = !lane_llr_entry[0].invalid;
   assign entry_valid[1] = !lane_llr_entry[1].invalid;
@@ -142,7 +176,7 @@ module anp_llr_gen
     pair_side            = '0;
     pair_side.ml_label   = ml_label;
     pair_side.layers     = vector_ctx.layers;
-    pair_side.modulation = vector_ctx.modulation;
+    pair_side.modulation = vector_modulation;
     pair_side.perm       = vector_ctx.perm;
     pair_side.bit_order  = vector_ctx.bit_order;
     pair_side.job_id     = vector_ctx.job_id;
@@ -159,7 +193,7 @@ module anp_llr_gen
     logic   [        1:0][     PED_W-1:0] entry_delta;
     logic   [SCALE_W-1:0]                 vector_scale;
 
-    assign second_label = vector_label(lane_llr_entry[1].x, vector_ctx.modulation);
+    assign second_label = vector_label(lane_llr_entry[1].x, vector_modulation);
     assign ml_ped = lane_llr_first ? lane_llr_entry[0].ped : ml_ped_q;
 
     always_ff @(posedge clk) begin
@@ -239,13 +273,13 @@ module anp_llr_gen
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
-  logic    [          NUM_BITS-1:0]                             slot_used;
-  logic    [          NUM_BITS-1:0]                             slot_hard;
-  logic    [          NUM_BITS-1:0]                             slot_clipped;
-  logic    [          NUM_BITS-1:0][      MAG_W-1:0]            slot_mag;
-  logic    [$clog2(NUM_BITS+1)-1:0]                             slot_clip_count;
+  logic    [          OUT_BITS-1:0]                             slot_used;
+  logic    [          OUT_BITS-1:0]                             slot_hard;
+  logic    [          OUT_BITS-1:0]                             slot_clipped;
+  logic    [          OUT_BITS-1:0][      MAG_W-1:0]            slot_mag;
+  logic    [$clog2(OUT_BITS+1)-1:0]                             slot_clip_count;
   result_t                                                      done_res;
-  logic    [          NUM_BITS-1:0][      LLR_W-1:0]            done_llr;
+  logic    [          OUT_BITS-1:0][      LLR_W-1:0]            done_llr;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] index_mag;
 
@@ -290,14 +324,14 @@ module anp_llr_gen
         end else begin
           position = AXIS_BITS * (bit_index % 2) + bit_index / 2;
         end
-        position                     = position % LAYER_SLOTS;
-        slot_used[8*layer+bit_index] = layer_used[layer] && (bit_index < 2 * axis_bits);
+        position = position % LAYER_SLOTS;
+        slot_used[LAYER_BITS*layer+bit_index] = layer_used[layer] && (bit_index < 2 * axis_bits);
         // pick the source bit by compare, not by index, so that no read can pass the layer end
         for (int unsigned source = 0; source < LAYER_SLOTS; source++) begin
           if (position == source) begin
-            slot_hard[8*layer+bit_index]    = layer_hard[layer][source];
-            slot_clipped[8*layer+bit_index] = layer_clipped[layer][source];
-            slot_mag[8*layer+bit_index]     = layer_mag[layer][source];
+            slot_hard[LAYER_BITS*layer+bit_index]    = layer_hard[layer][source];
+            slot_clipped[LAYER_BITS*layer+bit_index] = layer_clipped[layer][source];
+            slot_mag[LAYER_BITS*layer+bit_index]     = layer_mag[layer][source];
           end
         end
       end
@@ -306,9 +340,9 @@ module anp_llr_gen
 
   always_comb begin
     slot_clip_count = '0;
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       slot_clip_count = slot_clip_count +
-          ($clog2(NUM_BITS + 1))'(slot_used[slot] && slot_clipped[slot]);
+          ($clog2(OUT_BITS + 1))'(slot_used[slot] && slot_clipped[slot]);
     end
   end
 
@@ -319,11 +353,11 @@ module anp_llr_gen
     done_res.last   = done_side.last;
     done_res.pad    = done_side.pad;
     if (!done_side.pad) begin
-      done_res.hard    = slot_hard & slot_used;
+      done_res.hard[OUT_BITS-1:0] = slot_hard & slot_used;
       done_res.ped_sat = done_side.ped_sat;
       if (SOFT_OUTPUT) begin
         done_res.clip_count = CLIP_COUNT_W'(slot_clip_count);
-        for (int slot = 0; slot < NUM_BITS; slot++) begin
+        for (int slot = 0; slot < OUT_BITS; slot++) begin
           if (slot_used[slot]) begin
             done_llr[slot] = slot_hard[slot] ? -LLR_W'(slot_mag[slot]) : LLR_W'(slot_mag[slot]);
           end
@@ -349,16 +383,20 @@ module anp_llr_gen
     end
   end
 
-  // tie the clip count of a hard build, so that its flops drop out
+  // tie the clip count of a hard build and the hard bits past the build's slots, so that
+  // their flops drop out
   always_comb begin
     llr_disp_res = result_q;
     if (!SOFT_OUTPUT) begin
       llr_disp_res.clip_count = '0;
     end
+    for (int slot = OUT_BITS; slot < NUM_BITS_MAX; slot++) begin
+      llr_disp_res.hard[slot] = 1'b0;
+    end
   end
 
   if (SOFT_OUTPUT) begin : g_llr
-    logic [NUM_BITS-1:0][LLR_W-1:0] llr_q;
+    logic [OUT_BITS-1:0][LLR_W-1:0] llr_q;
 
     always_ff @(posedge clk) begin
       if (done_valid) begin

@@ -3,7 +3,9 @@ module anp_llr_gen_chk
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
-    parameter int unsigned LLR_W = LLR_W_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int unsigned LLR_W = LLR_W_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -17,7 +19,7 @@ module anp_llr_gen_chk
     input lctx_t                             lane_llr_ctx,
     input result_t                           llr_disp_res,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    input logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
   logic chk_rst_n;
@@ -31,7 +33,9 @@ module anp_llr_gen_chk
   // cycles from the last pair to the result
   localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
   localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam int unsigned SYM_BITS = sym_width(QAM256, QAM1024);
+  localparam mod_e MOD_LARGEST = QAM1024 ? MOD_QAM1024 : (QAM256 ? MOD_QAM256 : MOD_QAM64);
 
   logic         list_open_q;
   skey_t        previous_key_q;
@@ -103,6 +107,36 @@ module anp_llr_gen_chk
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       lane_llr_valid |-> pair_sorted && list_sorted);
 
+  // the generator reads only the build's modulation codes and symbol bits
+  logic [1:0][NUM_LAYERS-1:0] symbol_extended;
+
+  function automatic logic extended(input logic [SYM_W_MAX-1:0] value);
+    return (&value[SYM_W_MAX-1:SYM_BITS-1]) || !(|value[SYM_W_MAX-1:SYM_BITS-1]);
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      for (int index = 0; index < NUM_LAYERS; index++) begin
+        symbol_extended[entry][index] = extended(lane_llr_entry[entry].x[index].re) &&
+            extended(lane_llr_entry[entry].x[index].im);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_LAYERS; index++) begin : g_layer
+    a_modulation_fits :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad
+        && LAYERS_W'(index) < lane_llr_ctx.layers
+        |-> lane_llr_ctx.modulation[index] <= MOD_LARGEST);
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      a_symbol_extended :
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
+          lane_llr_valid && !lane_llr_entry[entry].invalid |-> symbol_extended[entry][index]);
+    end
+  end
+
   if (SOFT_OUTPUT && LLR_W < LLR_W_DEF) begin : g_clip
     a_clip_fits :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -128,7 +162,7 @@ module anp_llr_gen_chk
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       llr_disp_valid && !SOFT_OUTPUT |-> llr_disp_llr == '0 && llr_disp_res.clip_count == '0);
 
-  for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
+  for (genvar slot = 0; slot < OUT_BITS; slot++) begin : g_reserved
     if (!SLOT_MASK[slot]) begin : g_slot
       a_reserved_zero :
       assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -136,9 +170,15 @@ module anp_llr_gen_chk
     end
   end
 
+  if (OUT_BITS < NUM_BITS_MAX) begin : g_narrow
+    a_hard_above_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        llr_disp_valid |-> llr_disp_res.hard[NUM_BITS_MAX-1:OUT_BITS] == '0);
+  end
+
   a_clip_count_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
-      llr_disp_valid |-> llr_disp_res.clip_count <= 6'(NUM_BITS));
+      llr_disp_valid |-> llr_disp_res.clip_count <= CLIP_COUNT_W'(OUT_BITS));
 
   a_reset_idle :
   assert property (@(posedge clk) !chk_rst_n |-> !llr_disp_valid);

@@ -4,15 +4,17 @@ module anp_out_pack
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     // reserved slots arrive as zero, so only the bound checker reads this
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                disp_pack_valid,
     output logic                                pack_disp_ready,
     input  result_t                             disp_pack_res,
-    input  logic    [  NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr,
+    input  logic    [  OUT_BITS-1:0][LLR_W-1:0] disp_pack_llr,
     output logic    [OUT_DATA_W-1:0]            m_out_tdata,
     output logic    [OUT_USER_W-1:0]            m_out_tuser,
     output logic                                m_out_tlast,
@@ -57,10 +59,10 @@ module anp_out_pack
 
   if (SOFT_OUTPUT) begin : g_soft_data
     always_comb begin
-      for (int slot = 0; slot < NUM_BITS; slot++) begin
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
         beat_data[slot*LLR_W+:LLR_W] = disp_pack_llr[slot];
       end
-      beat_data[NUM_BITS*LLR_W+:NUM_BITS] = disp_pack_res.hard;
+      beat_data[OUT_BITS*LLR_W+:OUT_BITS] = disp_pack_res.hard[OUT_BITS-1:0];
     end
   end else begin : g_hard_data
     // a hard build carries no llrs
@@ -69,7 +71,15 @@ module anp_out_pack
     assign unused_llr = ^disp_pack_llr;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign beat_data  = disp_pack_res.hard;
+    assign beat_data  = disp_pack_res.hard[OUT_BITS-1:0];
+  end
+
+  if (OUT_BITS < NUM_BITS_MAX) begin : g_narrow
+    // hard bits past the build's slots arrive as zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_hard;
+    assign unused_hard = ^disp_pack_res.hard[NUM_BITS_MAX-1:OUT_BITS];
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // output register, the clip count rides beside the beat for the statistics

@@ -3,15 +3,17 @@ module anp_out_pack_chk
 #(
     parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS
+    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                disp_pack_valid,
     input logic                                pack_disp_ready,
     input result_t                             disp_pack_res,
-    input logic    [  NUM_BITS-1:0][LLR_W-1:0] disp_pack_llr,
+    input logic    [  OUT_BITS-1:0][LLR_W-1:0] disp_pack_llr,
     input logic    [OUT_DATA_W-1:0]            m_out_tdata,
     input logic    [OUT_USER_W-1:0]            m_out_tuser,
     input logic                                m_out_tlast,
@@ -29,8 +31,8 @@ module anp_out_pack_chk
       .chk_rst_n(chk_rst_n)
   );
 
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
-  localparam int unsigned HARD_LSB = SOFT_OUTPUT ? NUM_BITS * LLR_W : 0;
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam int unsigned HARD_LSB = SOFT_OUTPUT ? OUT_BITS * LLR_W : 0;
 
   logic [JOB_ID_W-1:0] last_job_q;
 
@@ -74,7 +76,7 @@ module anp_out_pack_chk
       m_out_tvalid && m_out_tuser[10] |-> m_out_tdata == '0 && !m_out_tuser[9] && !m_out_tuser[8]);
 
   // the packer passes reserved slots through, so the dispatcher must give them as zero
-  for (genvar slot = 0; slot < NUM_BITS; slot++) begin : g_reserved
+  for (genvar slot = 0; slot < OUT_BITS; slot++) begin : g_reserved
     if (!SLOT_MASK[slot]) begin : g_slot
       a_reserved_in :
       assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -90,6 +92,12 @@ module anp_out_pack_chk
             m_out_tvalid |-> m_out_tdata[slot*LLR_W+:LLR_W] == '0);
       end
     end
+  end
+
+  if (OUT_BITS < NUM_BITS_MAX) begin : g_narrow
+    a_hard_above_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        disp_pack_valid |-> disp_pack_res.hard[NUM_BITS_MAX-1:OUT_BITS] == '0);
   end
 
   a_hard_unclipped :
