@@ -12,10 +12,16 @@ import anp_model  # noqa: E402
 
 PED_MAX = 0xFFFF
 NUM_LAYERS = 4
+MOD_QAM1024 = 4
+
+
+def axis_points(modulation):
+    # 2, 4, 8, 16 and 32 points per axis for QPSK to 1024-QAM
+    return 2 << modulation
 
 
 def axis_values(modulation):
-    s_max = anp_model.AXIS_POINTS[modulation] - 1
+    s_max = axis_points(modulation) - 1
     return list(range(-s_max, s_max + 1, 2))
 
 
@@ -48,7 +54,7 @@ def make_ctx(rng, layers, modulation, perm, bit_order, llr_w, pad=0, noise=None,
                 spread=spread)
 
 
-def make_list(rng, ctx, k, style):
+def make_list(rng, ctx, k, style, noise_range=15, ml=None):
     """A sorted final list of k entries with an invalid tail."""
     layers = ctx['layers']
     mods = ctx['modulation']
@@ -58,7 +64,8 @@ def make_list(rng, ctx, k, style):
         valid_count = k
     else:
         valid_count = rng.randint(1, k)
-    ml = [random_symbol(rng, mods[j]) if j < layers else (0, 0) for j in range(NUM_LAYERS)]
+    if ml is None:
+        ml = [random_symbol(rng, mods[j]) if j < layers else (0, 0) for j in range(NUM_LAYERS)]
     entries = []
     base = rng.choice([0, rng.randrange(1 << 12), rng.randrange(1 << 16)])
     if style == 'saturated':
@@ -90,32 +97,101 @@ def make_list(rng, ctx, k, style):
         # the payload of an invalid entry is noise that must be ignored
         entries.append(dict(invalid=1, ped=PED_MAX, parent_slot=rng.randrange(32),
                             child_rank=rng.randrange(8),
-                            x=[(rng.choice(range(-15, 16, 2)), rng.choice(range(-15, 16, 2)))
+                            x=[(rng.choice(range(-noise_range, noise_range + 1, 2)),
+                                rng.choice(range(-noise_range, noise_range + 1, 2)))
                                for _ in range(NUM_LAYERS)],
                             u_im=rng.randrange(-(1 << 21), 1 << 21)))
     return entries
 
 
-def expected(ctx, final, soft):
+def gray_bits(value, bits):
+    """Label bits a0 to a(b-1) of one axis value, TS 38.211 clause 5.1."""
+    label = [1 if value < 0 else 0]
+    magnitude = -value if value < 0 else value
+    for n in range(1, bits):
+        threshold = 2 ** (bits - n)
+        label.append(1 if magnitude > threshold else 0)
+        magnitude = magnitude - threshold if magnitude > threshold else threshold - magnitude
+    return label
+
+
+def slot_bits(ctx, symbols, layer_slots):
+    """Label bit of every m_out slot a layer fills, None for the others."""
+    out = [None] * (NUM_LAYERS * layer_slots)
+    for index in range(ctx['layers']):
+        layer = ctx['perm'][index]
+        bits = axis_points(ctx['modulation'][index]).bit_length() - 1
+        re_bits = gray_bits(symbols[index][0], bits)
+        im_bits = gray_bits(symbols[index][1], bits)
+        if ctx['bit_order']:
+            ordered = re_bits + im_bits
+        else:
+            ordered = [label for pair in zip(re_bits, im_bits) for label in pair]
+        for position, label in enumerate(ordered):
+            out[layer_slots * layer + position] = label
+    return out
+
+
+def spec_llr(ctx, final, soft, layer_slots):
+    """Results written from the LLR generation rules, apart from the model."""
+    slots = NUM_LAYERS * layer_slots
+    valid = [entry for entry in final if not entry['invalid']]
+    ml = valid[0]
+    ml_bits = slot_bits(ctx, ml['x'], layer_slots)
+    others = [(entry['ped'], slot_bits(ctx, entry['x'], layer_slots)) for entry in valid[1:]]
+    result = dict(llr=[0] * slots, hard=[bit or 0 for bit in ml_bits],
+                  ped_sat=int(any(entry['ped'] == PED_MAX for entry in valid)), clip_count=0)
+    if not soft:
+        return result
+    clip = ctx['llr_clip']
+    for slot, bit in enumerate(ml_bits):
+        if bit is None:
+            continue
+        counter = [ped for ped, bits in others if bits[slot] != bit]
+        if counter:
+            delta = counter[0] - ml['ped']
+            exponent = ctx['ns_exp']
+            scaled = (delta * ctx['ns_mant'] * ctx['llr_scale'] + 2 ** (exponent + 3)) // 2 ** (
+                exponent + 4)
+            clipped = scaled > clip
+            magnitude = clip if clipped else scaled
+        else:
+            clipped = True
+            magnitude = clip
+        result['clip_count'] += int(clipped)
+        result['llr'][slot] = -magnitude if bit else magnitude
+    return result
+
+
+def expected(ctx, final, soft, qam1024=0):
+    slots = 40 if qam1024 else 32
     if ctx['pad']:
-        return dict(llr=[0] * 32, hard=[0] * 32, ped_sat=0, clip_count=0)
-    return anp_model.llr(ctx, final, soft=bool(soft))
+        return dict(llr=[0] * slots, hard=[0] * slots, ped_sat=0, clip_count=0)
+    if qam1024:
+        return spec_llr(ctx, final, soft, 10)
+    result = anp_model.llr(ctx, final, soft=bool(soft))
+    # the two implementations must agree where the model covers the build
+    if result != spec_llr(ctx, final, soft, 8):
+        sys.exit('the model and the rules of LLR generation disagree')
+    return result
 
 
-def cases(rng, llr_w, count, qam256=1):
+def cases(rng, llr_w, count, qam256=1, qam1024=0):
     out = []
+    modulations = 5 if qam1024 else 4
+    noise_range = 31 if qam1024 else 15
 
-    def add(ctx, k, style, gap=None):
+    def add(ctx, k, style, gap=None, ml=None):
         if gap is None:
             gap = rng.choice([0, 0, 0, 1, 2, rng.randrange(8)])
         if not qam256:
             # a build without 256-QAM takes 64-QAM in its place
             ctx['modulation'] = [min(mod, 2) for mod in ctx['modulation']]
         ctx['k'] = k
-        out.append((ctx, make_list(rng, ctx, k, style), gap))
+        out.append((ctx, make_list(rng, ctx, k, style, noise_range, ml), gap))
 
     # every modulation, both bit orders
-    for modulation in range(4):
+    for modulation in range(modulations):
         for bit_order in range(2):
             for style in ('random', 'close', 'full'):
                 ctx = make_ctx(rng, 4, [modulation] * 4, [0, 1, 2, 3], bit_order, llr_w)
@@ -123,21 +199,21 @@ def cases(rng, llr_w, count, qam256=1):
 
     # every permutation of four layers
     for perm in itertools.permutations(range(4)):
-        ctx = make_ctx(rng, 4, [rng.randrange(4) for _ in range(4)], perm, rng.randrange(2),
+        ctx = make_ctx(rng, 4, [rng.randrange(modulations) for _ in range(4)], perm, rng.randrange(2),
                        llr_w)
         add(ctx, rng.choice([8, 16, 32]), rng.choice(['random', 'close']))
 
     # fewer layers
     for layers in (1, 2, 3):
         for perm in itertools.permutations(range(layers)):
-            mods = [rng.randrange(4) for _ in range(layers)] + [0] * (4 - layers)
+            mods = [rng.randrange(modulations) for _ in range(layers)] + [0] * (4 - layers)
             ctx = make_ctx(rng, layers, mods, list(perm) + [0] * (4 - layers),
                            rng.randrange(2), llr_w)
             add(ctx, rng.choice([4, 7, 16]), rng.choice(['random', 'close', 'full']))
 
     # lists of one entry and odd lengths
     for k in (1, 2, 3, 5, 31):
-        ctx = make_ctx(rng, 4, [rng.randrange(4) for _ in range(4)], [3, 1, 0, 2], 0, llr_w)
+        ctx = make_ctx(rng, 4, [rng.randrange(modulations) for _ in range(4)], [3, 1, 0, 2], 0, llr_w)
         add(ctx, k, 'random')
     ctx = make_ctx(rng, 2, [3, 3, 0, 0], [1, 0, 0, 0], 1, llr_w)
     add(ctx, 16, 'single')
@@ -151,9 +227,34 @@ def cases(rng, llr_w, count, qam256=1):
         add(ctx, 16, 'random')
     for style in ('saturated', 'ties'):
         for _ in range(3):
-            ctx = make_ctx(rng, 4, [rng.randrange(4) for _ in range(4)], [1, 2, 3, 0],
+            ctx = make_ctx(rng, 4, [rng.randrange(modulations) for _ in range(4)], [1, 2, 3, 0],
                            rng.randrange(2), llr_w)
             add(ctx, 16, style)
+
+    if qam1024:
+        # 1024-QAM beside every other modulation, in every layer position
+        for modulation in range(4):
+            for position in range(4):
+                mods = [MOD_QAM1024] * 4
+                mods[position] = modulation
+                ctx = make_ctx(rng, 4, mods, rng.sample(range(4), 4), rng.randrange(2), llr_w)
+                add(ctx, rng.choice([8, 16, 32]), rng.choice(['random', 'close', 'full']))
+        # lists too short or too alike to give every bit a counter-hypothesis
+        for bit_order in range(2):
+            for style in ('single', 'close', 'close'):
+                ctx = make_ctx(rng, rng.randint(1, 4), [MOD_QAM1024] * 4, [0, 1, 2, 3], bit_order,
+                               llr_w)
+                ctx['perm'] = list(range(ctx['layers'])) + [0] * (4 - ctx['layers'])
+                add(ctx, rng.choice([2, 3, 4]), style)
+        # every axis value as the ML candidate's, on both axes of every layer
+        for value in axis_values(MOD_QAM1024):
+            ctx = make_ctx(rng, 4, [MOD_QAM1024] * 4, [3, 2, 1, 0], rng.randrange(2), llr_w)
+            ml = [(value, -value), (-value, value), (value, value), (-value, -value)]
+            add(ctx, 16, rng.choice(['random', 'full']), ml=ml)
+        for noise in ((0xFFFF, 0), (1, 49), (0xFFFF, 49)):
+            ctx = make_ctx(rng, 4, [MOD_QAM1024, 3, MOD_QAM1024, 0], [0, 2, 1, 3], 1, llr_w,
+                           noise=noise)
+            add(ctx, 32, 'random')
 
     # pad vectors between ordinary ones
     for _ in range(4):
@@ -163,7 +264,7 @@ def cases(rng, llr_w, count, qam256=1):
 
     # back-to-back short lists
     for _ in range(6):
-        ctx = make_ctx(rng, rng.randint(1, 4), [rng.randrange(4) for _ in range(4)], [0, 1, 2, 3],
+        ctx = make_ctx(rng, rng.randint(1, 4), [rng.randrange(modulations) for _ in range(4)], [0, 1, 2, 3],
                        0, llr_w)
         ctx['perm'] = list(range(ctx['layers'])) + [0] * (4 - ctx['layers'])
         add(ctx, rng.choice([1, 2]), 'random', gap=0)
@@ -172,7 +273,7 @@ def cases(rng, llr_w, count, qam256=1):
     while len(out) < count:
         layers = rng.randint(1, 4)
         perm = rng.sample(range(layers), layers) + [0] * (4 - layers)
-        mods = [rng.randrange(4) for _ in range(layers)] + [0] * (4 - layers)
+        mods = [rng.randrange(modulations) for _ in range(layers)] + [0] * (4 - layers)
         ctx = make_ctx(rng, layers, mods, perm, rng.randrange(2), llr_w,
                        pad=int(rng.random() < 0.05))
         k = rng.choice([1, 2, 4, 8, 16, 32, rng.randint(1, 32)])
@@ -186,13 +287,14 @@ def main():
     parser.add_argument('--llr-w', type=int, default=8)
     parser.add_argument('--soft', type=int, default=1)
     parser.add_argument('--qam256', type=int, default=1)
+    parser.add_argument('--qam1024', type=int, default=0)
     parser.add_argument('--count', type=int, default=600)
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     lines = []
-    vectors = cases(rng, args.llr_w, args.count, args.qam256)
+    vectors = cases(rng, args.llr_w, args.count, args.qam256, args.qam1024)
     lines.append(str(len(vectors)))
     for ctx, final, gap in vectors:
         stream = list(final)
@@ -208,7 +310,7 @@ def main():
                 fields += [re, im]
             fields.append(entry['u_im'])
             lines.append(' '.join(str(v) for v in fields))
-        result = expected(ctx, final, args.soft)
+        result = expected(ctx, final, args.soft, args.qam1024)
         tail = result['llr'] + result['hard'] + [result['ped_sat'], result['clip_count']]
         lines.append(' '.join(str(int(v)) for v in tail))
     with open(args.out, 'w') as handle:

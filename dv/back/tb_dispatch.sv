@@ -2,6 +2,7 @@ module tb_dispatch #(
     parameter int NUM_LANES = 2,
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
+    parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8,
     parameter int VECTORS = 3000
 );
@@ -10,9 +11,10 @@ module tb_dispatch #(
 
   localparam int WATCHDOG = 400000;
   localparam int SEQ_W = 32;
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+  localparam int OUT_BITS = out_bits(QAM1024);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
 
-  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
+  typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
   logic                    clk;
   logic                    rst_n;
@@ -35,6 +37,7 @@ module tb_dispatch #(
       .NUM_LANES  (NUM_LANES),
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
       .LLR_W      (LLR_W)
   ) u_dut (
       .clk            (clk),
@@ -83,14 +86,15 @@ module tb_dispatch #(
     return int'(unsigned'(vec.z[0].re));
   endfunction
 
-  // the sequence number rides in the hard bits of the slots every build keeps
-  function automatic logic [NUM_BITS-1:0] spread_seq(input int unsigned seq);
+  // the sequence number rides in the hard bits of the slots every build keeps, and its
+  // inverse in the kept slots past the 32nd
+  function automatic logic [NUM_BITS_MAX-1:0] spread_seq(input int unsigned seq);
     int unsigned kept;
     kept = 0;
     spread_seq = '0;
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       if (SLOT_MASK[slot]) begin
-        spread_seq[slot] = seq[kept];
+        spread_seq[slot] = (kept < 32) ? seq[kept%32] : !seq[kept%32];
         kept++;
       end
     end
@@ -100,8 +104,8 @@ module tb_dispatch #(
     int unsigned kept;
     kept = 0;
     seq_of_res = 0;
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
-      if (SLOT_MASK[slot]) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
+      if (SLOT_MASK[slot] && kept < 32) begin
         seq_of_res[kept] = res.hard[slot];
         kept++;
       end
@@ -110,19 +114,19 @@ module tb_dispatch #(
 
   // llrs and clip count drawn from the sequence number
   function automatic llr_t llr_of_seq(input int unsigned seq);
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       llr_of_seq[slot] = LLR_W'(seq * 37 + slot * 11 + (seq >> 3));
     end
   endfunction
 
   function automatic llr_t kept_llr(input llr_t llr);
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       kept_llr[slot] = (SOFT_OUTPUT && SLOT_MASK[slot]) ? llr[slot] : '0;
     end
   endfunction
 
   function automatic logic [CLIP_COUNT_W-1:0] clip_of_seq(input int unsigned seq);
-    return CLIP_COUNT_W'(seq % (NUM_BITS + 1));
+    return CLIP_COUNT_W'(seq % (OUT_BITS + 1));
   endfunction
 
   function automatic int blocks(input int k);
@@ -216,6 +220,10 @@ module tb_dispatch #(
       end
       if (disp_pack_res.hard & ~SLOT_MASK) begin
         $error("result %0d has hard bits in reserved slots", received);
+        errors++;
+      end
+      if (disp_pack_res.hard != spread_seq(received)) begin
+        $error("result %0d carries hard bits %h", received, disp_pack_res.hard);
         errors++;
       end
       if (disp_pack_res.clip_count != (SOFT_OUTPUT ? clip_of_seq(received) : '0)) begin

@@ -1,6 +1,7 @@
 module tb_llr_gen #(
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
+    parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8
 );
 
@@ -9,8 +10,9 @@ module tb_llr_gen #(
   localparam int WATCHDOG = 200000;
   localparam int HEAD_FIELDS = 19;
   localparam int ENTRY_FIELDS = 13;
+  localparam int OUT_BITS = out_bits(QAM1024);
 
-  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
+  typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
   typedef struct packed {
     result_t res;
@@ -31,6 +33,7 @@ module tb_llr_gen #(
   anp_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
       .LLR_W      (LLR_W)
   ) u_dut (
       .clk           (clk),
@@ -107,16 +110,16 @@ module tb_llr_gen #(
       entry.invalid = field[0][0];
       entry.ped     = PED_W'(field[1]);
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        entry.x[layer].re = SYM_W'(field[4+2*layer]);
-        entry.x[layer].im = SYM_W'(field[5+2*layer]);
+        entry.x[layer].re = SYM_W_MAX'(field[4+2*layer]);
+        entry.x[layer].im = SYM_W_MAX'(field[5+2*layer]);
       end
       entries.push_back(entry);
     end
     expected = '0;
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       expected.llr[slot] = LLR_W'(read_int());
     end
-    for (int slot = 0; slot < NUM_BITS; slot++) begin
+    for (int slot = 0; slot < OUT_BITS; slot++) begin
       expected.res.hard[slot] = read_int() != 0;
     end
     expected.res.ped_sat    = read_int() != 0;
@@ -138,7 +141,7 @@ module tb_llr_gen #(
         if (llr_disp_res !== expected.res || llr_disp_llr !== expected.llr) begin
           errors++;
           $error("vector %0d mismatch", checked);
-          for (int slot = 0; slot < NUM_BITS; slot++) begin
+          for (int slot = 0; slot < OUT_BITS; slot++) begin
             if (llr_disp_llr[slot] !== expected.llr[slot]) begin
               $display("  llr[%0d] got %0d expected %0d", slot, $signed(llr_disp_llr[slot]),
                        $signed(expected.llr[slot]));

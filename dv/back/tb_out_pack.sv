@@ -1,6 +1,7 @@
 module tb_out_pack #(
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
+    parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8,
     parameter int JOBS = 60,
     parameter int LONG_JOB = 0
@@ -8,12 +9,13 @@ module tb_out_pack #(
 
   import anp_pkg::*;
 
-  localparam int OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS;
+  localparam int OUT_BITS = out_bits(QAM1024);
+  localparam int OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS;
   localparam int WATCHDOG = 2000000 + 4 * LONG_JOB;
   localparam int STAT_MAX = (1 << STAT_CNT_W) - 1;
-  localparam logic [NUM_BITS-1:0] SLOT_MASK = slot_mask(QAM256);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
 
-  typedef logic [NUM_BITS-1:0][LLR_W-1:0] llr_t;
+  typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
   typedef struct {
     logic [OUT_DATA_W-1:0] data;
@@ -46,6 +48,7 @@ module tb_out_pack #(
   anp_out_pack #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
       .LLR_W      (LLR_W)
   ) u_dut (
       .clk                  (clk),
@@ -92,17 +95,17 @@ module tb_out_pack #(
     beat.data = '0;
     beat.user = '0;
     if (SOFT_OUTPUT) begin
-      for (int slot = 0; slot < NUM_BITS; slot++) begin
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
         if (SLOT_MASK[slot]) begin
           for (int position = 0; position < LLR_W; position++) begin
             beat.data[slot*LLR_W+position] = llr[slot][position];
           end
-          beat.data[NUM_BITS*LLR_W+slot] = res.hard[slot];
+          beat.data[OUT_BITS*LLR_W+slot] = res.hard[slot];
         end
       end
       beat.user[9] = res.clip_count != 0;
     end else begin
-      for (int slot = 0; slot < NUM_BITS; slot++) begin
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
         beat.data[slot] = res.hard[slot] && SLOT_MASK[slot];
       end
     end
@@ -119,7 +122,7 @@ module tb_out_pack #(
     limit = (1 << (LLR_W - 1)) - 1;
     random_llr = '0;
     if (SOFT_OUTPUT && !pad) begin
-      for (int slot = 0; slot < NUM_BITS; slot++) begin
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
         if (SLOT_MASK[slot]) begin
           random_llr[slot] = LLR_W'($signed($urandom_range(0, 2 * limit)) - limit);
         end
@@ -136,10 +139,14 @@ module tb_out_pack #(
     if (pad) begin
       return res;
     end
-    res.hard = $urandom & SLOT_MASK;
+    if (QAM1024) begin
+      res.hard = {$urandom, $urandom} & SLOT_MASK;
+    end else begin
+      res.hard = $urandom & SLOT_MASK;
+    end
     res.ped_sat = $urandom_range(0, 3) == 0;
     if (SOFT_OUTPUT) begin
-      res.clip_count = ($urandom_range(0, 2) == 0) ? 6'd0 : 6'($urandom_range(0, NUM_BITS));
+      res.clip_count = ($urandom_range(0, 2) == 0) ? 6'd0 : 6'($urandom_range(0, OUT_BITS));
     end
     return res;
   endfunction
@@ -239,7 +246,7 @@ module tb_out_pack #(
       res = random_result(job_id, !with_pad && index == length - 1, 1'b0);
       if (heavy) begin
         res.ped_sat    = 1'b1;
-        res.clip_count = SOFT_OUTPUT ? 6'(NUM_BITS) : 6'd0;
+        res.clip_count = SOFT_OUTPUT ? 6'(OUT_BITS) : 6'd0;
       end
       stat.clip = stat.clip + int'(res.clip_count);
       stat.sat  = stat.sat + int'(res.ped_sat);

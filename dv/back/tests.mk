@@ -26,6 +26,27 @@ back_llr_gen_no_qam256.seed   := 104
 back_llr_gen_no_qam256.params := QAM256=0
 back_llr_gen_no_qam256.gen    := python3 dv/back/gen_llr_vectors.py --seed 104 --llr-w 8 --soft 1 --qam256 0 --out $(TEST_DIR)/llr_vectors.txt
 
+TESTS += back_llr_gen_qam1024
+back_llr_gen_qam1024.f      := dv/back/tb_llr_gen.f
+back_llr_gen_qam1024.top    := tb_llr_gen
+back_llr_gen_qam1024.seed   := 105
+back_llr_gen_qam1024.params := QAM1024=1
+back_llr_gen_qam1024.gen    := python3 dv/back/gen_llr_vectors.py --seed 105 --llr-w 8 --soft 1 --qam1024 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_qam1024_w4
+back_llr_gen_qam1024_w4.f      := dv/back/tb_llr_gen.f
+back_llr_gen_qam1024_w4.top    := tb_llr_gen
+back_llr_gen_qam1024_w4.seed   := 106
+back_llr_gen_qam1024_w4.params := QAM1024=1 LLR_W=4
+back_llr_gen_qam1024_w4.gen    := python3 dv/back/gen_llr_vectors.py --seed 106 --llr-w 4 --soft 1 --qam1024 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_qam1024_hard
+back_llr_gen_qam1024_hard.f      := dv/back/tb_llr_gen.f
+back_llr_gen_qam1024_hard.top    := tb_llr_gen
+back_llr_gen_qam1024_hard.seed   := 107
+back_llr_gen_qam1024_hard.params := QAM1024=1 SOFT_OUTPUT=0
+back_llr_gen_qam1024_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 107 --llr-w 8 --soft 0 --qam1024 1 --out $(TEST_DIR)/llr_vectors.txt
+
 # dispatch and reorder with behavioural lanes
 TESTS += back_dispatch
 back_dispatch.f      := dv/back/tb_dispatch.f
@@ -50,6 +71,24 @@ back_dispatch_no_qam256_w4.f      := dv/back/tb_dispatch.f
 back_dispatch_no_qam256_w4.top    := tb_dispatch
 back_dispatch_no_qam256_w4.seed   := 115
 back_dispatch_no_qam256_w4.params := NUM_LANES=2 QAM256=0 LLR_W=4
+
+TESTS += back_dispatch_qam1024
+back_dispatch_qam1024.f      := dv/back/tb_dispatch.f
+back_dispatch_qam1024.top    := tb_dispatch
+back_dispatch_qam1024.seed   := 116
+back_dispatch_qam1024.params := NUM_LANES=2 QAM1024=1
+
+TESTS += back_dispatch_qam1024_hard
+back_dispatch_qam1024_hard.f      := dv/back/tb_dispatch.f
+back_dispatch_qam1024_hard.top    := tb_dispatch
+back_dispatch_qam1024_hard.seed   := 117
+back_dispatch_qam1024_hard.params := NUM_LANES=1 QAM1024=1 SOFT_OUTPUT=0
+
+TESTS += back_dispatch_qam1024_macros
+back_dispatch_qam1024_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_qam1024_macros.top    := tb_dispatch
+back_dispatch_qam1024_macros.seed   := 118
+back_dispatch_qam1024_macros.params := NUM_LANES=2 QAM1024=1 VECTORS=1500
 
 TESTS += back_dispatch_macros
 back_dispatch_macros.f      := dv/back/tb_dispatch_macros.f
@@ -86,3 +125,21 @@ back_out_pack_saturate.f      := dv/back/tb_out_pack.f
 back_out_pack_saturate.top    := tb_out_pack
 back_out_pack_saturate.seed   := 124
 back_out_pack_saturate.params := JOBS=2 LONG_JOB=16777300
+
+TESTS += back_out_pack_qam1024
+back_out_pack_qam1024.f      := dv/back/tb_out_pack.f
+back_out_pack_qam1024.top    := tb_out_pack
+back_out_pack_qam1024.seed   := 126
+back_out_pack_qam1024.params := QAM1024=1 LONG_JOB=4000
+
+TESTS += back_out_pack_qam1024_w4
+back_out_pack_qam1024_w4.f      := dv/back/tb_out_pack.f
+back_out_pack_qam1024_w4.top    := tb_out_pack
+back_out_pack_qam1024_w4.seed   := 127
+back_out_pack_qam1024_w4.params := QAM1024=1 LLR_W=4
+
+TESTS += back_out_pack_qam1024_hard
+back_out_pack_qam1024_hard.f      := dv/back/tb_out_pack.f
+back_out_pack_qam1024_hard.top    := tb_out_pack
+back_out_pack_qam1024_hard.seed   := 128
+back_out_pack_qam1024_hard.params := QAM1024=1 SOFT_OUTPUT=0
