@@ -164,14 +164,12 @@ def spec_llr(ctx, final, soft, layer_slots):
 
 
 def expected(ctx, final, soft, qam1024=0):
-    slots = 40 if qam1024 else 32
+    slots = anp_model.out_bits(qam1024)
     if ctx['pad']:
         return dict(llr=[0] * slots, hard=[0] * slots, ped_sat=0, clip_count=0)
-    if qam1024:
-        return spec_llr(ctx, final, soft, 10)
-    result = anp_model.llr(ctx, final, soft=bool(soft))
-    # the two implementations must agree where the model covers the build
-    if result != spec_llr(ctx, final, soft, 8):
+    result = anp_model.llr(dict(ctx, qam1024=qam1024), final, soft=bool(soft))
+    # the model and the rules written out here must agree on every vector
+    if result != spec_llr(ctx, final, soft, anp_model.bits_per_layer(qam1024)):
         sys.exit('the model and the rules of LLR generation disagree')
     return result
 
