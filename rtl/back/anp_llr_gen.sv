@@ -35,7 +35,7 @@ module anp_llr_gen
   typedef struct packed {
     label_t ml_label;
     logic [LAYERS_W-1:0] layers;
-    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [NUM_LAYERS-1:0][MOD_BITS-1:0] modulation;
     logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
     logic bit_order;
     logic [JOB_ID_W-1:0] job_id;
@@ -173,16 +173,18 @@ module anp_llr_gen
   end
 
   always_comb begin
-    pair_side            = '0;
-    pair_side.ml_label   = ml_label;
-    pair_side.layers     = vector_ctx.layers;
-    pair_side.modulation = vector_modulation;
-    pair_side.perm       = vector_ctx.perm;
-    pair_side.bit_order  = vector_ctx.bit_order;
-    pair_side.job_id     = vector_ctx.job_id;
-    pair_side.last       = vector_ctx.last;
-    pair_side.pad        = vector_ctx.pad;
-    pair_side.ped_sat    = vector_sat;
+    pair_side           = '0;
+    pair_side.ml_label  = ml_label;
+    pair_side.layers    = vector_ctx.layers;
+    pair_side.perm      = vector_ctx.perm;
+    pair_side.bit_order = vector_ctx.bit_order;
+    pair_side.job_id    = vector_ctx.job_id;
+    pair_side.last      = vector_ctx.last;
+    pair_side.pad       = vector_ctx.pad;
+    pair_side.ped_sat   = vector_sat;
+    for (int index = 0; index < NUM_LAYERS; index++) begin
+      pair_side.modulation[index] = vector_modulation[index][MOD_BITS-1:0];
+    end
   end
 
   if (SOFT_OUTPUT) begin : g_soft
@@ -269,7 +271,7 @@ module anp_llr_gen
   // slot mapping
   logic    [        NUM_LAYERS-1:0][ NUM_LAYERS-1:0]            layer_select;
   logic    [        NUM_LAYERS-1:0]                             layer_used;
-  mod_e    [        NUM_LAYERS-1:0]                             layer_modulation;
+  logic    [        NUM_LAYERS-1:0][   MOD_BITS-1:0]            layer_modulation;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
   logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
@@ -289,7 +291,7 @@ module anp_llr_gen
   always_comb begin
     layer_select     = '0;
     layer_used       = '0;
-    layer_modulation = '{default: MOD_QPSK};
+    layer_modulation = '0;
     layer_hard       = '0;
     layer_clipped    = '0;
     layer_mag        = '0;
@@ -299,7 +301,7 @@ module anp_llr_gen
                                   && (LAYERS_W'(index) < done_side.layers);
         if (layer_select[layer][index]) begin
           layer_used[layer]       = 1'b1;
-          layer_modulation[layer] = mod_e'(layer_modulation[layer] | done_side.modulation[index]);
+          layer_modulation[layer] = layer_modulation[layer] | done_side.modulation[index];
           layer_hard[layer]       = layer_hard[layer] | done_side.ml_label[index];
           layer_clipped[layer]    = layer_clipped[layer] | index_clipped[index];
           layer_mag[layer]        = layer_mag[layer] | index_mag[index];
