@@ -4,6 +4,7 @@ module anp_level_pe
     parameter int LEVEL = 0,
     parameter int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW,
     parameter bit QAM256 = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF,
     localparam int LAYER = LEVEL / 2,
     localparam bit REAL_AXIS = (LEVEL % 2) == 0,
     localparam bit CANCEL = REAL_AXIS && (LEVEL > 1),
@@ -37,15 +38,19 @@ module anp_level_pe
 
   // widths
   localparam int PAIR_W = SLOT_IDX_W - 1;
-  localparam int W_W = U_W + R_W + 1;
-  localparam int POINTS = QAM256 ? 16 : 8;
+  localparam int RESIDUAL_W = u_width(QAM1024);
+  localparam int AXIS_Z_W = z_width(QAM1024);
+  localparam int W_W = RESIDUAL_W + R_W + 1;
+  localparam int POINTS = QAM1024 ? 32 : (QAM256 ? 16 : 8);
   localparam int POINT_W = $clog2(POINTS);
   localparam int COUNT_W = POINT_W + 1;
   localparam int RANKS_W = RANK_W + 1;
-  localparam int SYMBOL_W = sym_width(QAM256);
+  localparam int SYMBOL_W = sym_width(QAM256, QAM1024);
+  localparam int MODULATION_W = QAM1024 ? MOD_CODE_W : MOD_W;
+  localparam int OFFSET_W = QAM1024 ? 5 : 4;
   localparam int THRESHOLD_W = RHO_W + POINT_W;
   localparam int STEP_W = R_W + POINT_W;
-  localparam int E_W = U_W + 1;
+  localparam int E_W = RESIDUAL_W + 1;
   localparam int BIAS_W = BETA_W + 2 * POINT_W;
   localparam int FIT_W = (PED_SHIFT + PED_W + 1) / 2 + 1;
   localparam int LOW_W = FIT_W / 2;
@@ -53,8 +58,15 @@ module anp_level_pe
   localparam int HALVES_W = 2 * HIGH_W - 1 + 2 * LOW_W;
   localparam int CROSS_W = HIGH_W + LOW_W;
   localparam int TOTAL_W = ((BIAS_W > HALVES_W) ? BIAS_W : HALVES_W) + 2;
+  localparam int SCALED_BIAS_W = PED_SHIFT + PED_W + 1;
+  localparam int SCALED_W = PED_SHIFT + PED_W + 3;
+  localparam int SELECT_BIAS_W = QAM1024 ? SCALED_BIAS_W : BIAS_W;
+  localparam int SQUARE_HALVES_W = QAM1024 ? SCALED_W : HALVES_W;
+  localparam int SQUARE_CROSS_W = QAM1024 ? SCALED_W : CROSS_W;
+  localparam int SQUARE_BASE_W = QAM1024 ? SCALED_W : TOTAL_W;
   localparam int MAGNITUDES = POINTS / 2;
   localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
+  localparam int SQUARE_256 = QAM1024 ? 225 : TOP_SQUARE;
   localparam int GRID = 2 * POINTS - 1;
   localparam int CAP = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
 
@@ -68,19 +80,19 @@ module anp_level_pe
     logic invalid;
     logic [PED_W-1:0] ped;
     symbol_t [NUM_LAYERS-1:0] x;
-    logic signed [U_W-1:0] u_im;
+    logic signed [RESIDUAL_W-1:0] u_im;
   } parent_t;
 
   typedef struct packed {
     skey_t key;
     symbol_t [NUM_LAYERS-1:0] x;
-    logic signed [U_W-1:0] u_im;
+    logic signed [RESIDUAL_W-1:0] u_im;
   } child_t;
 
   typedef struct packed {
     logic used;
     logic narrow;
-    mod_e modulation;
+    logic [MODULATION_W-1:0] modulation;
     logic [R_W-1:0] r_diag;
     logic [BETA_W-1:0] beta;
     logic [RHO_W-1:0] rho;
@@ -96,10 +108,10 @@ module anp_level_pe
   function automatic surv_t widen_child(input child_t child);
     widen_child.key = child.key;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      widen_child.pay.x[layer].re = SYM_W'(child.x[layer].re);
-      widen_child.pay.x[layer].im = SYM_W'(child.x[layer].im);
+      widen_child.pay.x[layer].re = SYM_W_MAX'(child.x[layer].re);
+      widen_child.pay.x[layer].im = SYM_W_MAX'(child.x[layer].im);
     end
-    widen_child.pay.u_im = child.u_im;
+    widen_child.pay.u_im = U_W_MAX'(child.u_im);
   endfunction
 
   // point index of a child rank in the zigzag order, local to the constellation
@@ -136,24 +148,29 @@ module anp_level_pe
     rank_point = toward_up ? nearest + magnitude : nearest - magnitude;
   endfunction
 
+  // the build's own modulation code, zero-extended to the package code
+  function automatic mod_e layer_modulation(input logic [MODULATION_W-1:0] modulation);
+    layer_modulation = mod_e'(MOD_CODE_W'(modulation));
+  endfunction
+
   // points per axis on the grid
   // an 8-point grid takes a 256-QAM layer as 64-QAM, which keeps the indices in range for a
   // layer that the commit check should have refused
-  function automatic logic [COUNT_W-1:0] grid_points(input mod_e modulation);
-    if (QAM256 || modulation != MOD_QAM256) begin
-      grid_points = COUNT_W'(axis_points(modulation));
+  function automatic logic [COUNT_W-1:0] grid_points(input logic [MODULATION_W-1:0] modulation);
+    if (QAM256 || layer_modulation(modulation) != MOD_QAM256) begin
+      grid_points = COUNT_W'(axis_points(layer_modulation(modulation)));
     end else begin
       grid_points = COUNT_W'(POINTS);
     end
   endfunction
 
   // last point index of the axis, P - 1
-  function automatic logic [POINT_W-1:0] axis_top(input mod_e modulation);
+  function automatic logic [POINT_W-1:0] axis_top(input logic [MODULATION_W-1:0] modulation);
     axis_top = POINT_W'(grid_points(modulation) - COUNT_W'(1));
   endfunction
 
   // grid index of local point 0, (POINTS - P) / 2
-  function automatic logic [POINT_W-1:0] axis_offset(input mod_e modulation);
+  function automatic logic [POINT_W-1:0] axis_offset(input logic [MODULATION_W-1:0] modulation);
     axis_offset = POINT_W'((COUNT_W'(POINTS) - grid_points(modulation)) >> 1);
   endfunction
 
@@ -162,8 +179,22 @@ module anp_level_pe
     odd_square = (2 * magnitude + 1) * (2 * magnitude + 1);
   endfunction
 
+  // error outside FIT_W - ceil(p/2) signed bits, whose scaled square saturates the PED
+  function automatic logic error_over(input logic signed [E_W-1:0] error,
+                                      input logic [PU_W-1:0] unit);
+    logic [PU_W:0] half;
+    half = ({1'b0, unit} + (PU_W + 1)'(1)) >> 1;
+    error_over = 1'b0;
+    for (int index = FIT_W - 1 - (PED_UNIT_MAX + 1) / 2; index < E_W - 1; index++) begin
+      if (index >= FIT_W - 1 - int'(half) && error[index] != error[E_W-1]) begin
+        error_over = 1'b1;
+      end
+    end
+  endfunction
+
   // valid ranks, min(cap, P)
-  function automatic logic [RANKS_W-1:0] rank_count(input mod_e modulation, input logic narrow);
+  function automatic logic [RANKS_W-1:0] rank_count(input logic [MODULATION_W-1:0] modulation,
+                                                    input logic narrow);
     logic [COUNT_W-1:0] points;
     logic [COUNT_W-1:0] cap;
     points = grid_points(modulation);
@@ -199,7 +230,7 @@ module anp_level_pe
             invalid: lane_pe_parent[side].invalid,
             ped: lane_pe_parent[side].ped,
             x: narrow_symbols(lane_pe_parent[side].pay.x),
-            u_im: lane_pe_parent[side].pay.u_im
+            u_im: lane_pe_parent[side].pay.u_im[RESIDUAL_W-1:0]
         };
       end
     end
@@ -210,7 +241,7 @@ module anp_level_pe
       stage_params[0] <= '{
           used: lane_pe_ctx.used,
           narrow: lane_pe_ctx.narrow,
-          modulation: lane_pe_ctx.modulation,
+          modulation: lane_pe_ctx.modulation[MODULATION_W-1:0],
           r_diag: lane_pe_ctx.r_diag,
           beta: lane_pe_ctx.beta,
           rho: lane_pe_ctx.rho
@@ -246,9 +277,43 @@ module anp_level_pe
     end
   end
 
+  // ped unit of the vector, scaled in at the select and square stages
+  if (QAM1024) begin : g_unit
+    logic [PU_W-1:0] stage_unit  [AXIS_STAGE+1];
+    logic [PU_W-1:0] mul_unit;
+    logic [PU_W-1:0] grid_unit;
+    logic [PU_W-1:0] select_unit;
+
+    always_ff @(posedge clk) begin
+      if (lane_pe_valid && lane_pe_first) begin
+        stage_unit[0] <= lane_pe_ctx.ped_unit;
+      end
+    end
+
+    for (genvar stage = 1; stage <= AXIS_STAGE; stage++) begin : g_axis
+      always_ff @(posedge clk) begin
+        if (stage_valid[stage-1] && stage_first[stage-1]) begin
+          stage_unit[stage] <= stage_unit[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[AXIS_STAGE] && stage_first[AXIS_STAGE]) begin
+        mul_unit <= stage_unit[AXIS_STAGE];
+      end
+      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+        grid_unit <= mul_unit;
+      end
+      if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+        select_unit <= grid_unit;
+      end
+    end
+  end
+
   // axis value and carried imaginary residual
-  logic signed [U_W-1:0] axis_v0  [2];
-  logic signed [U_W-1:0] axis_u_im[2];
+  logic signed [RESIDUAL_W-1:0] axis_v0  [2];
+  logic signed [RESIDUAL_W-1:0] axis_u_im[2];
 
   if (CANCEL) begin : g_cancel
     symbol_t [1:0][NUM_LAYERS-1:0] parent_x;
@@ -258,7 +323,8 @@ module anp_level_pe
 
     anp_level_cancel #(
         .LAYER   (LAYER),
-        .SYMBOL_W(SYMBOL_W)
+        .SYMBOL_W(SYMBOL_W),
+        .QAM1024 (QAM1024)
     ) u_cancel (
         .clk              (clk),
         .lane_cancel_valid(lane_pe_valid),
@@ -275,17 +341,19 @@ module anp_level_pe
         .cancel_pe_u_im   (axis_u_im)
     );
   end else if (REAL_AXIS) begin : g_top
-    cplxz_t z_in;
+    logic signed [AXIS_Z_W-1:0] z_re;
+    logic signed [AXIS_Z_W-1:0] z_im;
 
     always_ff @(posedge clk) begin
       if (lane_pe_valid && lane_pe_first) begin
-        z_in <= lane_pe_ctx.z;
+        z_re <= lane_pe_ctx.z.re[AXIS_Z_W-1:0];
+        z_im <= lane_pe_ctx.z.im[AXIS_Z_W-1:0];
       end
     end
 
     for (genvar side = 0; side < 2; side++) begin : g_side
-      assign axis_v0[side]   = z_in.re;
-      assign axis_u_im[side] = z_in.im;
+      assign axis_v0[side]   = RESIDUAL_W'(z_re);
+      assign axis_u_im[side] = RESIDUAL_W'(z_im);
     end
   end else begin : g_imaginary
     for (genvar side = 0; side < 2; side++) begin : g_side
@@ -295,17 +363,17 @@ module anp_level_pe
   end
 
   // w = v0 * r, grid constants beside
-  logic signed [        W_W-1:0] mul_w            [         2];
-  logic signed [        U_W-1:0] mul_v0           [         2];
-  logic signed [        U_W-1:0] mul_u_im         [         2];
-  logic        [THRESHOLD_W-1:0] mul_rho_odd      [MAGNITUDES];
-  logic signed [  THRESHOLD_W:0] mul_minus_rho_odd[MAGNITUDES];
-  logic        [     STEP_W-1:0] mul_step_odd     [MAGNITUDES];
-  logic                          mul_used;
-  logic                          mul_narrow;
-  mod_e                          mul_modulation;
-  logic        [     BETA_W-1:0] mul_beta;
-  logic        [THRESHOLD_W-1:0] axis_rho_odd     [MAGNITUDES];
+  logic signed [         W_W-1:0] mul_w            [         2];
+  logic signed [  RESIDUAL_W-1:0] mul_v0           [         2];
+  logic signed [  RESIDUAL_W-1:0] mul_u_im         [         2];
+  logic        [ THRESHOLD_W-1:0] mul_rho_odd      [MAGNITUDES];
+  logic signed [   THRESHOLD_W:0] mul_minus_rho_odd[MAGNITUDES];
+  logic        [      STEP_W-1:0] mul_step_odd     [MAGNITUDES];
+  logic                           mul_used;
+  logic                           mul_narrow;
+  logic        [MODULATION_W-1:0] mul_modulation;
+  logic        [      BETA_W-1:0] mul_beta;
+  logic        [ THRESHOLD_W-1:0] axis_rho_odd     [MAGNITUDES];
 
   for (genvar magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin : g_rho_odd
     assign axis_rho_odd[magnitude] = stage_params[AXIS_STAGE].rho * THRESHOLD_W'(2 * magnitude + 1);
@@ -336,21 +404,22 @@ module anp_level_pe
   end
 
   // threshold compares and errors of every grid point
-  logic        [       GRID-1:0] grid_above          [         2];
-  logic signed [        E_W-1:0] grid_error          [         2] [POINTS];
-  logic signed [        U_W-1:0] grid_u_im           [         2];
-  logic        [     BIAS_W-1:0] grid_bias           [MAGNITUDES];
-  logic                          grid_used;
-  logic                          grid_narrow;
-  mod_e                          grid_modulation;
-  logic        [THRESHOLD_W-1:0] grid_threshold      [    POINTS];
-  logic signed [  THRESHOLD_W:0] grid_minus_threshold[    POINTS];
+  logic        [        GRID-1:0] grid_above          [         2];
+  logic signed [         E_W-1:0] grid_error          [         2] [POINTS];
+  logic signed [  RESIDUAL_W-1:0] grid_u_im           [         2];
+  logic        [      BIAS_W-1:0] grid_bias           [MAGNITUDES];
+  logic                           grid_used;
+  logic                           grid_narrow;
+  logic        [MODULATION_W-1:0] grid_modulation;
+  logic        [ THRESHOLD_W-1:0] grid_threshold      [    POINTS];
+  logic signed [   THRESHOLD_W:0] grid_minus_threshold[    POINTS];
 
   // rho * t and -rho * t for t = 0..POINTS-1, even t from a shifted odd multiple
   assign grid_threshold[0] = '0;
   assign grid_minus_threshold[0] = '0;
   for (genvar t = 1; t < POINTS; t++) begin : g_threshold
-    localparam int SHIFT = (t % 8 == 0) ? 3 : (t % 4 == 0) ? 2 : (t % 2 == 0) ? 1 : 0;
+    localparam int SHIFT = (t % 16 == 0) ? 4 : (t % 8 == 0) ? 3 : (t % 4 == 0) ? 2
+        : (t % 2 == 0) ? 1 : 0;
     localparam int ODD_PART = t >> SHIFT;
     assign grid_threshold[t] = mul_rho_odd[(ODD_PART-1)/2] << SHIFT;
     assign grid_minus_threshold[t] = mul_minus_rho_odd[(ODD_PART-1)/2] <<< SHIFT;
@@ -385,11 +454,15 @@ module anp_level_pe
     if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
       // beta * (S^2 - m^2) for odd m, taken modulo 2^BIAS_W where m lies past S
       for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        case (mul_modulation)
-          MOD_QPSK:  grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
+        case (layer_modulation(
+            mul_modulation
+        ))
+          MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
           MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
           MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
-          default:   grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
+          MOD_QAM256:
+          grid_bias[magnitude] <= mul_beta * BIAS_W'(SQUARE_256 - odd_square(magnitude));
+          default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
         endcase
       end
       grid_used       <= mul_used;
@@ -399,28 +472,28 @@ module anp_level_pe
   end
 
   // nearest point, side and child order
-  logic                      select_valid       [         2] [CHILDREN];
-  logic        [POINT_W-1:0] select_point       [         2] [CHILDREN];
-  logic signed [    E_W-1:0] select_error       [         2] [CHILDREN];
-  logic signed [    U_W-1:0] select_u_im        [         2];
-  logic        [ BIAS_W-1:0] select_bias        [MAGNITUDES];
-  logic                      select_used;
-  logic        [ POINTS-1:0] grid_boundary_mask;
-  logic        [POINT_W-1:0] grid_top;
-  logic        [        3:0] grid_offset;
-  logic        [RANKS_W-1:0] grid_ranks;
+  logic                            select_valid       [         2] [CHILDREN];
+  logic        [      POINT_W-1:0] select_point       [         2] [CHILDREN];
+  logic signed [          E_W-1:0] select_error       [         2] [CHILDREN];
+  logic signed [   RESIDUAL_W-1:0] select_u_im        [         2];
+  logic        [SELECT_BIAS_W-1:0] select_bias        [MAGNITUDES];
+  logic                            select_used;
+  logic        [       POINTS-1:0] grid_boundary_mask;
+  logic        [      POINT_W-1:0] grid_top;
+  logic        [     OFFSET_W-1:0] grid_offset;
+  logic        [      RANKS_W-1:0] grid_ranks;
 
-  // the offset keeps 4 bits in every build, the top one is zero on an 8-point grid
+  // the offset keeps 4 bits in the builds up to 256-QAM, the top one is zero on an 8-point grid
   assign grid_top = axis_top(grid_modulation);
-  assign grid_offset = 4'(axis_offset(grid_modulation));
+  assign grid_offset = OFFSET_W'(axis_offset(grid_modulation));
   assign grid_ranks = rank_count(grid_modulation, grid_narrow);
 
   // boundary b lies between grid points b-1 and b, threshold t = 2b - POINTS
   always_comb begin
     grid_boundary_mask = '0;
     for (int boundary = 1; boundary < POINTS; boundary++) begin
-      grid_boundary_mask[boundary] = (4'(boundary) > grid_offset)
-          && (5'(boundary) <= 5'(grid_offset) + 5'(grid_top));
+      grid_boundary_mask[boundary] = (OFFSET_W'(boundary) > grid_offset)
+          && ((OFFSET_W + 1)'(boundary) <= (OFFSET_W + 1)'(grid_offset) + (OFFSET_W + 1)'(grid_top));
     end
   end
 
@@ -463,50 +536,53 @@ module anp_level_pe
 
   always_ff @(posedge clk) begin
     if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
-      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        select_bias[magnitude] <= grid_bias[magnitude];
-      end
       select_used <= grid_used;
+    end
+  end
+
+  // with a PED unit the bias is scaled by 2^p here, and a bias of 2^33 or more saturates alone
+  if (QAM1024) begin : g_scaled_bias
+    always_ff @(posedge clk) begin
+      if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+          logic [BIAS_W+PED_UNIT_MAX-1:0] scaled;
+          scaled = (BIAS_W + PED_UNIT_MAX)'(grid_bias[magnitude]) << g_unit.grid_unit;
+          if (|scaled[BIAS_W+PED_UNIT_MAX-1:SCALED_BIAS_W-1]) begin
+            select_bias[magnitude] <= SCALED_BIAS_W'(1) << (SCALED_BIAS_W - 1);
+          end else begin
+            select_bias[magnitude] <= scaled[SCALED_BIAS_W-1:0];
+          end
+        end
+      end
+    end
+  end else begin : g_bias
+    always_ff @(posedge clk) begin
+      if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+          select_bias[magnitude] <= grid_bias[magnitude];
+        end
+      end
     end
   end
 
   // squared error in parts, and parent PED plus bias, of each child
   // an error outside FIT_W bits has a square of 2^34 or more, which saturates the PED by itself,
   // so only FIT_W bits are squared, as high * high, high * low and low * low
-  logic                       square_valid [2] [CHILDREN];
-  logic        [ POINT_W-1:0] square_point [2] [CHILDREN];
-  logic                       square_over  [2] [CHILDREN];
-  logic        [HALVES_W-1:0] square_halves[2] [CHILDREN];
-  logic signed [ CROSS_W-1:0] square_cross [2] [CHILDREN];
-  logic        [ TOTAL_W-1:0] square_base  [2] [CHILDREN];
-  logic signed [     U_W-1:0] square_u_im  [2];
-  logic                       square_used;
+  logic                              square_valid [2] [CHILDREN];
+  logic        [        POINT_W-1:0] square_point [2] [CHILDREN];
+  logic                              square_over  [2] [CHILDREN];
+  logic        [SQUARE_HALVES_W-1:0] square_halves[2] [CHILDREN];
+  logic signed [ SQUARE_CROSS_W-1:0] square_cross [2] [CHILDREN];
+  logic        [  SQUARE_BASE_W-1:0] square_base  [2] [CHILDREN];
+  logic signed [     RESIDUAL_W-1:0] square_u_im  [2];
+  logic                              square_used;
 
   always_ff @(posedge clk) begin
     if (stage_valid[SELECT_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
         for (int rank = 0; rank < CHILDREN; rank++) begin
-          logic        [ POINT_W-1:0] point;
-          logic        [ POINT_W-2:0] magnitude;
-          logic signed [     E_W-1:0] error;
-          logic signed [  HIGH_W-1:0] high;
-          logic        [   LOW_W-1:0] low;
-          logic        [2*HIGH_W-2:0] high_square;
-          logic        [ 2*LOW_W-1:0] low_square;
-          point = select_point[side][rank];
-          magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
-          error = select_error[side][rank];
-          high = error[FIT_W-1:LOW_W];
-          low = error[LOW_W-1:0];
-          high_square = high * high;
-          low_square = low * low;
           square_valid[side][rank] <= select_valid[side][rank];
-          square_point[side][rank] <= point;
-          square_over[side][rank] <= !(&error[E_W-1:FIT_W-1]) && (|error[E_W-1:FIT_W-1]);
-          square_halves[side][rank] <= {high_square, low_square};
-          square_cross[side][rank] <= high * $signed({1'b0, low});
-          square_base[side][rank]   <= TOTAL_W'(select_bias[magnitude])
-              + (TOTAL_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
+          square_point[side][rank] <= select_point[side][rank];
         end
         square_u_im[side] <= select_u_im[side];
       end
@@ -516,6 +592,71 @@ module anp_level_pe
   always_ff @(posedge clk) begin
     if (stage_valid[SELECT_STAGE] && stage_first[SELECT_STAGE]) begin
       square_used <= select_used;
+    end
+  end
+
+  if (QAM1024) begin : g_scaled_square
+    // with the PED unit p the parts are scaled by 2^p here, so the output stage keeps a fixed
+    // bit select. An error outside FIT_W - ceil(p/2) bits saturates by itself, which keeps every
+    // other sum below 2^35, so the parts are summed modulo 2^SCALED_W
+    always_ff @(posedge clk) begin
+      if (stage_valid[SELECT_STAGE]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int rank = 0; rank < CHILDREN; rank++) begin
+            logic        [ POINT_W-1:0] point;
+            logic        [ POINT_W-2:0] magnitude;
+            logic signed [     E_W-1:0] error;
+            logic signed [  HIGH_W-1:0] high;
+            logic        [   LOW_W-1:0] low;
+            logic        [2*HIGH_W-2:0] high_square;
+            logic        [ 2*LOW_W-1:0] low_square;
+            logic signed [ CROSS_W-1:0] product;
+            logic        [    PU_W-1:0] unit;
+            point = select_point[side][rank];
+            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+            error = select_error[side][rank];
+            high = error[FIT_W-1:LOW_W];
+            low = error[LOW_W-1:0];
+            high_square = high * high;
+            low_square = low * low;
+            product = high * $signed({1'b0, low});
+            unit = g_unit.select_unit;
+            square_over[side][rank] <= error_over(error, unit);
+            square_halves[side][rank] <= SCALED_W'({high_square, low_square}) << unit;
+            square_cross[side][rank] <= SCALED_W'(product) <<< (LOW_W + 1 + int'(unit));
+            square_base[side][rank] <= SCALED_W'(select_bias[magnitude])
+                + (SCALED_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
+          end
+        end
+      end
+    end
+  end else begin : g_square
+    always_ff @(posedge clk) begin
+      if (stage_valid[SELECT_STAGE]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int rank = 0; rank < CHILDREN; rank++) begin
+            logic        [ POINT_W-1:0] point;
+            logic        [ POINT_W-2:0] magnitude;
+            logic signed [     E_W-1:0] error;
+            logic signed [  HIGH_W-1:0] high;
+            logic        [   LOW_W-1:0] low;
+            logic        [2*HIGH_W-2:0] high_square;
+            logic        [ 2*LOW_W-1:0] low_square;
+            point = select_point[side][rank];
+            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+            error = select_error[side][rank];
+            high = error[FIT_W-1:LOW_W];
+            low = error[LOW_W-1:0];
+            high_square = high * high;
+            low_square = low * low;
+            square_over[side][rank] <= !(&error[E_W-1:FIT_W-1]) && (|error[E_W-1:FIT_W-1]);
+            square_halves[side][rank] <= {high_square, low_square};
+            square_cross[side][rank] <= high * $signed({1'b0, low});
+            square_base[side][rank]   <= TOTAL_W'(select_bias[magnitude])
+                + (TOTAL_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
+          end
+        end
+      end
     end
   end
 
@@ -531,22 +672,35 @@ module anp_level_pe
     assign slot   = {stage_pair[SQUARE_STAGE], 1'(side)};
 
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
-      logic signed [   TOTAL_W-1:0] middle;
-      // the low PED_SHIFT bits of total fall below the PED unit
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic        [   TOTAL_W-1:0] total;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic        [     PED_W-1:0] ped;
-      logic        [  SYMBOL_W-1:0] symbol;
-      symbol_t     [NUM_LAYERS-1:0] x;
-      child_t                       child;
+      logic    [     PED_W-1:0] ped;
+      logic    [  SYMBOL_W-1:0] symbol;
+      symbol_t [NUM_LAYERS-1:0] x;
+      child_t                   child;
 
       // e^2 = high^2 * 2^(2 LOW_W) + 2 high low * 2^LOW_W + low^2
       // one clamp of PED + (e^2 + bias) / 2^PED_SHIFT equals clamping the increment and then the sum
-      assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
-      assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
-      assign ped = (square_over[side][rank] || (|total[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
-          : total[PED_SHIFT+PED_W-1:PED_SHIFT];
+      if (QAM1024) begin : g_scaled_sum
+        // the low PED_SHIFT bits of total fall below the PED unit
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [SCALED_W-1:0] total;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign total = square_halves[side][rank] + SCALED_W'(square_cross[side][rank])
+            + square_base[side][rank];
+        assign ped = (square_over[side][rank] || (|total[SCALED_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+            : total[PED_SHIFT+PED_W-1:PED_SHIFT];
+      end else begin : g_sum
+        logic signed [TOTAL_W-1:0] middle;
+        // the low PED_SHIFT bits of total fall below the PED unit
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic        [TOTAL_W-1:0] total;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
+        assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
+        assign ped = (square_over[side][rank] || (|total[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+            : total[PED_SHIFT+PED_W-1:PED_SHIFT];
+      end
       assign symbol = {
         ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1
       };

@@ -1,7 +1,8 @@
 bind anp_level_pe anp_level_pe_chk #(
     .CHILDREN(CHILDREN),
     .LATENCY (LATENCY),
-    .QAM256  (QAM256)
+    .QAM256  (QAM256),
+    .QAM1024 (QAM1024)
 ) u_level_pe_chk (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -3,7 +3,8 @@ module anp_level_pe_chk
 #(
     parameter int CHILDREN = CAP_LOW,
     parameter int LATENCY  = 6,
-    parameter bit QAM256   = QAM256_DEF
+    parameter bit QAM256   = QAM256_DEF,
+    parameter bit QAM1024  = QAM1024_DEF
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -61,6 +62,20 @@ module anp_level_pe_chk
     assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_pe_valid && lane_pe_first && lane_pe_ctx.used
         |-> lane_pe_ctx.modulation != MOD_QAM256)
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+  end
+
+  // a build without 1024-QAM reads two bits of the code and no PED unit
+  if (!QAM1024) begin : g_no_qam1024
+    a_no_qam1024 :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first && lane_pe_ctx.used
+        |-> lane_pe_ctx.modulation <= MOD_QAM256)
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+    a_no_ped_unit :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first |-> lane_pe_ctx.ped_unit == '0)
     else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
