@@ -226,8 +226,10 @@ filled in. Levels 0 and 1 have 8 children a parent, the others 4.
 
 The element takes 6 cycles, or 9 at the real levels from 2 on, where three
 cancellation stages (``anp_level_cancel``) form the axis value from ``z`` and
-the symbols already detected. Its own stages are listed below, P being the
-number of grid points an axis (16, or 8 without 256-QAM).
+the symbols already detected. The counts are the same in every build,
+including the 1024-QAM build. Its own stages are listed below, P being the
+number of grid points an axis (16 in the default build, 8 without 256-QAM and
+32 with 1024-QAM).
 
 .. list-table::
    :header-rows: 1
@@ -251,12 +253,14 @@ number of grid points an axis (16, or 8 without 256-QAM).
        bias ``beta * (S^2 - m^2)`` as one product
    * - Select
      - ``select_point``, ``select_error``, ``select_bias``
-     - Nearest point, child order and the error of each child
+     - Nearest point, child order and the error of each child. With 1024-QAM
+       the bias is scaled by the PED unit here
    * - Square
      - ``square_over``, ``square_halves``, ``square_cross``,
        ``square_base``
      - The error's square in three parts, and the parent PED placed above
-       ``PED_SHIFT`` plus the bias
+       ``PED_SHIFT`` plus the bias. With 1024-QAM the three parts are scaled
+       by the PED unit here
    * - Output
      - ``out_held``
      - Parts summed, one clamp at ``PED_MAX``, child entries formed
@@ -279,6 +283,22 @@ errors a parent instead of 31 and 16, and its threshold, step and bias tables
 hold the odd magnitudes 1 to 7. The sort key keeps its width, because 64-QAM
 still fills the 8 child ranks of levels 0 and 1. A 256-QAM layer is refused at
 commit in that build, and an element that meets one takes it as 64-QAM.
+
+In the 1024-QAM build (``QAM1024`` = 1) the element's grid has 32 points, with
+63 thresholds and 32 errors a parent and odd magnitudes 1 to 31 in its
+tables. Symbols take 6 bits an axis, and ``v0``, ``u.im`` and the errors are
+one bit wider than in the default build, as the residual is. A smaller
+constellation uses the middle of the grid, as it does in the default build.
+The PED unit p of the vector (``lvl_ctx_t.ped_unit``) is applied as a left
+shift by p of the bias in the select stage and of the three square parts in
+the square stage, so the output stage adds and clamps at the same bits as in
+the default build and has no variable shift. The scaled bias is held at 34
+bits and clamped at 2^33, which saturates the PED on its own. An error outside
+``18 - ceil(p/2)`` signed bits is flagged in the square stage, because its
+scaled square is at least 2^33. Every other sum stays below 2^35, so the parts
+are added modulo 2^36. The default build generates none of this logic. It
+takes the package's wider fields at its own widths at the input, and its
+stages, registers and results are those of release 1.0.
 Synthesized on its own with the libraries and constraints of ``make synth``
 (the parameter given to the synthesis tool by hand, because the target takes
 none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
