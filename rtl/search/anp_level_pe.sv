@@ -66,7 +66,6 @@ module anp_level_pe
   localparam int SQUARE_BASE_W = QAM1024 ? SCALED_W : TOTAL_W;
   localparam int MAGNITUDES = POINTS / 2;
   localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
-  localparam int SQUARE_256 = QAM1024 ? 225 : TOP_SQUARE;
   localparam int GRID = 2 * POINTS - 1;
   localparam int CAP = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
 
@@ -452,24 +451,46 @@ module anp_level_pe
 
   always_ff @(posedge clk) begin
     if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
-      // beta * (S^2 - m^2) for odd m, taken modulo 2^BIAS_W where m lies past S
-      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-        case (layer_modulation(
-            mul_modulation
-        ))
-          MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
-          MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
-          MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
-          MOD_QAM256:
-          grid_bias[magnitude] <= mul_beta * BIAS_W'(SQUARE_256 - odd_square(magnitude));
-          default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
-        endcase
-      end
       grid_used       <= mul_used;
       grid_narrow     <= mul_narrow;
       grid_modulation <= mul_modulation;
     end
   end
+
+  // beta * (S^2 - m^2) for odd m, taken modulo 2^BIAS_W where m lies past S
+  mod_e mul_layer_modulation;
+
+  assign mul_layer_modulation = layer_modulation(mul_modulation);
+
+  if (QAM1024) begin : g_grid_bias_1024
+    always_ff @(posedge clk) begin
+      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+          case (mul_layer_modulation)
+            MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
+            MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
+            MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
+            MOD_QAM256: grid_bias[magnitude] <= mul_beta * BIAS_W'(225 - odd_square(magnitude));
+            default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
+          endcase
+        end
+      end
+    end
+  end else begin : g_grid_bias
+    always_ff @(posedge clk) begin
+      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+          case (mul_layer_modulation)
+            MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
+            MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
+            MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
+            default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
+          endcase
+        end
+      end
+    end
+  end
+
 
   // nearest point, side and child order
   logic                            select_valid       [         2] [CHILDREN];
@@ -541,7 +562,7 @@ module anp_level_pe
   end
 
   // with a PED unit the bias is scaled by 2^p here, and a bias of 2^33 or more saturates alone
-  if (QAM1024) begin : g_scaled_bias
+  if (QAM1024) begin : g_select_bias_1024
     always_ff @(posedge clk) begin
       if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
         for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
@@ -555,7 +576,7 @@ module anp_level_pe
         end
       end
     end
-  end else begin : g_bias
+  end else begin : g_select_bias
     always_ff @(posedge clk) begin
       if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
         for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
