@@ -33,3 +33,18 @@ sorter_c4_no_qam256.top      := tb_survivor_sorter
 sorter_c4_no_qam256.seed     := 5
 sorter_c4_no_qam256.params   := CHILDREN=4 KMAX=32 QAM256=0
 sorter_c4_no_qam256.plusargs := +seed=5
+
+# the wider survivor entry of the 1024-QAM build
+TESTS += sorter_c4_q1024
+sorter_c4_q1024.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c4_q1024.top      := tb_survivor_sorter
+sorter_c4_q1024.seed     := 6
+sorter_c4_q1024.params   := CHILDREN=4 KMAX=32 QAM1024=1
+sorter_c4_q1024.plusargs := +seed=6
+
+TESTS += sorter_c8_q1024
+sorter_c8_q1024.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c8_q1024.top      := tb_survivor_sorter
+sorter_c8_q1024.seed     := 7
+sorter_c8_q1024.params   := CHILDREN=8 KMAX=32 QAM1024=1
+sorter_c8_q1024.plusargs := +seed=7

@@ -1,13 +1,17 @@
 module anp_search_lane
   import anp_pkg::*;
 #(
-    parameter int KMAX   = KMAX_DEF,
-    parameter bit QAM256 = QAM256_DEF
+    parameter int KMAX    = KMAX_DEF,
+    parameter bit QAM256  = QAM256_DEF,
+    parameter bit QAM1024 = QAM1024_DEF
 ) (
     input  logic         clk,
     input  logic         rst_n,
     input  logic         disp_lane_valid,
+    // without 1024-QAM the top bits of z and modulation and the ped unit are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  vec_t         disp_lane_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic         lane_disp_ready,
     output logic         lane_disp_empty,
     output logic         lane_llr_valid,
@@ -19,8 +23,12 @@ module anp_search_lane
 
   localparam int COUNT_W = 7;
   localparam int WAIT_W = K_W;
-  localparam int SYMBOL_W = sym_width(QAM256);
-  localparam int STORED_W = stored_surv_width(QAM256);
+  localparam int SYMBOL_W = sym_width(QAM256, QAM1024);
+  localparam int STORED_W = stored_surv_width(QAM256, QAM1024);
+  localparam int Z_WIDTH = z_width(QAM1024);
+  localparam int U_WIDTH = u_width(QAM1024);
+  localparam int MODULATION_W = QAM1024 ? MOD_CODE_W : MOD_W;
+  localparam int UNIT_DROP = QAM1024 ? 0 : PU_W;
 
   // sorters hold survivors with the symbols of the build
   typedef struct packed {
@@ -31,7 +39,7 @@ module anp_search_lane
   typedef struct packed {
     skey_t key;
     symbol_t [NUM_LAYERS-1:0] x;
-    logic signed [U_W-1:0] u_im;
+    logic signed [U_WIDTH-1:0] u_im;
   } stored_t;
 
   function automatic stored_t narrow_entry(input surv_t entry);
@@ -40,45 +48,66 @@ module anp_search_lane
       narrow_entry.x[layer].re = SYMBOL_W'(entry.pay.x[layer].re);
       narrow_entry.x[layer].im = SYMBOL_W'(entry.pay.x[layer].im);
     end
-    narrow_entry.u_im = entry.pay.u_im;
+    narrow_entry.u_im = entry.pay.u_im[U_WIDTH-1:0];
   endfunction
 
   function automatic surv_t widen_entry(input stored_t entry);
     widen_entry.key = entry.key;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      widen_entry.pay.x[layer].re = SYM_W'(entry.x[layer].re);
-      widen_entry.pay.x[layer].im = SYM_W'(entry.x[layer].im);
+      widen_entry.pay.x[layer].re = SYM_W_MAX'(entry.x[layer].re);
+      widen_entry.pay.x[layer].im = SYM_W_MAX'(entry.x[layer].im);
     end
-    widen_entry.pay.u_im = entry.u_im;
+    widen_entry.pay.u_im = U_W_MAX'(entry.u_im);
   endfunction
 
-  // context record, fields used first in the least significant bits
+  // context record at the widths of the build, fields used first in the least significant bits
   typedef struct packed {
-    mod_e modulation;
+    logic signed [Z_WIDTH-1:0] im;
+    logic signed [Z_WIDTH-1:0] re;
+  } observation_t;
+
+  typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    logic [NUM_LAYERS-1:0][MODULATION_W-1:0] modulation;
+    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [JOB_ID_W-1:0] job_id;
+    logic last;
+    logic pad;
+  } llr_fields_t;
+
+  typedef struct packed {
+    logic [MODULATION_W-1:0] modulation;
     logic [R_W-1:0] r_diag;
     logic [BETA_W-1:0] beta;
     logic [RHO_W-1:0] rho;
   } layer_core_t;
 
-  typedef struct packed {cplxz_t z;} row0_t;
+  typedef struct packed {observation_t z;} row0_t;
 
   typedef struct packed {
     cplx16_t [0:0] r_off;
-    cplxz_t z;
+    observation_t  z;
   } row1_t;
 
   typedef struct packed {
     cplx16_t [1:0] r_off;
-    cplxz_t z;
+    observation_t  z;
   } row2_t;
 
   typedef struct packed {
     cplx16_t [2:0] r_off;
-    cplxz_t z;
+    observation_t  z;
   } row3_t;
 
+  // the ped unit sits on top, so that a build without 1024-QAM drops it
   typedef struct packed {
-    lctx_t lctx;
+    logic [PU_W-1:0] ped_unit;
+    llr_fields_t lctx;
     logic [LAYERS_W-1:0] layers;
     logic narrow;
     layer_core_t core3;
@@ -92,6 +121,7 @@ module anp_search_lane
   } record_t;
 
   localparam int RECORD_W = $bits(record_t);
+  localparam int KEPT_W = RECORD_W - UNIT_DROP;
   localparam int CORE_W = $bits(layer_core_t);
 
   // bits of the record used by earlier levels
@@ -99,18 +129,33 @@ module anp_search_lane
     record_offset = 0;
     for (int earlier = 0; earlier < level; earlier++) begin
       record_offset += (earlier % 2 == 1) ? CORE_W :
-          $bits(cplxz_t) + (earlier / 2) * $bits(cplx16_t);
+          $bits(observation_t) + (earlier / 2) * $bits(cplx16_t);
     end
   endfunction
 
   // the longest level (element 9, sorter n + 4) holds eight vectors at two cycles apart
   localparam int CONTEXT_DEPTH = 8;
 
+  function automatic observation_t narrow_z(input cplxz_t z);
+    narrow_z.im = z.im[Z_WIDTH-1:0];
+    narrow_z.re = z.re[Z_WIDTH-1:0];
+  endfunction
+
+  function automatic cplxz_t widen_z(input observation_t z);
+    widen_z.im = Z_W_MAX'(z.im);
+    widen_z.re = Z_W_MAX'(z.re);
+  endfunction
+
   function automatic record_t build_record(input vec_t vec);
     record_t record;
+    logic [NUM_LAYERS-1:0][MODULATION_W-1:0] modulation;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      modulation[layer] = vec.ctx.modulation[layer][MODULATION_W-1:0];
+    end
+    record.ped_unit = vec.ctx.ped_unit;
     record.lctx = '{
         layers: vec.ctx.layers,
-        modulation: vec.ctx.modulation,
+        modulation: modulation,
         perm: vec.ctx.perm,
         llr_scale: vec.ctx.llr_scale,
         llr_clip: vec.ctx.llr_clip,
@@ -123,18 +168,59 @@ module anp_search_lane
     };
     record.layers = vec.ctx.layers;
     record.narrow = vec.ctx.narrow;
-    record.core0 = '{vec.ctx.modulation[0], vec.ctx.r_diag[0], vec.ctx.beta[0], vec.ctx.rho[0]};
-    record.core1 = '{vec.ctx.modulation[1], vec.ctx.r_diag[1], vec.ctx.beta[1], vec.ctx.rho[1]};
-    record.core2 = '{vec.ctx.modulation[2], vec.ctx.r_diag[2], vec.ctx.beta[2], vec.ctx.rho[2]};
-    record.core3 = '{vec.ctx.modulation[3], vec.ctx.r_diag[3], vec.ctx.beta[3], vec.ctx.rho[3]};
-    record.row0.z = vec.z[0];
-    record.row1.z = vec.z[1];
-    record.row2.z = vec.z[2];
-    record.row3.z = vec.z[3];
+    record.core0 = '{
+        vec.ctx.modulation[0][MODULATION_W-1:0],
+        vec.ctx.r_diag[0],
+        vec.ctx.beta[0],
+        vec.ctx.rho[0]
+    };
+    record.core1 = '{
+        vec.ctx.modulation[1][MODULATION_W-1:0],
+        vec.ctx.r_diag[1],
+        vec.ctx.beta[1],
+        vec.ctx.rho[1]
+    };
+    record.core2 = '{
+        vec.ctx.modulation[2][MODULATION_W-1:0],
+        vec.ctx.r_diag[2],
+        vec.ctx.beta[2],
+        vec.ctx.rho[2]
+    };
+    record.core3 = '{
+        vec.ctx.modulation[3][MODULATION_W-1:0],
+        vec.ctx.r_diag[3],
+        vec.ctx.beta[3],
+        vec.ctx.rho[3]
+    };
+    record.row0.z = narrow_z(vec.z[0]);
+    record.row1.z = narrow_z(vec.z[1]);
+    record.row2.z = narrow_z(vec.z[2]);
+    record.row3.z = narrow_z(vec.z[3]);
     record.row1.r_off = vec.ctx.r_off[0:0];
     record.row2.r_off = vec.ctx.r_off[2:1];
     record.row3.r_off = vec.ctx.r_off[5:3];
     return record;
+  endfunction
+
+  function automatic lctx_t widen_lctx(input llr_fields_t fields);
+    lctx_t lctx;
+    lctx = '{
+        layers: fields.layers,
+        modulation: '0,
+        perm: fields.perm,
+        llr_scale: fields.llr_scale,
+        llr_clip: fields.llr_clip,
+        bit_order: fields.bit_order,
+        ns_mant: fields.ns_mant,
+        ns_exp: fields.ns_exp,
+        job_id: fields.job_id,
+        last: fields.last,
+        pad: fields.pad
+    };
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      lctx.modulation[layer] = mod_e'(fields.modulation[layer]);
+    end
+    return lctx;
   endfunction
 
   // the llr fields of the record pass the slice by
@@ -146,43 +232,44 @@ module anp_search_lane
     case (layer)
       0: begin
         core = record.core0;
-        slice.z = record.row0.z;
+        slice.z = widen_z(record.row0.z);
       end
       1: begin
         core = record.core1;
-        slice.z = record.row1.z;
+        slice.z = widen_z(record.row1.z);
         slice.r_off[0:0] = record.row1.r_off;
       end
       2: begin
         core = record.core2;
-        slice.z = record.row2.z;
+        slice.z = widen_z(record.row2.z);
         slice.r_off[1:0] = record.row2.r_off;
       end
       default: begin
         core = record.core3;
-        slice.z = record.row3.z;
+        slice.z = widen_z(record.row3.z);
         slice.r_off = record.row3.r_off;
       end
     endcase
     slice.used = LAYERS_W'(layer) < record.layers;
-    slice.modulation = core.modulation;
+    slice.modulation = mod_e'(core.modulation);
     slice.narrow = record.narrow;
     slice.r_diag = core.r_diag;
     slice.beta = core.beta;
     slice.rho = core.rho;
+    slice.ped_unit = record.ped_unit;
     return slice;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // acceptance
-  logic                  disp_lane_take;
-  logic                  accept_wait_en;
-  logic    [ WAIT_W-1:0] accept_wait_next;
-  logic    [ WAIT_W-1:0] accept_wait;
-  logic    [ WAIT_W-1:0] accept_pairs;
-  logic    [COUNT_W-1:0] accept_in_flight;
-  record_t               accept_record;
-  logic                  out_done;
+  logic               disp_lane_take;
+  logic               accept_wait_en;
+  logic [ WAIT_W-1:0] accept_wait_next;
+  logic [ WAIT_W-1:0] accept_wait;
+  logic [ WAIT_W-1:0] accept_pairs;
+  logic [COUNT_W-1:0] accept_in_flight;
+  logic [ KEPT_W-1:0] accept_record;
+  logic               out_done;
 
   assign disp_lane_take = disp_lane_valid && lane_disp_ready;
   assign accept_pairs = (disp_lane_vec.ctx.k + K_W'(1)) >> 1;
@@ -214,7 +301,7 @@ module anp_search_lane
 
   always_ff @(posedge clk) begin
     if (disp_lane_take) begin
-      accept_record <= build_record(disp_lane_vec);
+      accept_record <= KEPT_W'(build_record(disp_lane_vec));
     end
   end
 
@@ -275,7 +362,7 @@ module anp_search_lane
   assign level_k[0]         = root_k;
   assign level_parent[0][0] = root_first ? ROOT : '1;
   assign level_parent[0][1] = '1;
-  assign level_record[0]    = accept_record;
+  assign level_record[0]    = record_t'(RECORD_W'(accept_record));
 
   for (genvar level = 0; level <= NUM_LEVELS; level++) begin : g_start
     assign level_start[level] = level_valid[level] && level_first[level];
@@ -283,7 +370,7 @@ module anp_search_lane
 
   for (genvar level = 1; level <= NUM_LEVELS; level++) begin : g_boundary
     localparam int OFFSET = record_offset(level);
-    localparam int WIDTH = RECORD_W - OFFSET;
+    localparam int WIDTH = KEPT_W - OFFSET;
     localparam int DEPTH = CONTEXT_DEPTH;
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
 
@@ -303,14 +390,14 @@ module anp_search_lane
         .rst_n     (rst_n),
         .push_valid(level_start[level-1]),
         .push_ready(push_ready),
-        .push_data (level_record[level-1][RECORD_W-1:OFFSET]),
+        .push_data (level_record[level-1][KEPT_W-1:OFFSET]),
         .pop_valid (pop_valid),
         .pop_ready (level_start[level]),
         .pop_data  (pop_data),
         .count     (count)
     );
 
-    assign level_record[level] = {pop_data, {OFFSET{1'b0}}};
+    assign level_record[level] = record_t'(RECORD_W'({pop_data, {OFFSET{1'b0}}}));
     assign boundary_overflow[level] = level_start[level-1] && !push_ready;
     assign boundary_underflow[level] = level_start[level] && !pop_valid;
   end
@@ -396,7 +483,7 @@ module anp_search_lane
   assign lane_llr_valid = level_valid[NUM_LEVELS];
   assign lane_llr_first = level_first[NUM_LEVELS];
   assign lane_llr_last  = level_last[NUM_LEVELS];
-  assign lane_llr_ctx   = level_record[NUM_LEVELS].lctx;
+  assign lane_llr_ctx   = widen_lctx(level_record[NUM_LEVELS].lctx);
 
   for (genvar side = 0; side < 2; side++) begin : g_final
     assign lane_llr_entry[side] = '{

@@ -10,9 +10,15 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import anp_model as model  # noqa: E402
 
 KMAX = 32
-BUILD_KEYS = {'QAM256': 'qam256'}
+BUILD_KEYS = {'QAM256': 'qam256', 'QAM1024': 'qam1024'}
+BUILD = {'qam256': 1, 'qam1024': 0}
 PED_MAX = 0xFFFF
-U_MAX = (1 << 21) - 1
+MOD_QAM1024 = 4
+
+
+def u_max():
+    """Largest residual of the build, 22 or 23 bits signed."""
+    return (1 << (22 if BUILD['qam1024'] else 21)) - 1
 
 
 # packing, most significant field first
@@ -28,10 +34,17 @@ def hex_word(value, width):
     return format(value, '0{}x'.format((width + 3) // 4))
 
 
-SURV_W = 87
-LVL_CTX_W = 220
-LCTX_W = 67
-VEC_W = 4 * 44 + 6 + 3 + 8 + 8 + 1 + 64 + 192 + 120 + 120 + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
+# the shared formats are sized for the largest build, a narrower value is sign-extended
+SYM_W = 6
+U_W = 23
+Z_W = 23
+MOD_W = 3
+PU_W = 4
+SURV_W = 25 + 8 * SYM_W + U_W
+LVL_CTX_W = 1 + MOD_W + 1 + 16 + 96 + 30 + 30 + PU_W + 2 * Z_W
+LCTX_W = 3 + 4 * MOD_W + 8 + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
+VEC_W = (4 * 2 * Z_W + 6 + 3 + 4 * MOD_W + 8 + 1 + 64 + 192 + 120 + 120 + 8 + 7 + 1 + 16 + 6
+         + PU_W + 8 + 1 + 1)
 
 
 def pack_entry(entry):
@@ -39,30 +52,33 @@ def pack_entry(entry):
            (entry['child_rank'], 3)]
     x = []
     for j in reversed(range(4)):
-        x += [(entry['x'][j][1], 5), (entry['x'][j][0], 5)]
-    return pack(key + x + [(entry['u_im'], 22)])
+        x += [(entry['x'][j][1], SYM_W), (entry['x'][j][0], SYM_W)]
+    return pack(key + x + [(entry['u_im'], U_W)])
 
 
 def level_slice(ctx, z_det, j):
     base = j * (j - 1) // 2
     r_off = [ctx['r_off'][base + jj] if jj < j else (0, 0) for jj in range(3)]
-    fields = [(int(j < ctx['layers']), 1), (ctx['modulation'][j], 2),
+    fields = [(int(j < ctx['layers']), 1), (ctx['modulation'][j], MOD_W),
               (ctx['narrow'], 1), (ctx['r_diag'][j], 16)]
     for c in reversed(r_off):
         fields += [(c[1], 16), (c[0], 16)]
-    fields += [(ctx['beta'][j], 30), (ctx['rho'][j], 30), (z_det[j][1], 22), (z_det[j][0], 22)]
+    fields += [(ctx['beta'][j], 30), (ctx['rho'][j], 30), (ctx['ped_unit'], PU_W),
+               (z_det[j][1], Z_W), (z_det[j][0], Z_W)]
     return pack(fields)
 
 
 def llr_fields(ctx):
-    return ([(m, 2) for m in reversed(ctx['modulation'])]
+    return ([(m, MOD_W) for m in reversed(ctx['modulation'])]
             + [(p, 2) for p in reversed(ctx['perm'])])
 
 
-def tail_fields(ctx):
-    return [(ctx['llr_scale'], 8), (ctx['llr_clip'], 7), (ctx['bit_order'], 1),
-            (ctx['ns_mant'], 16), (ctx['ns_exp'], 6), (ctx['job_id'], 8), (ctx['last'], 1),
-            (ctx['pad'], 1)]
+def tail_fields(ctx, ped_unit=False):
+    fields = [(ctx['llr_scale'], 8), (ctx['llr_clip'], 7), (ctx['bit_order'], 1),
+              (ctx['ns_mant'], 16), (ctx['ns_exp'], 6)]
+    if ped_unit:
+        fields.append((ctx['ped_unit'], PU_W))
+    return fields + [(ctx['job_id'], 8), (ctx['last'], 1), (ctx['pad'], 1)]
 
 
 def pack_lctx(ctx):
@@ -72,21 +88,23 @@ def pack_lctx(ctx):
 def pack_vec(ctx, z_det):
     fields = []
     for j in reversed(range(4)):
-        fields += [(z_det[j][1], 22), (z_det[j][0], 22)]
+        fields += [(z_det[j][1], Z_W), (z_det[j][0], Z_W)]
     fields += [(ctx['k'], 6), (ctx['layers'], 3)] + llr_fields(ctx) + [(ctx['narrow'], 1)]
     fields += [(r, 16) for r in reversed(ctx['r_diag'])]
     for c in reversed(ctx['r_off']):
         fields += [(c[1], 16), (c[0], 16)]
     fields += [(b, 30) for b in reversed(ctx['beta'])]
     fields += [(r, 30) for r in reversed(ctx['rho'])]
-    return pack(fields + tail_fields(ctx))
+    return pack(fields + tail_fields(ctx, ped_unit=True))
 
 
 # random contexts
 
 def used_modulation(rng):
-    """A modulation the build accepts at commit, 256-QAM only where it is built."""
-    return rng.randrange(4 if model.DEFAULT_BUILD['qam256'] else 3)
+    """A modulation the build accepts at commit, 256-QAM and 1024-QAM only where built."""
+    if BUILD['qam1024']:
+        return rng.choice([0, 1, 2, 3, 4, 4, 4, 0])
+    return rng.randrange(4 if BUILD['qam256'] else 3)
 
 
 def odd(rng, modulation):
@@ -120,9 +138,11 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
         scale = rng.choice([0, 1 << 6, 1 << 12, 1 << 15])
         ctx['r_off'][index] = (rng.randrange(-scale, scale) if scale else 0,
                                rng.randrange(-scale, scale) if scale else 0)
-    if narrow is None:
+    if narrow is None or modulation[0] == MOD_QAM1024:
         narrow = model.narrow_flag(layers, k, modulation[0])
     ctx['narrow'] = narrow
+    ctx['qam1024'] = BUILD['qam1024']
+    ctx['ped_unit'] = rng.randrange(16) if BUILD['qam1024'] else 0
     return ctx
 
 
@@ -133,17 +153,17 @@ def centre(rng, ctx, j):
     s_max = model.AXIS_POINTS[ctx['modulation'][j]] - 1
     kind = rng.randrange(8)
     if kind == 0:
-        return rng.randrange(-U_MAX - 1, U_MAX + 1)
+        return rng.randrange(-u_max() - 1, u_max() + 1)
     if kind == 1:
-        return rng.choice([U_MAX, -U_MAX - 1])
+        return rng.choice([u_max(), -u_max() - 1])
     if kind == 2:
         return 0
     if rho and r and rho % r == 0:
         t = rng.randrange(-s_max - 4, s_max + 5)
         v0 = rho // r * t
-        return max(-U_MAX - 1, min(U_MAX, v0 + rng.choice([0, 0, 0, -1, 1])))
+        return max(-u_max() - 1, min(u_max(), v0 + rng.choice([0, 0, 0, -1, 1])))
     s = rng.randrange(-s_max - 4, s_max + 5)
-    return max(-U_MAX - 1, min(U_MAX, r * s + rng.randrange(-r, r + 1)))
+    return max(-u_max() - 1, min(u_max(), r * s + rng.randrange(-r, r + 1)))
 
 
 def random_parent(rng, ctx, level, slot, saturated=False):
@@ -157,7 +177,7 @@ def random_parent(rng, ctx, level, slot, saturated=False):
         ped = rng.choice([PED_MAX, PED_MAX, PED_MAX - rng.randrange(16)])
     else:
         ped = rng.choice([0, rng.randrange(1 << 16), rng.randrange(256), PED_MAX])
-    u_im = rng.randrange(-U_MAX - 1, U_MAX + 1)
+    u_im = rng.randrange(-u_max() - 1, u_max() + 1)
     if level % 2 and j < ctx['layers']:
         u_im = centre(rng, ctx, j)
     return dict(invalid=0, ped=ped, parent_slot=slot, child_rank=rng.randrange(8), x=x,
@@ -189,7 +209,7 @@ def pe_vectors(rng, level, count):
         ctx = make_ctx(rng, layers, k, modulation, narrow, style)
         if rng.randrange(3) == 0:
             ctx['r_off'] = [(0, 0)] * 6
-        z_det = [(rng.randrange(-U_MAX - 1, U_MAX + 1), rng.randrange(-U_MAX - 1, U_MAX + 1))
+        z_det = [(rng.randrange(-u_max() - 1, u_max() + 1), rng.randrange(-u_max() - 1, u_max() + 1))
                  for _ in range(4)]
         if j < layers and level % 2 == 0:
             z_det[j] = (centre(rng, ctx, j), z_det[j][1])
@@ -250,7 +270,8 @@ def realistic_z(rng, ctx):
         noise = ctx['r_diag'][j] // rng.choice([1, 2, 4, 16])
         re += rng.randrange(-noise, noise + 1)
         im += rng.randrange(-noise, noise + 1)
-        z_det.append((model.sat(re, 22), model.sat(im, 22)))
+        width = 23 if BUILD['qam1024'] else 22
+        z_det.append((model.sat(re, width), model.sat(im, width)))
     return z_det
 
 
@@ -280,9 +301,9 @@ def generate_lane(args):
         ctx = make_ctx(rng, layers, k, modulation,
                        style=rng.choice(['random', 'random', 'grid', 'divisible']))
         for j in range(layers, 4):
-            ctx['modulation'][j] = rng.randrange(4)
+            ctx['modulation'][j] = rng.randrange(5 if BUILD['qam1024'] else 4)
         if index % 3 == 0:
-            z_det = [(rng.randrange(-U_MAX - 1, U_MAX + 1), rng.randrange(-U_MAX - 1, U_MAX + 1))
+            z_det = [(rng.randrange(-u_max() - 1, u_max() + 1), rng.randrange(-u_max() - 1, u_max() + 1))
                      if j < layers else (0, 0) for j in range(4)]
         else:
             z_det = realistic_z(rng, ctx)
@@ -317,6 +338,7 @@ def main():
         if name not in BUILD_KEYS:
             parser.error('unknown build parameter %s' % name)
         model.DEFAULT_BUILD[BUILD_KEYS[name]] = int(value)
+        BUILD[BUILD_KEYS[name]] = int(value)
     if args.unit == 'pe':
         generate_pe(args)
     else:
