@@ -429,7 +429,8 @@ module anp_search_lane
     anp_level_pe #(
         .LEVEL   (level),
         .CHILDREN(CHILDREN),
-        .QAM256  (QAM256)
+        .QAM256  (QAM256),
+        .QAM1024 (QAM1024)
     ) u_level_pe (
         .clk           (clk),
         .rst_n         (rst_n),
