@@ -120,9 +120,16 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
                ns_exp=rng.randrange(64), job_id=rng.randrange(256), last=rng.randrange(2),
                pad=rng.randrange(2))
     ctx['perm'] = rng.sample(range(4), 4)
+    ped_unit = 0
+    if BUILD['qam1024']:
+        ped_unit = rng.choice([0, 15, rng.randrange(16), rng.randrange(16)])
     for j in range(4):
         r = rng.choice([rng.randrange(1, 1 << 15), rng.randrange(1, 1 << 10), (1 << 15) - 1,
                         rng.randrange(1 << 12, 1 << 14)])
+        # half the diagonals, with a small bias, keep the PEDs of a large PED unit in range
+        small = BUILD['qam1024'] and rng.randrange(2)
+        if small:
+            r = rng.randrange(1, 1 << min(15, (33 - ped_unit) // 2))
         if style == 'grid':
             beta = 0
         elif style == 'flat':
@@ -131,6 +138,8 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
             beta = r * r - r * rng.randrange(0, r + 1)
         else:
             beta = rng.choice([0, r * r, rng.randrange(r * r + 1), rng.randrange(r * r // 8 + 1)])
+        if small and style in ('random', 'flat'):
+            beta >>= 10
         ctx['r_diag'][j] = r
         ctx['beta'][j] = beta
         ctx['rho'][j] = r * r - beta
@@ -142,7 +151,7 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
         narrow = model.narrow_flag(layers, k, modulation[0])
     ctx['narrow'] = narrow
     ctx['qam1024'] = BUILD['qam1024']
-    ctx['ped_unit'] = rng.randrange(16) if BUILD['qam1024'] else 0
+    ctx['ped_unit'] = ped_unit
     return ctx
 
 

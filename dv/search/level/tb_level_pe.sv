@@ -1,6 +1,7 @@
 module tb_level_pe #(
-    parameter int LEVEL  = 0,
-    parameter bit QAM256 = 1'b1
+    parameter int LEVEL   = 0,
+    parameter bit QAM256  = 1'b1,
+    parameter bit QAM1024 = 1'b0
 );
   import anp_pkg::*;
 
@@ -26,7 +27,8 @@ module tb_level_pe #(
   anp_level_pe #(
       .LEVEL   (LEVEL),
       .CHILDREN(CHILDREN),
-      .QAM256  (QAM256)
+      .QAM256  (QAM256),
+      .QAM1024 (QAM1024)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

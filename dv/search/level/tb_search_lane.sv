@@ -1,6 +1,7 @@
 module tb_search_lane #(
-    parameter int KMAX   = 32,
-    parameter bit QAM256 = 1'b1
+    parameter int KMAX    = 32,
+    parameter bit QAM256  = 1'b1,
+    parameter bit QAM1024 = 1'b0
 );
   import anp_pkg::*;
 
@@ -20,8 +21,9 @@ module tb_search_lane #(
   lctx_t        lane_llr_ctx;
 
   anp_search_lane #(
-      .KMAX  (KMAX),
-      .QAM256(QAM256)
+      .KMAX   (KMAX),
+      .QAM256 (QAM256),
+      .QAM1024(QAM1024)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),

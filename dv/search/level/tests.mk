@@ -101,3 +101,61 @@ search_lane_no_qam256.top      := tb_search_lane
 search_lane_no_qam256.seed     := 35
 search_lane_no_qam256.params   := KMAX=32 QAM256=0
 search_lane_no_qam256.gen      := python3 dv/search/level/gen_search.py lane --seed 35 --vectors 400 --build QAM256=0 --out $(TEST_DIR)
+
+# the 1024-QAM build: 1024-QAM and mixed layers, PED units 0 to 15
+
+TESTS += search_pe_l0_q1024
+search_pe_l0_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l0_q1024.top      := tb_level_pe
+search_pe_l0_q1024.seed     := 41
+search_pe_l0_q1024.params   := LEVEL=0 QAM1024=1
+search_pe_l0_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 0 --seed 41 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l1_q1024
+search_pe_l1_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l1_q1024.top      := tb_level_pe
+search_pe_l1_q1024.seed     := 42
+search_pe_l1_q1024.params   := LEVEL=1 QAM1024=1
+search_pe_l1_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 1 --seed 42 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l2_q1024
+search_pe_l2_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l2_q1024.top      := tb_level_pe
+search_pe_l2_q1024.seed     := 43
+search_pe_l2_q1024.params   := LEVEL=2 QAM1024=1
+search_pe_l2_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 2 --seed 43 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l3_q1024
+search_pe_l3_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l3_q1024.top      := tb_level_pe
+search_pe_l3_q1024.seed     := 44
+search_pe_l3_q1024.params   := LEVEL=3 QAM1024=1
+search_pe_l3_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 3 --seed 44 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l6_q1024
+search_pe_l6_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l6_q1024.top      := tb_level_pe
+search_pe_l6_q1024.seed     := 47
+search_pe_l6_q1024.params   := LEVEL=6 QAM1024=1
+search_pe_l6_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 6 --seed 47 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l7_q1024
+search_pe_l7_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l7_q1024.top      := tb_level_pe
+search_pe_l7_q1024.seed     := 48
+search_pe_l7_q1024.params   := LEVEL=7 QAM1024=1
+search_pe_l7_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 7 --seed 48 --vectors 300 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_lane_q1024
+search_lane_q1024.f        := dv/search/level/tb_search_lane.f
+search_lane_q1024.top      := tb_search_lane
+search_lane_q1024.seed     := 51
+search_lane_q1024.params   := KMAX=32 QAM1024=1
+search_lane_q1024.gen      := python3 dv/search/level/gen_search.py lane --seed 51 --vectors 400 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_lane_q1024_s52
+search_lane_q1024_s52.f        := dv/search/level/tb_search_lane.f
+search_lane_q1024_s52.top      := tb_search_lane
+search_lane_q1024_s52.seed     := 52
+search_lane_q1024_s52.params   := KMAX=32 QAM1024=1
+search_lane_q1024_s52.gen      := python3 dv/search/level/gen_search.py lane --seed 52 --vectors 400 --build QAM1024=1 --out $(TEST_DIR)
