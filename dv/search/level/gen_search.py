@@ -222,6 +222,9 @@ def pe_vectors(rng, level, count):
                  for _ in range(4)]
         if j < layers and level % 2 == 0:
             z_det[j] = (centre(rng, ctx, j), z_det[j][1])
+        # the imaginary residual at its limits, carried to every child
+        if BUILD['qam1024'] and level % 2 == 0 and rng.randrange(4) == 0:
+            z_det[j] = (z_det[j][0], rng.choice([u_max(), -u_max() - 1]))
         saturated = kind == 5
         parents = []
         for slot in range(2 * ((k + 1) // 2)):
