@@ -283,6 +283,10 @@ errors a parent instead of 31 and 16, and its threshold, step and bias tables
 hold the odd magnitudes 1 to 7. The sort key keeps its width, because 64-QAM
 still fills the 8 child ranks of levels 0 and 1. A 256-QAM layer is refused at
 commit in that build, and an element that meets one takes it as 64-QAM.
+Synthesized on its own with the libraries and constraints of ``make synth``
+(the parameter given to the synthesis tool by hand, because the target takes
+none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
+against 752,184 and 125,415 in the default build.
 
 In the 1024-QAM build (``QAM1024`` = 1) the element's grid has 32 points, with
 63 thresholds and 32 errors a parent and odd magnitudes 1 to 31 in its
@@ -298,11 +302,9 @@ bits and clamped at 2^33, which saturates the PED on its own. An error outside
 scaled square is at least 2^33. Every other sum stays below 2^35, so the parts
 are added modulo 2^36. The default build generates none of this logic. It
 takes the package's wider fields at its own widths at the input, and its
-stages, registers and results are those of release 1.0.
-Synthesized on its own with the libraries and constraints of ``make synth``
-(the parameter given to the synthesis tool by hand, because the target takes
-none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
-against 752,184 and 125,415 in the default build.
+stages, registers and results are those of release 1.0. Synthesized on its own
+with the libraries and constraints of ``make synth``, the search lane of the
+1024-QAM build meets the 2.5 ns clock with these stages.
 
 Unit boundaries
 ---------------
