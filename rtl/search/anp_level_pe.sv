@@ -76,6 +76,11 @@ module anp_level_pe
   } symbol_t;
 
   typedef struct packed {
+    logic signed [AXIS_Z_W-1:0] im;
+    logic signed [AXIS_Z_W-1:0] re;
+  } axis_z_t;
+
+  typedef struct packed {
     logic invalid;
     logic [PED_W-1:0] ped;
     symbol_t [NUM_LAYERS-1:0] x;
@@ -340,19 +345,18 @@ module anp_level_pe
         .cancel_pe_u_im   (axis_u_im)
     );
   end else if (REAL_AXIS) begin : g_top
-    logic signed [AXIS_Z_W-1:0] z_re;
-    logic signed [AXIS_Z_W-1:0] z_im;
+    axis_z_t z_in;
 
     always_ff @(posedge clk) begin
       if (lane_pe_valid && lane_pe_first) begin
-        z_re <= lane_pe_ctx.z.re[AXIS_Z_W-1:0];
-        z_im <= lane_pe_ctx.z.im[AXIS_Z_W-1:0];
+        z_in.re <= lane_pe_ctx.z.re[AXIS_Z_W-1:0];
+        z_in.im <= lane_pe_ctx.z.im[AXIS_Z_W-1:0];
       end
     end
 
     for (genvar side = 0; side < 2; side++) begin : g_side
-      assign axis_v0[side]   = RESIDUAL_W'(z_re);
-      assign axis_u_im[side] = RESIDUAL_W'(z_im);
+      assign axis_v0[side]   = RESIDUAL_W'(z_in.re);
+      assign axis_u_im[side] = RESIDUAL_W'(z_in.im);
     end
   end else begin : g_imaginary
     for (genvar side = 0; side < 2; side++) begin : g_side
