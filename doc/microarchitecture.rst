@@ -284,6 +284,25 @@ Synthesized on its own with the libraries and constraints of ``make synth``
 none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
 against 752,184 and 125,415 in the default build.
 
+In the 1024-QAM build (``QAM1024`` = 1) the sorters hold survivors at
+``stored_surv_width``, with 6-bit symbols and a 23-bit ``u_im``, which makes an
+entry 96 bits wide instead of 87. The cancellation takes 6-bit symbols into
+its products and saturates the residual to 23 bits. The context record that
+travels beside the levels holds ``z`` at 23 bits, the 3-bit modulation codes
+and the PED unit, which every level receives in ``lvl_ctx_t.ped_unit``.
+
+In the default build the record keeps the layout of release 1.0. The lane
+takes the low 22 bits of each ``z`` and the low 2 bits of each modulation code
+from ``vec_t``. The PED unit is placed at the top of the record, and the
+default build cuts it off before the record and its FIFOs. Where a field
+leaves the lane in a shared type, it is sign-extended (``z``, symbols,
+``u_im``) or zero-filled (modulation, PED unit). The element keeps its stage
+count in both builds, so the lane takes 155 cycles at K=16 in each
+(``search_lane_s21`` and ``search_lane_q1024``). Synthesized on its own, the
+1024-QAM lane has 978,687 cells and 150,331 registers and meets the clock with
+35 ps to spare, and the default lane has 744,009 cells and 124,866 registers
+with 8 ps to spare.
+
 Unit boundaries
 ---------------
 

@@ -58,6 +58,15 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+In the 1024-QAM build six level element tests (levels 0, 1, 2, 3, 6 and 7),
+two search lane tests and two sorter tests at the survivor width of that build
+run against the model and the testbench sort. Their layers are mostly 1024-QAM
+and QPSK, mixed within a vector, and their PED units take every value from 0
+to 15. Half of the diagonals are small enough that a large PED unit leaves the
+nearest children below saturation. In a quarter of the vectors of the
+real-level element tests the imaginary observation sits at its limit, which
+drives the carried residual into its 23-bit saturation.
+
 The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
 shapes that make the wrappers pick every macro of their tables except
 ``fakeram7_64x256``, which never gives the least area. Each test checks every
