@@ -1,12 +1,14 @@
 module anp_search_lane_chk
   import anp_pkg::*;
 #(
-    parameter int KMAX = KMAX_DEF
+    parameter int KMAX    = KMAX_DEF,
+    parameter bit QAM1024 = QAM1024_DEF
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 disp_lane_valid,
     input logic  [     K_W-1:0] disp_lane_k,
+    input vec_t                 disp_lane_vec,
     input logic                 lane_disp_ready,
     input logic                 lane_disp_empty,
     input logic                 lane_llr_valid,
@@ -98,6 +100,22 @@ module anp_search_lane_chk
     end
   end
 
+  // shared fields within the build's codes and widths
+  logic take_codes_known;
+  logic take_fields_narrow;
+
+  always_comb begin
+    take_codes_known   = 1'b1;
+    take_fields_narrow = disp_lane_vec.ctx.ped_unit == '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      cplxz_t z;
+      z = disp_lane_vec.z[layer];
+      take_codes_known &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM1024;
+      take_fields_narrow &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM256;
+      take_fields_narrow &= (z.re[Z_W_MAX-1] == z.re[Z_W-1]) && (z.im[Z_W_MAX-1] == z.im[Z_W-1]);
+    end
+  end
+
   // path metrics never fall from a parent to its children
   logic [NUM_LEVELS-1:0] ped_error;
 
@@ -175,6 +193,14 @@ module anp_search_lane_chk
   a_ready_after_spacing :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       taken_before && since_take >= 8'(required_gap) |-> lane_disp_ready)
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_modulation_code :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) take |-> take_codes_known)
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_default_widths :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) take && !QAM1024 |-> take_fields_narrow)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_smaller_k_waits :
