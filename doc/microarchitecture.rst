@@ -296,12 +296,13 @@ takes the low 22 bits of each ``z`` and the low 2 bits of each modulation code
 from ``vec_t``. The PED unit is placed at the top of the record, and the
 default build cuts it off before the record and its FIFOs. Where a field
 leaves the lane in a shared type, it is sign-extended (``z``, symbols,
-``u_im``) or zero-filled (modulation, PED unit). The element keeps its stage
-count in both builds, so the lane takes 155 cycles at K=16 in each
-(``search_lane_s21`` and ``search_lane_q1024``). Synthesized on its own, the
-1024-QAM lane has 978,687 cells and 150,331 registers and meets the clock with
-35 ps to spare, and the default lane has 744,009 cells and 124,866 registers
-with 8 ps to spare.
+``u_im``) or zero-filled (modulation, PED unit). The lane's checker
+(``a_default_widths``) requires the same of every vector that the lane takes
+in the default build. The element keeps its stage count in both builds, so the
+lane takes 155 cycles at K=16 in each (``search_lane_s21`` and
+``search_lane_q1024``). Synthesized on its own, the 1024-QAM lane has 978,687
+cells and 150,331 registers and meets the clock with 35 ps to spare, and the
+default lane has 744,009 cells and 124,866 registers with 8 ps to spare.
 
 Unit boundaries
 ---------------
