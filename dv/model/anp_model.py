@@ -440,13 +440,15 @@ REG_JOB_INFO = 0x01C
 REG_CFG0 = 0x020
 REG_CFG1 = 0x024
 REG_CFG2 = 0x028
+REG_CFG3 = 0x02C
+REG_BUILD1 = 0x030
 REG_STAT_JOB = 0x040
 REG_STAT_CLIP = 0x044
 REG_STAT_SAT = 0x048
 REG_STAT_POP = 0x04C
 
 ID_VALUE = 0x414E5001
-CFG_MASK = {REG_CFG0: 0x1F3FFFF7, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF}
+CFG_MASK = {REG_CFG0: 0x1F3FFFF7, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF, REG_CFG3: 0x00000F0F}
 
 IRQ_CFG_TAKEN = 1 << 0
 IRQ_JOB_DONE = 1 << 1
@@ -461,7 +463,7 @@ BANK_FREE, BANK_FILL, BANK_READY, BANK_READ = range(4)
 STATS_DEPTH = 8
 STAT_MAX = (1 << 24) - 1
 
-DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024)
+DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024, qam1024=0)
 
 
 class ScenarioError(Exception):
@@ -473,22 +475,36 @@ def sext(v, n):
     return v - (1 << n) if v >> (n - 1) else v
 
 
-def unpack_cfg(cfg0, cfg1, cfg2):
-    return dict(layers=cfg0 & 0x7, antennas=(cfg0 >> 4) & 0xF,
-                modulation=[(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)],
+def unpack_cfg(cfg0, cfg1, cfg2, cfg3=0, qam1024=0):
+    # modulation is the effective code, MODn or 1024-qam where the build has it and Q1024 asks
+    mod_field = [(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)]
+    q1024 = cfg3 & 0xF
+    modulation = [MOD_QAM1024 if qam1024 and q1024 >> n & 1 else mod for n, mod in enumerate(mod_field)]
+    return dict(layers=cfg0 & 0x7, antennas=(cfg0 >> 4) & 0xF, modulation=modulation,
                 k=(cfg0 >> 16) & 0x3F, group_size=(cfg0 >> 24) & 0xF, bit_order=(cfg0 >> 28) & 1,
                 subcarriers=cfg1 & 0xFFF, symbols=(cfg1 >> 16) & 0xFF,
-                llr_scale=cfg2 & 0xFF, llr_clip=(cfg2 >> 8) & 0x7F)
+                llr_scale=cfg2 & 0xFF, llr_clip=(cfg2 >> 8) & 0x7F,
+                noise_exp=(cfg3 >> 8) & 0xF, qam1024=qam1024, q1024=q1024, mod_field=mod_field)
 
 
 def pack_cfg(cfg):
+    # a 1024-qam layer writes mod_field (0 when absent) to MODn and sets its Q1024 bit in CFG3
     cfg0 = (cfg['layers'] | cfg['antennas'] << 4 | cfg['k'] << 16 | cfg['group_size'] << 24
             | cfg['bit_order'] << 28)
     for n, mod in enumerate(cfg['modulation']):
+        if mod == MOD_QAM1024:
+            mod = cfg.get('mod_field', [0] * 4)[n]
         cfg0 |= mod << (8 + 2 * n)
     cfg1 = cfg['subcarriers'] | cfg['symbols'] << 16
     cfg2 = cfg['llr_scale'] | cfg['llr_clip'] << 8
     return cfg0, cfg1, cfg2
+
+
+def pack_cfg3(cfg):
+    q1024 = cfg.get('q1024', 0)
+    for n, mod in enumerate(cfg['modulation']):
+        q1024 |= int(mod == MOD_QAM1024) << n
+    return q1024 | cfg.get('noise_exp', 0) << 8
 
 
 def commit_errors(cfg, build):
@@ -510,7 +526,16 @@ def commit_errors(cfg, build):
         reasons |= 1 << 6
     if build['soft'] and not 1 <= cfg['llr_clip'] <= (1 << (build['llr_w'] - 1)) - 1:
         reasons |= 1 << 7
+    if not build.get('qam1024', 0):
+        if cfg.get('q1024', 0) & ((1 << min(n_lay, 4)) - 1):
+            reasons |= 1 << 8
+        if cfg.get('noise_exp', 0):
+            reasons |= 1 << 9
     return reasons
+
+
+def copy_cfg(cfg):
+    return dict(cfg, modulation=list(cfg['modulation']), mod_field=list(cfg['mod_field']))
 
 
 def slot_older(s, t):
@@ -524,7 +549,7 @@ def pack_out(beat, build):
     if build['soft']:
         for s, v in enumerate(beat['llr']):
             data |= (v & ((1 << width) - 1)) << (s * width)
-        hard_base = 32 * width
+        hard_base = out_bits(build.get('qam1024', 0)) * width
     for s, b in enumerate(beat['hard']):
         data |= b << (hard_base + s)
     user = beat['job_id'] | beat['ped_sat'] << 8 | beat['clipped'] << 9 | beat['pad'] << 10
@@ -541,9 +566,9 @@ class Block:
         self.enable = 0
         self.configured = 0
         self.armed = 0
-        self.shadow = {REG_CFG0: 0, REG_CFG1: 0, REG_CFG2: 0}
-        self.pending = unpack_cfg(0, 0, 0)
-        self.active = unpack_cfg(0, 0, 0)
+        self.shadow = {REG_CFG0: 0, REG_CFG1: 0, REG_CFG2: 0, REG_CFG3: 0}
+        self.pending = self.shadow_cfg()
+        self.active = self.shadow_cfg()
         self.irq_status = 0
         self.irq_enable = 0
         self.commit_err = 0
@@ -560,6 +585,10 @@ class Block:
         self.groups_since_drain = 0
 
     # registers
+
+    def shadow_cfg(self):
+        return unpack_cfg(*(self.shadow[addr] for addr in (REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3)),
+                          qam1024=self.build['qam1024'])
 
     def build_word(self):
         b = self.build
@@ -585,6 +614,8 @@ class Block:
             REG_CFG0: self.shadow[REG_CFG0],
             REG_CFG1: self.shadow[REG_CFG1],
             REG_CFG2: self.shadow[REG_CFG2],
+            REG_CFG3: self.shadow[REG_CFG3],
+            REG_BUILD1: self.build['qam1024'],
             REG_STAT_JOB: (head[0] | 1 << 8) if head else 0,
             REG_STAT_CLIP: head[1] if head else 0,
             REG_STAT_SAT: head[2] if head else 0,
@@ -611,7 +642,7 @@ class Block:
         elif addr == REG_STAT_POP:
             if self.stats:
                 self.stats.pop(0)
-        elif addr in (REG_ID, REG_BUILD, REG_STATUS, REG_COMMIT_ERR, REG_JOB_INFO,
+        elif addr in (REG_ID, REG_BUILD, REG_BUILD1, REG_STATUS, REG_COMMIT_ERR, REG_JOB_INFO,
                       REG_STAT_JOB, REG_STAT_CLIP, REG_STAT_SAT):
             pass
         else:
@@ -622,7 +653,7 @@ class Block:
         return int(bool(self.irq_status & self.irq_enable))
 
     def commit(self):
-        cfg = unpack_cfg(self.shadow[REG_CFG0], self.shadow[REG_CFG1], self.shadow[REG_CFG2])
+        cfg = self.shadow_cfg()
         reasons = commit_errors(cfg, self.build)
         if reasons:
             self.irq_status |= IRQ_COMMIT_ERR
@@ -673,13 +704,13 @@ class Block:
 
     def start_job(self, slot):
         if self.armed:
-            self.active = dict(self.pending, modulation=list(self.pending['modulation']))
+            self.active = copy_cfg(self.pending)
             self.armed = 0
             self.irq_status |= IRQ_CFG_TAKEN
         job_id = self.next_job_id
         self.next_job_id = (job_id + 1) % 256
         self.job_info = job_id | 1 << 8 | slot << 16
-        cfg = dict(self.active, modulation=list(self.active['modulation']))
+        cfg = copy_cfg(self.active)
         bank = self.banks[self.ingest_bank]
         bank.update(state=BANK_FILL, desc=dict(cfg=cfg, job_id=job_id, slot=slot), entries={}, count=0)
         groups = -(-cfg['subcarriers'] // cfg['group_size'])
@@ -792,7 +823,8 @@ class Block:
 
     def emit_pad(self):
         job = self.samp_job
-        self.out.append(dict(llr=[0] * 32, hard=[0] * 32, job_id=job['job_id'], ped_sat=0, clipped=0,
+        slots = out_bits(self.build['qam1024'])
+        self.out.append(dict(llr=[0] * slots, hard=[0] * slots, job_id=job['job_id'], ped_sat=0, clipped=0,
                              pad=1, last=1, clip_count=0))
         self.finish_samp_job()
 
