@@ -9,7 +9,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import anp_model as m  # noqa: E402
 
-ENERGY = (2, 10, 42, 170)
+ENERGY = (2, 10, 42, 170, 682)
 RX_POWER = 0.0625
 FULL_SCALE = 32768
 
@@ -18,8 +18,8 @@ def q16(v):
     return int(np.clip(np.round(v * FULL_SCALE), -FULL_SCALE, FULL_SCALE - 1))
 
 
-def noise_field(snr_db):
-    return int(min(0xFFFF, round(RX_POWER / 10 ** (snr_db / 10) * (1 << 20))))
+def noise_field(snr_db, noise_exp=0, power=RX_POWER):
+    return int(min(0xFFFF, round(power / 10 ** (snr_db / 10) * (1 << (20 + noise_exp)))))
 
 
 class TrackedBlock(m.Block):
@@ -70,6 +70,15 @@ class TrackedBlock(m.Block):
         super().finish_samp_job()
 
 
+def cfg_words(cfg, build):
+    # CFG3 is written in the 1024-qam build and wherever a case asks for its fields
+    words = list(zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)))
+    cfg3 = m.pack_cfg3(cfg)
+    if build['qam1024'] or cfg3 or cfg.get('write_cfg3'):
+        words.append((m.REG_CFG3, cfg3))
+    return words
+
+
 def is_commit(addr, data, strb):
     return addr == m.REG_CTRL and strb & 1 and data & 2
 
@@ -91,8 +100,7 @@ class Scenario:
 
     def shadow_reasons(self):
         block = self.run.block
-        cfg = m.unpack_cfg(*(block.shadow[addr] for addr in (m.REG_CFG0, m.REG_CFG1, m.REG_CFG2)))
-        return m.commit_errors(cfg, block.build)
+        return m.commit_errors(block.shadow_cfg(), block.build)
 
     def write(self, addr, data, strb=0xF):
         self.run.barrier('write')
@@ -113,7 +121,7 @@ class Scenario:
         self.run.log[-1] = (('vread', addr), None)
 
     def pset_cfg(self, cfg):
-        for addr, word in zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)):
+        for addr, word in cfg_words(cfg, self.run.block.build):
             self.pwrite(addr, word)
 
     def pcommit(self, cfg=None):
@@ -165,7 +173,7 @@ class Scenario:
         return self.run.do(('read', addr))
 
     def set_cfg(self, cfg):
-        for addr, word in zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)):
+        for addr, word in cfg_words(cfg, self.run.block.build):
             self.write(addr, word)
 
     def commit(self, cfg=None):
@@ -261,7 +269,7 @@ class Scenario:
         if commit:
             self.commit(cfg)
         channels = self.job_channels(cfg, kind)
-        noise = noise_field(snr_db) if noise is None else noise
+        noise = noise_field(snr_db, cfg['noise_exp']) if noise is None else noise
         self.send_chan(cfg, slot, channels, noise)
         self.send_samp(cfg, slot, channels, snr_db, scale=scale)
         return channels
@@ -276,9 +284,12 @@ def cfg_of(**fields):
     # the default clip is held inside the build's llr range
     clip = min(100, (1 << (m.DEFAULT_BUILD['llr_w'] - 1)) - 1)
     base = dict(layers=4, antennas=8, modulation=[1, 1, 1, 1], k=8, group_size=4, subcarriers=8,
-                symbols=2, llr_scale=3, llr_clip=clip, bit_order=0)
+                symbols=2, llr_scale=3, llr_clip=clip, bit_order=0, qam1024=m.DEFAULT_BUILD['qam1024'])
     base.update(fields)
-    return m.make_cfg(**base)
+    extra = {key: base.pop(key) for key in ('q1024', 'mod_field', 'write_cfg3') if key in base}
+    cfg = m.make_cfg(**base)
+    cfg.update(extra)
+    return cfg
 
 
 # cases
@@ -581,7 +592,8 @@ def case_frame_commit(sc):
 
 def case_frame_apb(sc):
     sc.start()
-    for addr in (0x02C, 0x030, 0x050, 0x100, 0xFFC):
+    # 0x02c and 0x030 hold CFG3 and BUILD1 since the 1024-qam build was defined
+    for addr in (0x034, 0x038, 0x050, 0x100, 0xFFC):
         sc.read(addr)
         sc.write(addr, 0x12345678)
     for addr in (m.REG_ID, m.REG_BUILD, m.REG_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO):
@@ -841,7 +853,7 @@ def overlapped_jobs(sc, cfgs, first_slot, snrs):
     for n, (cfg, snr_db) in enumerate(zip(cfgs, snrs)):
         slot = (first_slot + n) % 256
         channels = sc.job_channels(cfg)
-        sc.send_chan(cfg, slot, channels, noise_field(snr_db))
+        sc.send_chan(cfg, slot, channels, noise_field(snr_db, cfg['noise_exp']))
         if n + 1 < len(cfgs):
             sc.commit(cfgs[n + 1])
         if held:
@@ -1143,7 +1155,7 @@ def case_apb_error_traffic(sc):
         # unmapped and misaligned writes whose data would disable, commit, clear or pop if decoded
         for addr, data in ((0x009, 0x00000002), (0x00A, 0x00000000), (0x00B, 0xFFFFFFFF),
                            (0x011, m.IRQ_MASK), (0x015, 0x00000000), (0x021, 0xFFFFFFFF),
-                           (0x04D, 0x00000000), (0x04E, 0x00000001), (0x02C, 0x00000003),
+                           (0x04D, 0x00000000), (0x04E, 0x00000001), (0x034, 0x00000003),
                            (0x03C, 0x00000001), (0x050, 0x00000000), (0x808, 0x00000003),
                            (0xFFC, 0xFFFFFFFF))[n::len(cfgs)]:
             sc.pwrite(addr, data)
@@ -1738,6 +1750,8 @@ def case_reset_access_enable_held(sc):
 
 # the largest modulation and K of the build
 def top_modulation(sc):
+    if sc.run.block.build['qam1024']:
+        return m.MOD_QAM1024
     return 3 if sc.run.block.build['qam256'] else 2
 
 
@@ -2154,6 +2168,204 @@ def case_stat_clip_saturation(sc):
             setattr(m, name, func)
 
 
+# 1024-qam build. Noise exponents are chosen so that the noise field keeps 8 bits or more.
+
+Q = m.MOD_QAM1024
+
+
+def case_q1024_random_k16(sc):
+    sc.start()
+    sc.job(cfg_of(k=16, modulation=[Q] * 4, subcarriers=12, group_size=3, noise_exp=5), slot=1, snr_db=36)
+    sc.job(cfg_of(k=16, modulation=[Q] * 4, subcarriers=8, group_size=4, bit_order=1, noise_exp=7), slot=2,
+           snr_db=40)
+    sc.check()
+
+
+def case_q1024_random_k32(sc):
+    sc.start()
+    sc.job(cfg_of(k=32, modulation=[Q] * 4, subcarriers=12, group_size=3, noise_exp=6), slot=1, snr_db=38)
+    sc.job(cfg_of(k=32, modulation=[Q] * 4, subcarriers=8, group_size=4, noise_exp=3), slot=2, snr_db=32)
+    sc.check()
+
+
+def case_q1024_k1(sc):
+    sc.start()
+    sc.job(cfg_of(k=1, modulation=[Q] * 4, subcarriers=8, noise_exp=6), slot=7, snr_db=38)
+    sc.job(cfg_of(k=1, layers=2, antennas=4, modulation=[Q, 0, 0, 0], noise_exp=4), slot=8, snr_db=34)
+    sc.check()
+
+
+# level 0 gives 8 candidates, fewer than K, and a single 1024-qam layer gives 64 after level 1
+def case_q1024_k_large(sc):
+    sc.start()
+    sc.job(cfg_of(k=32, modulation=[Q] * 4, noise_exp=2), slot=40, snr_db=30)
+    sc.job(cfg_of(k=16, layers=1, antennas=2, modulation=[Q] * 4, noise_exp=4), slot=41, snr_db=34)
+    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[0, Q, 0, 0], noise_exp=4), slot=42, snr_db=34)
+    sc.check()
+
+
+def case_q1024_mixed(sc):
+    sc.start()
+    sc.job(cfg_of(modulation=[Q, 0, Q, 0], k=16, subcarriers=6, group_size=3, noise_exp=6), slot=3,
+           snr_db=38)
+    sc.job(cfg_of(modulation=[0, Q, 3, 1], k=16, subcarriers=6, group_size=3, bit_order=1, noise_exp=6),
+           slot=4, snr_db=38)
+    sc.job(cfg_of(modulation=[2, 0, 1, Q], k=8, layers=4, antennas=6, subcarriers=4, noise_exp=5,
+                  mod_field=[0, 0, 0, 3]), slot=5, snr_db=36)
+    sc.check()
+
+
+# jobs alternate between 1024-qam and qpsk, each committed while the previous one runs
+def case_q1024_job_change(sc):
+    sc.start()
+    plans = (dict(k=16, layers=4, modulation=[Q] * 4, noise_exp=6),
+             dict(k=16, layers=4, modulation=[0] * 4),
+             dict(k=32, layers=2, antennas=4, modulation=[Q, Q, 0, 0], noise_exp=5),
+             dict(k=4, layers=2, antennas=4, modulation=[0, 0, 0, 0], bit_order=1),
+             dict(k=8, layers=4, modulation=[Q, 0, Q, 0], noise_exp=6, bit_order=1),
+             dict(k=1, layers=4, modulation=[0] * 4))
+    snrs = (38, 12, 36, 10, 38, 14)
+    cfgs = [cfg_of(subcarriers=8, symbols=2, group_size=4, **plan) for plan in plans]
+    overlapped_jobs(sc, cfgs, 90, snrs)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_q1024_zero_channel(sc):
+    sc.start()
+    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=50, kind='zero', noise=0, snr_db=None)
+    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[Q, 0, 0, 0], subcarriers=4), slot=51,
+           kind='zero', noise=0, snr_db=None)
+    sc.check()
+
+
+def case_q1024_rank_deficient(sc):
+    sc.start()
+    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=60, kind='rank1', noise=0, snr_db=None)
+    sc.job(cfg_of(k=32, layers=2, antennas=4, modulation=[Q, Q, 0, 0], subcarriers=4), slot=61,
+           kind='rank1', noise=0, snr_db=None)
+    sc.check()
+
+
+# samples far outside the grid, and a noise of 1 at the largest exponent, whose fine ped unit
+# makes every ped saturate and tie
+def case_q1024_saturated_ped(sc):
+    sc.start()
+    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=70, kind='diagonal', snr_db=40, scale=4.0)
+    sc.job(cfg_of(k=16, layers=2, antennas=2, modulation=[Q, 1, 0, 0], subcarriers=4, noise_exp=15),
+           slot=71, kind='diagonal', snr_db=None, noise=1, scale=3.8)
+    sc.job(cfg_of(k=32, layers=4, antennas=8, modulation=[Q] * 4, subcarriers=4, noise_exp=15), slot=72,
+           snr_db=None, noise=1, scale=2.0)
+    sc.check()
+
+
+# correlation 0.8 between the first detected column and the others, noise free. With every
+# normalized column norm just below 0.5, Re z of that column's step reaches about 66, beyond
+# the 22-bit range and inside the 23-bit range.
+FINDING_SCALE = 0.2035
+
+
+def finding_channel():
+    h = np.zeros((8, 4), complex)
+    h[0, 0] = 0.449
+    for j in (1, 2, 3):
+        h[0, j] = 0.399 * np.exp(-1j * np.pi / 4)
+        h[j, j] = 0.299
+    return h * FINDING_SCALE
+
+
+def case_q1024_correlated(sc):
+    sc.start()
+    h = finding_channel()
+    vectors = ([31 + 31j] * 4, [-31 - 31j] * 4, [31 - 31j] + [31 + 31j] * 3, [-31 + 31j] + [-31 - 31j] * 3)
+    for slot, (antennas, k) in enumerate(((4, 16), (8, 32)), start=1):
+        cfg = cfg_of(k=k, antennas=antennas, modulation=[Q] * 4, group_size=4, subcarriers=4, symbols=2)
+        sc.commit(cfg)
+        sc.send_chan(cfg, slot, [h], 0)
+        entry = m.qr_group(sc.h_ints(h), 0, cfg)
+        rows = [np.array(x) / np.sqrt(ENERGY[Q]) for x in vectors]
+        rows += [sc.symbols(cfg) for _ in range(4)]
+        for n, x in enumerate(rows):
+            y = h @ x
+            y[antennas:] = 0
+            samples = [(q16(v.real), q16(v.imag)) for v in y]
+            if n < len(vectors):
+                z = m.rotate(entry, samples, cfg)
+                peak = max(abs(c) for c in z[0])
+                if not (1 << 21) <= peak < (1 << 22) - 1:
+                    raise m.ScenarioError('correlated channel gives |z| %d, outside the intended range' % peak)
+            sc.run.do(('samp', samples, slot, int(n == len(rows) - 1)))
+        sc.check()
+
+
+# 45 dB at -15 dBFS rms per antenna, with the noise exponent of 50 dB and the largest that fits
+DBFS_15 = 10 ** (-15 / 10)
+
+
+def case_q1024_snr45(sc):
+    sc.start()
+    scale = np.sqrt(DBFS_15 / RX_POWER)
+    for slot, noise_exp in ((1, 9), (2, 15)):
+        cfg = cfg_of(k=16, modulation=[Q] * 4, subcarriers=8, group_size=4, symbols=2, noise_exp=noise_exp,
+                     llr_scale=2)
+        sc.commit(cfg)
+        channels = [h * scale for h in sc.job_channels(cfg)]
+        noise = noise_field(45, noise_exp, DBFS_15)
+        sc.send_chan(cfg, slot, channels, noise)
+        sc.send_samp(cfg, slot, channels, 45 + 10 * np.log10(RX_POWER / DBFS_15))
+    sc.check()
+
+
+def case_q1024_throughput(sc):
+    sc.start()
+    sc.job(cfg_of(k=16, modulation=[Q] * 4, group_size=12, subcarriers=96, symbols=8, noise_exp=6), slot=1,
+           snr_db=38)
+    sc.check()
+
+
+def case_q1024_latency_late_channel(sc):
+    sc.start()
+    first = cfg_of(k=16, modulation=[Q] * 4, group_size=4, subcarriers=4, symbols=1, noise_exp=6)
+    second = cfg_of(k=16, modulation=[Q] * 4, group_size=12, subcarriers=96, symbols=1, noise_exp=6)
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise_field(38, 6))
+    sc.commit(second)
+    later = sc.job_channels(second)
+    sc.send_chan(second, 2, later, noise_field(38, 6))
+    sc.send_samp(first, 1, running, 38)
+    sc.send_samp(second, 2, later, 38)
+    sc.check()
+
+
+# CFG3 and BUILD1 in any build. Without QAM1024 a used 1024-qam layer and a noise exponent are
+# refused, while Q1024 on unused layers is not checked.
+def case_cfg3(sc):
+    sc.start()
+    sc.read(m.REG_BUILD1)
+    sc.read(m.REG_CFG3)
+    sc.write(m.REG_CFG3, 0xFFFFFFFF)
+    sc.read(m.REG_CFG3)
+    sc.write(m.REG_CFG3, 0x00000000, 0x2)
+    sc.read(m.REG_CFG3)
+    sc.write(m.REG_BUILD1, 0xFFFFFFFF)
+    sc.read(m.REG_BUILD1)
+    for fields in (dict(modulation=[Q, 1, 1, 1]), dict(layers=2, antennas=2, modulation=[1, Q, 1, 1]),
+                   dict(noise_exp=3), dict(k=0, noise_exp=15, modulation=[Q] * 4),
+                   dict(layers=2, antennas=2, modulation=[1, 1, Q, Q])):
+        cfg = cfg_of(subcarriers=4, symbols=1, **fields)
+        sc.commit(cfg)
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+        sc.read(m.REG_CFG3)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20))
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.check()
+    sc.job(cfg_of(subcarriers=4, symbols=1, write_cfg3=True), slot=2, snr_db=20)
+    sc.read(m.REG_CFG3)
+    sc.check()
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 
@@ -2164,8 +2376,11 @@ def write_case(name, folder, seed):
     CASES[name](sc)
     sc.run.barrier('end')
     build = sc.run.block.build
-    digits = ((32 * build['llr_w'] + 32) if build['soft'] else 32 + 3) // 4
-    stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in build.items()))]
+    slots = m.out_bits(build['qam1024'])
+    digits = ((slots * build['llr_w'] + slots) if build['soft'] else slots + 3) // 4
+    # qam1024 is named only where it is set, so the files of other builds stay as they were
+    shown = [(key, value) for key, value in build.items() if key != 'qam1024' or value]
+    stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in shown))]
     if sc.annotate:
         for job in sc.run.block.jobs:
             stim.append('J %(phase)d %(number)d %(chan_first)d %(chan_last)d %(samp_first)d '

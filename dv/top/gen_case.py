@@ -8,7 +8,7 @@ import anp_model  # noqa: E402
 import gen_top  # noqa: E402
 
 BUILD_KEYS = {'NUM_LANES': 'num_lanes', 'SOFT_OUTPUT': 'soft', 'QAM256': 'qam256', 'KMAX': 'kmax',
-              'LLR_W': 'llr_w', 'GROUPS_PER_BANK': 'groups_per_bank'}
+              'LLR_W': 'llr_w', 'GROUPS_PER_BANK': 'groups_per_bank', 'QAM1024': 'qam1024'}
 
 
 def main():

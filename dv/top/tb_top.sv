@@ -2,6 +2,7 @@ module tb_top #(
     parameter int unsigned NUM_LANES = 2,
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
+    parameter bit QAM1024 = 1'b0,
     parameter int unsigned KMAX = 32,
     parameter int unsigned LLR_W = 8,
     parameter int unsigned GROUPS_PER_BANK = 1024
@@ -9,7 +10,8 @@ module tb_top #(
 
   import anp_pkg::*;
 
-  localparam int OUT_DATA_W = SOFT_OUTPUT ? NUM_BITS * LLR_W + NUM_BITS : NUM_BITS;
+  localparam int OUT_SLOTS = out_bits(QAM1024);
+  localparam int OUT_DATA_W = SOFT_OUTPUT ? OUT_SLOTS * LLR_W + OUT_SLOTS : OUT_SLOTS;
   localparam int RESET_CYCLES = 8;
   localparam longint unsigned DRAIN_TIMEOUT = 5000;
   localparam int END_TIMEOUT = 20000;
@@ -142,43 +144,84 @@ module tb_top #(
     forever #2 clk = ~clk;
   end
 
-  // dut
-  anp_top #(
-      .NUM_LANES(NUM_LANES),
-      .SOFT_OUTPUT(SOFT_OUTPUT),
-      .QAM256(QAM256),
-      .KMAX(KMAX),
-      .LLR_W(LLR_W),
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
-  ) u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .s_chan_tdata(s_chan_tdata),
-      .s_chan_tuser(s_chan_tuser),
-      .s_chan_tlast(s_chan_tlast),
-      .s_chan_tvalid(s_chan_tvalid),
-      .s_chan_tready(s_chan_tready),
-      .s_samp_tdata(s_samp_tdata),
-      .s_samp_tuser(s_samp_tuser),
-      .s_samp_tlast(s_samp_tlast),
-      .s_samp_tvalid(s_samp_tvalid),
-      .s_samp_tready(s_samp_tready),
-      .m_out_tdata(m_out_tdata),
-      .m_out_tuser(m_out_tuser),
-      .m_out_tlast(m_out_tlast),
-      .m_out_tvalid(m_out_tvalid),
-      .m_out_tready(m_out_tready),
-      .irq(irq)
-  );
+  // dut, given QAM1024 only where it is set, so that the default build also elaborates
+  // around a top without the parameter (the gate-level shell)
+  if (QAM1024) begin : g_qam1024
+    anp_top #(
+        .NUM_LANES(NUM_LANES),
+        .SOFT_OUTPUT(SOFT_OUTPUT),
+        .QAM256(QAM256),
+        .QAM1024(QAM1024),
+        .KMAX(KMAX),
+        .LLR_W(LLR_W),
+        .GROUPS_PER_BANK(GROUPS_PER_BANK)
+    ) u_dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .paddr(paddr),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .prdata(prdata),
+        .pready(pready),
+        .pslverr(pslverr),
+        .s_chan_tdata(s_chan_tdata),
+        .s_chan_tuser(s_chan_tuser),
+        .s_chan_tlast(s_chan_tlast),
+        .s_chan_tvalid(s_chan_tvalid),
+        .s_chan_tready(s_chan_tready),
+        .s_samp_tdata(s_samp_tdata),
+        .s_samp_tuser(s_samp_tuser),
+        .s_samp_tlast(s_samp_tlast),
+        .s_samp_tvalid(s_samp_tvalid),
+        .s_samp_tready(s_samp_tready),
+        .m_out_tdata(m_out_tdata),
+        .m_out_tuser(m_out_tuser),
+        .m_out_tlast(m_out_tlast),
+        .m_out_tvalid(m_out_tvalid),
+        .m_out_tready(m_out_tready),
+        .irq(irq)
+    );
+  end else begin : g_release
+    anp_top #(
+        .NUM_LANES(NUM_LANES),
+        .SOFT_OUTPUT(SOFT_OUTPUT),
+        .QAM256(QAM256),
+        .KMAX(KMAX),
+        .LLR_W(LLR_W),
+        .GROUPS_PER_BANK(GROUPS_PER_BANK)
+    ) u_dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .paddr(paddr),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .prdata(prdata),
+        .pready(pready),
+        .pslverr(pslverr),
+        .s_chan_tdata(s_chan_tdata),
+        .s_chan_tuser(s_chan_tuser),
+        .s_chan_tlast(s_chan_tlast),
+        .s_chan_tvalid(s_chan_tvalid),
+        .s_chan_tready(s_chan_tready),
+        .s_samp_tdata(s_samp_tdata),
+        .s_samp_tuser(s_samp_tuser),
+        .s_samp_tlast(s_samp_tlast),
+        .s_samp_tvalid(s_samp_tvalid),
+        .s_samp_tready(s_samp_tready),
+        .m_out_tdata(m_out_tdata),
+        .m_out_tuser(m_out_tuser),
+        .m_out_tlast(m_out_tlast),
+        .m_out_tvalid(m_out_tvalid),
+        .m_out_tready(m_out_tready),
+        .irq(irq)
+    );
+  end
 
   // drivers and checker
   tb_top_apb_driver u_apb (
@@ -223,6 +266,7 @@ module tb_top #(
 
   tb_top_out_checker #(
       .DATA_W(OUT_DATA_W),
+      .NUM_SLOTS(OUT_SLOTS),
       .USER_W(OUT_USER_W),
       .LLR_W(LLR_W),
       .SOFT_OUTPUT(SOFT_OUTPUT)
@@ -241,6 +285,7 @@ module tb_top #(
       .NUM_LANES(NUM_LANES),
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256(QAM256),
+      .QAM1024(QAM1024),
       .KMAX(KMAX),
       .LLR_W(LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -393,7 +438,7 @@ module tb_top #(
     int fd;
     int line_number = 0;
     int count;
-    int build[6];
+    int build[7];
     event_t item;
     logic [OUT_DATA_W-1:0] out_data;
     logic [OUT_USER_W-1:0] out_user;
@@ -416,7 +461,7 @@ module tb_top #(
         "#": begin
           count = $sscanf(
               line,
-              "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
+              "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d qam1024=%d",
               name,
               model_seed,
               build[0],
@@ -424,13 +469,17 @@ module tb_top #(
               build[2],
               build[3],
               build[4],
-              build[5]
+              build[5],
+              build[6]
           );
-          if (count != 8 || name != case_name) begin
+          // qam1024 is named only in that build
+          if (count == 8) build[6] = 0;
+          if (count < 8 || name != case_name) begin
             $fatal(1, "%s:%0d: header not understood", path, line_number);
           end
           if (build[0] != NUM_LANES || build[1] != int'(SOFT_OUTPUT) || build[2] != int'(QAM256) ||
-              build[3] != KMAX || build[4] != LLR_W || build[5] != GROUPS_PER_BANK) begin
+              build[3] != KMAX || build[4] != LLR_W || build[5] != GROUPS_PER_BANK ||
+              build[6] != int'(QAM1024)) begin
             $fatal(1, "%s was generated for another build: %s", path, line);
           end
           continue;
@@ -1270,7 +1319,7 @@ module tb_top #(
             2
         ))
           0: addr = REGISTERS[$urandom_range(14)] | 12'($urandom_range(3, 1));
-          1: addr = 12'h02C + 12'(4 * $urandom_range(4));
+          1: addr = 12'h034 + 12'(4 * $urandom_range(2));
           default: addr = 12'h050 + 12'(4 * $urandom_range(1003));
         endcase
       end else if (bg_pop && u_regs.fifo_head_known() && $urandom_range(3) == 0) begin

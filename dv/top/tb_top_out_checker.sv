@@ -3,6 +3,7 @@ module tb_top_out_checker #(
     parameter int USER_W = 16,
     parameter int LLR_W = 8,
     parameter bit SOFT_OUTPUT = 1'b1,
+    parameter int NUM_SLOTS = 32,
     parameter int DETAIL_LIMIT = 8
 ) (
     input  logic              clk,
@@ -15,7 +16,7 @@ module tb_top_out_checker #(
     output logic              tready
 );
 
-  localparam int NUM_SLOTS = 32;
+  localparam int LAYER_SLOTS = NUM_SLOTS / 4;
   localparam int HARD_LSB = SOFT_OUTPUT ? NUM_SLOTS * LLR_W : 0;
 
   typedef struct packed {
@@ -90,8 +91,8 @@ module tb_top_out_checker #(
             $sformatf(
                 "\n    llr slot %0d (layer %0d bit %0d): expected %0d, got %0d",
                 slot,
-                slot / 8,
-                slot % 8,
+                slot / LAYER_SLOTS,
+                slot % LAYER_SLOTS,
                 llr_want,
                 llr_got
             )

@@ -2,6 +2,7 @@ module tb_top_reg_checker #(
     parameter int unsigned NUM_LANES = 2,
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
+    parameter bit QAM1024 = 1'b0,
     parameter int unsigned KMAX = 32,
     parameter int unsigned LLR_W = 8,
     parameter int unsigned GROUPS_PER_BANK = 1024,
@@ -34,7 +35,12 @@ module tb_top_reg_checker #(
   localparam int JOB_DONE = 1;
   localparam int COMMIT_ERR = 2;
   localparam logic [31:0] ID_VALUE = 32'h414E_5001;
-  localparam logic [31:0] CFG_MASK[3] = '{32'h1F3F_FFF7, 32'h00FF_0FFF, 32'h0000_7FFF};
+  localparam logic [31:0] CFG_MASK[4] = '{
+      32'h1F3F_FFF7,
+      32'h00FF_0FFF,
+      32'h0000_7FFF,
+      32'h0000_0F0F
+  };
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   typedef struct {
@@ -98,9 +104,9 @@ module tb_top_reg_checker #(
   int chan_index;
   int samp_index;
   bit enable;
-  logic [31:0] shadow[3];
+  logic [31:0] shadow[4];
   logic [6:0] irq_enable;
-  logic [7:0] commit_err;
+  logic [9:0] commit_err;
   bit armed;
   bit configured;
   logic [31:0] job_info;
@@ -184,7 +190,7 @@ module tb_top_reg_checker #(
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
-    return addr[1:0] == 2'b00 && (addr <= 12'h028 || (addr >= 12'h040 && addr <= 12'h04C));
+    return addr[1:0] == 2'b00 && (addr <= 12'h030 || (addr >= 12'h040 && addr <= 12'h04C));
   endfunction
 
   function automatic logic [31:0] build_word();
@@ -279,7 +285,8 @@ module tb_top_reg_checker #(
       12'h014: want = 32'(irq_enable);
       12'h018: want = 32'(commit_err);
       12'h01C: want = job_info;
-      12'h020, 12'h024, 12'h028: want = shadow[(addr-12'h020)/4];
+      12'h020, 12'h024, 12'h028, 12'h02C: want = shadow[(addr-12'h020)/4];
+      12'h030: want = 32'(QAM1024);
       12'h040: if (head_seen != 0) want = 32'(head.job_id) | 32'h100;
       12'h044: if (head_seen != 0) want = 32'(head.clip);
       12'h048: if (head_seen != 0) want = 32'(head.sat);
@@ -347,14 +354,14 @@ module tb_top_reg_checker #(
               armed = 1'b1;
               configured = 1'b1;
             end else begin
-              commit_err = 8'(reasons);
+              commit_err = 10'(reasons);
               set_exact(COMMIT_ERR);
             end
           end
         end
       end
       12'h014: irq_enable = 7'((32'(irq_enable) & ~mask) | (data & mask));
-      12'h020, 12'h024, 12'h028: begin
+      12'h020, 12'h024, 12'h028, 12'h02C: begin
         int index = (addr - 12'h020) / 4;
         shadow[index] = ((shadow[index] & ~mask) | (data & mask)) & CFG_MASK[index];
       end

@@ -854,3 +854,184 @@ top_back_to_back_macros.seed     := 428
 top_back_to_back_macros.dut      := anp_top
 top_back_to_back_macros.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
 top_back_to_back_macros.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back
+
+# 1024-qam build
+TESTS += top_q1024_random_k16
+top_q1024_random_k16.f        := dv/top/tb_top.f
+top_q1024_random_k16.top      := tb_top
+top_q1024_random_k16.seed     := 901
+top_q1024_random_k16.dut      := anp_top
+top_q1024_random_k16.params   := QAM1024=1
+top_q1024_random_k16.plusargs := +case=q1024_random_k16 +gap_pct=20 +ready_pct=70
+top_q1024_random_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_random_k16 --build QAM1024=1
+
+TESTS += top_q1024_random_k32
+top_q1024_random_k32.f        := dv/top/tb_top.f
+top_q1024_random_k32.top      := tb_top
+top_q1024_random_k32.seed     := 902
+top_q1024_random_k32.dut      := anp_top
+top_q1024_random_k32.params   := QAM1024=1
+top_q1024_random_k32.plusargs := +case=q1024_random_k32 +gap_pct=0 +ready_pct=100
+top_q1024_random_k32.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_random_k32 --build QAM1024=1
+
+TESTS += top_q1024_k1
+top_q1024_k1.f        := dv/top/tb_top.f
+top_q1024_k1.top      := tb_top
+top_q1024_k1.seed     := 903
+top_q1024_k1.dut      := anp_top
+top_q1024_k1.params   := QAM1024=1
+top_q1024_k1.plusargs := +case=q1024_k1 +gap_pct=10 +ready_pct=90
+top_q1024_k1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_k1 --build QAM1024=1
+
+TESTS += top_q1024_k_large
+top_q1024_k_large.f        := dv/top/tb_top.f
+top_q1024_k_large.top      := tb_top
+top_q1024_k_large.seed     := 904
+top_q1024_k_large.dut      := anp_top
+top_q1024_k_large.params   := QAM1024=1
+top_q1024_k_large.plusargs := +case=q1024_k_large +gap_pct=20 +ready_pct=70
+top_q1024_k_large.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_k_large --build QAM1024=1
+
+TESTS += top_q1024_mixed
+top_q1024_mixed.f        := dv/top/tb_top.f
+top_q1024_mixed.top      := tb_top
+top_q1024_mixed.seed     := 905
+top_q1024_mixed.dut      := anp_top
+top_q1024_mixed.params   := QAM1024=1
+top_q1024_mixed.plusargs := +case=q1024_mixed +gap_pct=10 +ready_pct=90
+top_q1024_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_mixed --build QAM1024=1
+
+TESTS += top_q1024_job_change
+top_q1024_job_change.f        := dv/top/tb_top.f
+top_q1024_job_change.top      := tb_top
+top_q1024_job_change.seed     := 906
+top_q1024_job_change.dut      := anp_top
+top_q1024_job_change.params   := QAM1024=1
+top_q1024_job_change.plusargs := +case=q1024_job_change +gap_pct=0 +ready_pct=25
+top_q1024_job_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_job_change --build QAM1024=1
+
+TESTS += top_q1024_zero_channel
+top_q1024_zero_channel.f        := dv/top/tb_top.f
+top_q1024_zero_channel.top      := tb_top
+top_q1024_zero_channel.seed     := 907
+top_q1024_zero_channel.dut      := anp_top
+top_q1024_zero_channel.params   := QAM1024=1
+top_q1024_zero_channel.plusargs := +case=q1024_zero_channel +gap_pct=10 +ready_pct=90
+top_q1024_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_zero_channel --build QAM1024=1
+
+TESTS += top_q1024_rank_deficient
+top_q1024_rank_deficient.f        := dv/top/tb_top.f
+top_q1024_rank_deficient.top      := tb_top
+top_q1024_rank_deficient.seed     := 908
+top_q1024_rank_deficient.dut      := anp_top
+top_q1024_rank_deficient.params   := QAM1024=1
+top_q1024_rank_deficient.plusargs := +case=q1024_rank_deficient +gap_pct=20 +ready_pct=70
+top_q1024_rank_deficient.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_rank_deficient --build QAM1024=1
+
+TESTS += top_q1024_saturated_ped
+top_q1024_saturated_ped.f        := dv/top/tb_top.f
+top_q1024_saturated_ped.top      := tb_top
+top_q1024_saturated_ped.seed     := 909
+top_q1024_saturated_ped.dut      := anp_top
+top_q1024_saturated_ped.params   := QAM1024=1
+top_q1024_saturated_ped.plusargs := +case=q1024_saturated_ped +gap_pct=0 +ready_pct=100
+top_q1024_saturated_ped.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_saturated_ped --build QAM1024=1
+
+TESTS += top_q1024_correlated
+top_q1024_correlated.f        := dv/top/tb_top.f
+top_q1024_correlated.top      := tb_top
+top_q1024_correlated.seed     := 910
+top_q1024_correlated.dut      := anp_top
+top_q1024_correlated.params   := QAM1024=1
+top_q1024_correlated.plusargs := +case=q1024_correlated +gap_pct=10 +ready_pct=90
+top_q1024_correlated.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_correlated --build QAM1024=1
+
+TESTS += top_q1024_snr45
+top_q1024_snr45.f        := dv/top/tb_top.f
+top_q1024_snr45.top      := tb_top
+top_q1024_snr45.seed     := 911
+top_q1024_snr45.dut      := anp_top
+top_q1024_snr45.params   := QAM1024=1
+top_q1024_snr45.plusargs := +case=q1024_snr45 +gap_pct=20 +ready_pct=70
+top_q1024_snr45.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_snr45 --build QAM1024=1
+
+TESTS += top_q1024_throughput
+top_q1024_throughput.f        := dv/top/tb_top.f
+top_q1024_throughput.top      := tb_top
+top_q1024_throughput.seed     := 912
+top_q1024_throughput.dut      := anp_top
+top_q1024_throughput.params   := QAM1024=1
+top_q1024_throughput.plusargs := +case=q1024_throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_q1024_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_throughput --build QAM1024=1
+
+TESTS += top_q1024_throughput_paced
+top_q1024_throughput_paced.f        := dv/top/tb_top.f
+top_q1024_throughput_paced.top      := tb_top
+top_q1024_throughput_paced.seed     := 913
+top_q1024_throughput_paced.dut      := anp_top
+top_q1024_throughput_paced.params   := QAM1024=1
+top_q1024_throughput_paced.plusargs := +case=q1024_throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
+top_q1024_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_throughput --build QAM1024=1
+
+TESTS += top_q1024_latency_late_channel
+top_q1024_latency_late_channel.f        := dv/top/tb_top.f
+top_q1024_latency_late_channel.top      := tb_top
+top_q1024_latency_late_channel.seed     := 914
+top_q1024_latency_late_channel.dut      := anp_top
+top_q1024_latency_late_channel.params   := QAM1024=1
+top_q1024_latency_late_channel.plusargs := +case=q1024_latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_q1024_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_latency_late_channel --build QAM1024=1
+
+TESTS += top_q1024_basic
+top_q1024_basic.f        := dv/top/tb_top.f
+top_q1024_basic.top      := tb_top
+top_q1024_basic.seed     := 915
+top_q1024_basic.dut      := anp_top
+top_q1024_basic.params   := QAM1024=1
+top_q1024_basic.plusargs := +case=basic +gap_pct=20 +ready_pct=70
+top_q1024_basic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case basic --build QAM1024=1
+
+TESTS += top_q1024_frame_mix
+top_q1024_frame_mix.f        := dv/top/tb_top.f
+top_q1024_frame_mix.top      := tb_top
+top_q1024_frame_mix.seed     := 916
+top_q1024_frame_mix.dut      := anp_top
+top_q1024_frame_mix.params   := QAM1024=1
+top_q1024_frame_mix.plusargs := +case=frame_mix +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_q1024_frame_mix.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build QAM1024=1
+
+TESTS += top_q1024_mod_corners
+top_q1024_mod_corners.f        := dv/top/tb_top.f
+top_q1024_mod_corners.top      := tb_top
+top_q1024_mod_corners.seed     := 917
+top_q1024_mod_corners.dut      := anp_top
+top_q1024_mod_corners.params   := QAM1024=1
+top_q1024_mod_corners.plusargs := +case=mod_corners +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_q1024_mod_corners.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mod_corners --build QAM1024=1
+
+TESTS += top_q1024_apb_read_traffic
+top_q1024_apb_read_traffic.f        := dv/top/tb_top.f
+top_q1024_apb_read_traffic.top      := tb_top
+top_q1024_apb_read_traffic.seed     := 918
+top_q1024_apb_read_traffic.dut      := anp_top
+top_q1024_apb_read_traffic.params   := QAM1024=1
+top_q1024_apb_read_traffic.plusargs := +case=apb_read_traffic +gap_pct=30 +ready_pct=50 +reg_check +bg_pct=60 +bg_error_pct=10 +bg_pop
+top_q1024_apb_read_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic --build QAM1024=1
+
+TESTS += top_q1024_cfg3
+top_q1024_cfg3.f        := dv/top/tb_top.f
+top_q1024_cfg3.top      := tb_top
+top_q1024_cfg3.seed     := 919
+top_q1024_cfg3.dut      := anp_top
+top_q1024_cfg3.params   := QAM1024=1
+top_q1024_cfg3.plusargs := +case=cfg3 +gap_pct=0 +ready_pct=100
+top_q1024_cfg3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case cfg3 --build QAM1024=1
+
+# CFG3 and BUILD1 in the default build
+TESTS += top_cfg3
+top_cfg3.f        := dv/top/tb_top.f
+top_cfg3.top      := tb_top
+top_cfg3.seed     := 920
+top_cfg3.dut      := anp_top
+top_cfg3.plusargs := +case=cfg3 +gap_pct=10 +ready_pct=90
+top_cfg3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case cfg3
