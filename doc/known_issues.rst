@@ -10,6 +10,8 @@ not yet run, with its reason.
 
    * - Item
      - Reason
+   * - The top-level tests of the 1024-QAM build have not run
+     - The ``top_q1024_*`` tests and ``top_cfg3`` are generated from the reference model, but the RTL with the ``QAM1024`` parameter and the CFG3 and BUILD1 registers is not yet on the branch that holds them. The ``top_q1024_*`` tests do not elaborate there and ``top_cfg3`` sees 0x02C and 0x030 unmapped, so all of them are listed in ``dv/known_failing.txt``. The model's own 1024-QAM checks in ``model_independent`` pass
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
    * - The build with 65,536 groups a bank is not synthesized
