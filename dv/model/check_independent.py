@@ -476,7 +476,7 @@ def check_q1024_noise_exp(report, rng, vectors):
         diffs += [abs(a - b) for a, b in zip(out[0]['llr'], out[1]['llr']) if abs(a) < 127 and abs(b) < 127]
     diffs = np.array(diffs)
     close = np.mean(diffs <= 1)
-    report.expect(close >= 0.9, 'q1024 noise exponent: 2x4 1024-QAM at 28 to 34 dB, %d vectors at NOISE_EXP 0 '
+    report.expect(close >= 0.9, 'q1024 noise exponent: 4x2 1024-QAM at 28 to 34 dB, %d vectors at NOISE_EXP 0 '
                   'and at the largest exponent that fits, %.1f%% of unclipped LLRs within 1 (at least 90%%), '
                   'mean difference %.2f, %d vectors with other hard bits'
                   % (vectors, 100 * close, diffs.mean(), flips))
