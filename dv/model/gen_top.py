@@ -2178,6 +2178,7 @@ def case_q1024_random_k16(sc):
     sc.job(cfg_of(k=16, modulation=[Q] * 4, subcarriers=12, group_size=3, noise_exp=5), slot=1, snr_db=36)
     sc.job(cfg_of(k=16, modulation=[Q] * 4, subcarriers=8, group_size=4, bit_order=1, noise_exp=7), slot=2,
            snr_db=40)
+    sc.job(cfg_of(k=16, modulation=[Q] * 4, subcarriers=8, group_size=2, noise_exp=2), slot=3, snr_db=28)
     sc.check()
 
 
@@ -2185,6 +2186,7 @@ def case_q1024_random_k32(sc):
     sc.start()
     sc.job(cfg_of(k=32, modulation=[Q] * 4, subcarriers=12, group_size=3, noise_exp=6), slot=1, snr_db=38)
     sc.job(cfg_of(k=32, modulation=[Q] * 4, subcarriers=8, group_size=4, noise_exp=3), slot=2, snr_db=32)
+    sc.job(cfg_of(k=32, modulation=[Q] * 4, subcarriers=8, group_size=2, noise_exp=1), slot=3, snr_db=27)
     sc.check()
 
 
