@@ -482,6 +482,52 @@ def check_q1024_noise_exp(report, rng, vectors):
                   % (vectors, 100 * close, diffs.mean(), flips))
 
 
+def check_q1024_block(report):
+    # output layout
+    beat = dict(llr=[(7 * s) % 255 - 127 for s in range(40)], hard=[(s * 5 // 3) % 2 for s in range(40)],
+                job_id=0x5A, ped_sat=1, clipped=0, pad=0)
+    layout_ok = True
+    for soft in (1, 0):
+        build = dict(m.DEFAULT_BUILD, qam1024=1, soft=soft)
+        data, user = m.pack_out(beat, build)
+        width = (40 * 8 + 40) if soft else 40
+        layout_ok &= data >> width == 0 and user == 0x15A
+        for s in range(40):
+            if soft:
+                layout_ok &= (data >> (8 * s)) & 0xFF == beat['llr'][s] & 0xFF
+            layout_ok &= (data >> ((320 if soft else 0) + s)) & 1 == beat['hard'][s]
+    report.expect(layout_ok, 'q1024 block: m_out holds LLR s at tdata[8s +: 8] and hard bit s at '
+                  'tdata[320 + s] (tdata[s] without soft output) for 40 slots')
+
+    # registers and commit reasons
+    regs_ok = True
+    reasons = {}
+    for qam1024 in (0, 1):
+        block = m.Block(dict(qam1024=qam1024))
+        regs_ok &= block.read(m.REG_BUILD1) == (qam1024, 0)
+        block.write(m.REG_CFG3, 0xFFFFFFFF)
+        regs_ok &= block.read(m.REG_CFG3) == (0x0F0F, 0)
+        block.write(m.REG_CFG3, 0, 0x2)
+        regs_ok &= block.read(m.REG_CFG3) == (0x000F, 0)
+        cfg0 = m.pack_cfg(m.make_cfg(layers=2, antennas=2, modulation=[3, 1, 2, 0]))[0]
+        block.write(m.REG_CFG0, cfg0)
+        block.write(m.REG_CFG1, 0x00010004)
+        block.write(m.REG_CFG2, 0x00006410)
+        for name, cfg3 in (('used', 0x0002), ('unused', 0x000C), ('exponent', 0x0100), ('both', 0x0F01)):
+            block.commit_err = 0
+            block.write(m.REG_CFG3, cfg3)
+            block.write(m.REG_CTRL, 3)
+            reasons[(qam1024, name)] = block.read(m.REG_COMMIT_ERR)[0]
+            if name == 'used' and qam1024:
+                regs_ok &= block.pending['modulation'] == [3, m.MOD_QAM1024, 2, 0]
+                regs_ok &= block.pending['noise_exp'] == 0
+    regs_ok &= reasons == {(0, 'used'): 0x100, (0, 'unused'): 0, (0, 'exponent'): 0x200, (0, 'both'): 0x300,
+                           (1, 'used'): 0, (1, 'unused'): 0, (1, 'exponent'): 0, (1, 'both'): 0}
+    report.expect(regs_ok, 'q1024 block: CFG3 keeps bits 0x0F0F, BUILD1 gives the build, a build without '
+                  'QAM1024 refuses Q1024 on a used layer (bit 8) and NOISE_EXP (bit 9), the 1024-QAM '
+                  'build takes Q1024 over MODn')
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--quick', action='store_true')
@@ -500,6 +546,7 @@ def main():
     rng = np.random.default_rng(args.seed + 1)
     check_q1024_qr(report, rng, 500 if args.quick else 5000)
     check_q1024_labels(report)
+    check_q1024_block(report)
     check_q1024_ml(report, rng, 100 if args.quick else 1000)
     check_q1024_noise_exp(report, rng, 200 if args.quick else 2000)
 
