@@ -144,84 +144,44 @@ module tb_top #(
     forever #2 clk = ~clk;
   end
 
-  // dut, given QAM1024 only where it is set, so that the default build also elaborates
-  // around a top without the parameter (the gate-level shell)
-  if (QAM1024) begin : g_qam1024
-    anp_top #(
-        .NUM_LANES(NUM_LANES),
-        .SOFT_OUTPUT(SOFT_OUTPUT),
-        .QAM256(QAM256),
-        .QAM1024(QAM1024),
-        .KMAX(KMAX),
-        .LLR_W(LLR_W),
-        .GROUPS_PER_BANK(GROUPS_PER_BANK)
-    ) u_dut (
-        .clk(clk),
-        .rst_n(rst_n),
-        .paddr(paddr),
-        .psel(psel),
-        .penable(penable),
-        .pwrite(pwrite),
-        .pwdata(pwdata),
-        .pstrb(pstrb),
-        .prdata(prdata),
-        .pready(pready),
-        .pslverr(pslverr),
-        .s_chan_tdata(s_chan_tdata),
-        .s_chan_tuser(s_chan_tuser),
-        .s_chan_tlast(s_chan_tlast),
-        .s_chan_tvalid(s_chan_tvalid),
-        .s_chan_tready(s_chan_tready),
-        .s_samp_tdata(s_samp_tdata),
-        .s_samp_tuser(s_samp_tuser),
-        .s_samp_tlast(s_samp_tlast),
-        .s_samp_tvalid(s_samp_tvalid),
-        .s_samp_tready(s_samp_tready),
-        .m_out_tdata(m_out_tdata),
-        .m_out_tuser(m_out_tuser),
-        .m_out_tlast(m_out_tlast),
-        .m_out_tvalid(m_out_tvalid),
-        .m_out_tready(m_out_tready),
-        .irq(irq)
-    );
-  end else begin : g_release
-    anp_top #(
-        .NUM_LANES(NUM_LANES),
-        .SOFT_OUTPUT(SOFT_OUTPUT),
-        .QAM256(QAM256),
-        .KMAX(KMAX),
-        .LLR_W(LLR_W),
-        .GROUPS_PER_BANK(GROUPS_PER_BANK)
-    ) u_dut (
-        .clk(clk),
-        .rst_n(rst_n),
-        .paddr(paddr),
-        .psel(psel),
-        .penable(penable),
-        .pwrite(pwrite),
-        .pwdata(pwdata),
-        .pstrb(pstrb),
-        .prdata(prdata),
-        .pready(pready),
-        .pslverr(pslverr),
-        .s_chan_tdata(s_chan_tdata),
-        .s_chan_tuser(s_chan_tuser),
-        .s_chan_tlast(s_chan_tlast),
-        .s_chan_tvalid(s_chan_tvalid),
-        .s_chan_tready(s_chan_tready),
-        .s_samp_tdata(s_samp_tdata),
-        .s_samp_tuser(s_samp_tuser),
-        .s_samp_tlast(s_samp_tlast),
-        .s_samp_tvalid(s_samp_tvalid),
-        .s_samp_tready(s_samp_tready),
-        .m_out_tdata(m_out_tdata),
-        .m_out_tuser(m_out_tuser),
-        .m_out_tlast(m_out_tlast),
-        .m_out_tvalid(m_out_tvalid),
-        .m_out_tready(m_out_tready),
-        .irq(irq)
-    );
-  end
+  // dut
+  anp_top #(
+      .NUM_LANES(NUM_LANES),
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .QAM256(QAM256),
+      .QAM1024(QAM1024),
+      .KMAX(KMAX),
+      .LLR_W(LLR_W),
+      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .s_chan_tdata(s_chan_tdata),
+      .s_chan_tuser(s_chan_tuser),
+      .s_chan_tlast(s_chan_tlast),
+      .s_chan_tvalid(s_chan_tvalid),
+      .s_chan_tready(s_chan_tready),
+      .s_samp_tdata(s_samp_tdata),
+      .s_samp_tuser(s_samp_tuser),
+      .s_samp_tlast(s_samp_tlast),
+      .s_samp_tvalid(s_samp_tvalid),
+      .s_samp_tready(s_samp_tready),
+      .m_out_tdata(m_out_tdata),
+      .m_out_tuser(m_out_tuser),
+      .m_out_tlast(m_out_tlast),
+      .m_out_tvalid(m_out_tvalid),
+      .m_out_tready(m_out_tready),
+      .irq(irq)
+  );
 
   // drivers and checker
   tb_top_apb_driver u_apb (
