@@ -306,12 +306,12 @@ stages, registers and results are those of release 1.0. Synthesized on its own
 with the libraries and constraints of ``make synth``, the search lane of the
 1024-QAM build meets the 2.5 ns clock with these stages.
 
-In the 1024-QAM build (``QAM1024`` = 1) the sorters hold survivors at
-``stored_surv_width``, with 6-bit symbols and a 23-bit ``u_im``, which makes an
-entry 96 bits wide instead of 87. The cancellation takes 6-bit symbols into
-its products and saturates the residual to 23 bits. The context record that
-travels beside the levels holds ``z`` at 23 bits, the 3-bit modulation codes
-and the PED unit, which every level receives in ``lvl_ctx_t.ped_unit``.
+In the same build the sorters hold survivors at ``stored_surv_width``, with
+6-bit symbols and a 23-bit ``u_im``, which makes an entry 96 bits wide instead
+of 87. The cancellation takes 6-bit symbols into its products and saturates
+the residual to 23 bits. The context record that travels beside the levels
+holds ``z`` at 23 bits, the 3-bit modulation codes and the PED unit, which
+every level receives in ``lvl_ctx_t.ped_unit``.
 
 In the default build the record keeps the layout of release 1.0. The lane
 takes the low 22 bits of each ``z`` and the low 2 bits of each modulation code
