@@ -2260,6 +2260,19 @@ def case_q1024_saturated_ped(sc):
     sc.check()
 
 
+# PED units from 1 to the clamp at 15, from 46 dB up to a noise field of 2 at NOISE_EXP 15. The
+# smallest LLR scale leaves LLRs unclipped at the lower SNRs, so the noise scale is seen.
+def case_q1024_ped_unit(sc):
+    sc.start()
+    for slot, snr_db in enumerate((46, 50, 55, 70, 90), start=1):
+        cfg = cfg_of(k=16, modulation=[Q] * 4, subcarriers=4, symbols=2, noise_exp=15, llr_scale=1, llr_clip=127)
+        sc.job(cfg, slot=slot, snr_db=snr_db)
+    cfg = cfg_of(k=32, layers=2, antennas=4, modulation=[1, Q, 0, 0], subcarriers=4, symbols=2, noise_exp=15,
+                 llr_scale=1, llr_clip=127)
+    sc.job(cfg, slot=6, snr_db=60)
+    sc.check()
+
+
 # correlation 0.8 between the first detected column and the others, noise free. With every
 # normalized column norm just below 0.5, Re z of that column's step reaches about 66, beyond
 # the 22-bit range and inside the 23-bit range.

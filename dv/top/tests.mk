@@ -1027,6 +1027,15 @@ top_q1024_cfg3.params   := QAM1024=1
 top_q1024_cfg3.plusargs := +case=cfg3 +gap_pct=0 +ready_pct=100
 top_q1024_cfg3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case cfg3 --build QAM1024=1
 
+TESTS += top_q1024_ped_unit
+top_q1024_ped_unit.f        := dv/top/tb_top.f
+top_q1024_ped_unit.top      := tb_top
+top_q1024_ped_unit.seed     := 921
+top_q1024_ped_unit.dut      := anp_top
+top_q1024_ped_unit.params   := QAM1024=1
+top_q1024_ped_unit.plusargs := +case=q1024_ped_unit +gap_pct=10 +ready_pct=80
+top_q1024_ped_unit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_ped_unit --build QAM1024=1
+
 # CFG3 and BUILD1 in the default build
 TESTS += top_cfg3
 top_cfg3.f        := dv/top/tb_top.f
