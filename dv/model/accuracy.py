@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import sys
 import time
 from pathlib import Path
@@ -26,70 +27,121 @@ def q16(x):
     return np.clip(np.round(x * 32768), -32768, 32767).astype(np.int64)
 
 
-def draw(rng, batch, mod, snr_db):
-    points = m.AXIS_POINTS[mod]
-    std = np.sqrt(RX_POWER / LAYERS / 2)
+def layer_mods(mod):
+    return [mod] * 4 if np.ndim(mod) == 0 else list(mod)
+
+
+def draw(rng, batch, mod, snr_db, layers=LAYERS, antennas=ANTENNAS):
+    mods = layer_mods(mod)
     h = np.zeros((batch, 8, 4), complex)
-    h[:, :ANTENNAS, :LAYERS] = std * (rng.standard_normal((batch, ANTENNAS, LAYERS))
-                                      + 1j * rng.standard_normal((batch, ANTENNAS, LAYERS)))
-    sym = rng.integers(0, points, (batch, LAYERS, 2)) * 2 - (points - 1)
+    h[:, :antennas, :layers] = np.sqrt(RX_POWER / layers / 2) * (
+        rng.standard_normal((batch, antennas, layers)) + 1j * rng.standard_normal((batch, antennas, layers)))
+    points = np.array([v.AXIS_POINTS[mod] for mod in mods[:layers]])
+    if len(set(points)) == 1:
+        sym = rng.integers(0, points[0], (batch, layers, 2)) * 2 - (points[0] - 1)
+    else:
+        sym = np.stack([rng.integers(0, p, (batch, 2)) * 2 - (p - 1) for p in points], axis=1)
+    energy = np.array([v.ENERGY[mod] for mod in mods[:layers]])
     x = np.zeros((batch, 4), complex)
-    x[:, :LAYERS] = (sym[..., 0] + 1j * sym[..., 1]) / np.sqrt(v.ENERGY[mod])
+    x[:, :layers] = (sym[..., 0] + 1j * sym[..., 1]) / np.sqrt(energy)
     sigma2 = RX_POWER / 10 ** (snr_db / 10)
     y = np.einsum('bal,bl->ba', h, x)
-    y[:, :ANTENNAS] += np.sqrt(sigma2 / 2) * (rng.standard_normal((batch, ANTENNAS))
-                                              + 1j * rng.standard_normal((batch, ANTENNAS)))
+    y[:, :antennas] += np.sqrt(sigma2 / 2) * (rng.standard_normal((batch, antennas))
+                                              + 1j * rng.standard_normal((batch, antennas)))
     return h, y, sigma2, sym
 
 
-def detect_fixed(h, y, sigma2, mod, k):
-    hq = np.stack([q16(h.real), q16(h.imag)], axis=-1)
-    yq = np.stack([q16(y.real), q16(y.imag)], axis=-1)
-    noise = np.full(h.shape[0], int(min(0xFFFF, round(sigma2 * (1 << 20)))), np.int64)
-    entry = v.qr(hq, noise, LAYERS, ANTENNAS, [mod] * 4)
-    z = v.rotate(entry, yq, LAYERS, ANTENNAS)
-    view = v.detection_view(entry, z, LAYERS)
-    _, _, x = v.search(view, LAYERS, k, mod)
+def noise_field(sigma2, qam1024):
+    """Noise value and NOISE_EXP, the largest exponent that keeps the value below 2^15."""
+    exp = 0
+    if qam1024:
+        while exp < 15 and sigma2 * (1 << (21 + exp)) < 1 << 15:
+            exp += 1
+    return int(min(0xFFFF, round(sigma2 * (1 << (20 + exp))))), exp
+
+
+def quantize(h, y):
+    return np.stack([q16(h.real), q16(h.imag)], axis=-1), np.stack([q16(y.real), q16(y.imag)], axis=-1)
+
+
+def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS):
+    mods = layer_mods(mod)
+    value, exp = noise_field(sigma2, qam1024)
+    noise = np.full(hq.shape[0], value, np.int64)
+    entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024)
+    z = v.rotate(entry, yq, layers, antennas, qam1024)
+    view = v.detection_view(entry, z, layers)
+    ped, invalid, x = v.search(view, layers, k, mods, qam1024=qam1024)
+    return dict(entry=entry, z=z, view=view, ped=ped, invalid=invalid, x=x, noise=value, noise_exp=exp)
+
+
+def detect_fixed(h, y, sigma2, mod, k, qam1024=False):
+    hq, yq = quantize(h, y)
+    out = fixed_list(hq, yq, sigma2, mod, k, qam1024)
     clipped = np.count_nonzero(np.abs(yq) >= 32767) + np.count_nonzero(np.abs(hq) >= 32767)
-    return v.layer_symbols(view, x, LAYERS), clipped
+    return v.layer_symbols(out['view'], out['x'], LAYERS), clipped
 
 
 def detect_float(h, y, sigma2, mod, k):
-    fq = v.float_qr(h[:, :ANTENNAS, :LAYERS], np.full(h.shape[0], sigma2), [mod] * LAYERS)
+    mods = layer_mods(mod)
+    fq = v.float_qr(h[:, :ANTENNAS, :LAYERS], np.full(h.shape[0], sigma2), mods[:LAYERS])
     view = v.float_view(fq, y[:, :ANTENNAS])
-    _, _, x = v.search(view, LAYERS, k, mod, exact=False)
+    _, _, x = v.search(view, LAYERS, k, mods, exact=False)
     return v.layer_symbols(view, x, LAYERS)
 
 
-def cross_check(rng, vectors):
-    # the vectorized model must equal the scalar model exactly
-    bad = 0
-    per_case = vectors // 4
-    for mod, k, snr in ((1, 8, 16), (1, 16, 22), (2, 8, 24), (2, 16, 30)):
-        h, y, sigma2, _ = draw(rng, per_case, mod, snr)
-        hq = np.stack([q16(h.real), q16(h.imag)], axis=-1)
-        yq = np.stack([q16(y.real), q16(y.imag)], axis=-1)
-        noise = np.full(per_case, int(round(sigma2 * (1 << 20))), np.int64)
-        entry = v.qr(hq, noise, LAYERS, ANTENNAS, [mod] * 4)
-        z = v.rotate(entry, yq, LAYERS, ANTENNAS)
-        view = v.detection_view(entry, z, LAYERS)
-        ped, invalid, x = v.search(view, LAYERS, k, mod)
-        cfg = m.make_cfg(layers=LAYERS, antennas=ANTENNAS, modulation=[mod] * 4, k=k)
+# vectorized model against the scalar model
+
+DEFAULT_CHECKS = ((1, 8, 16, 4, 4), (1, 16, 22, 4, 4), (2, 8, 24, 4, 4), (2, 16, 30, 4, 4))
+QAM1024_CHECKS = (((4, 4, 4, 4), 16, 42, 4, 4), ((4, 4, 4, 4), 32, 48, 4, 8),
+                  ((4, 4, 0, 0), 16, 36, 4, 4), ((4, 0, 3, 1), 8, 30, 4, 8),
+                  ((4, 4, 4, 4), 32, 25, 2, 2), ((2, 4, 4, 4), 4, 20, 3, 5))
+ENTRY_KEYS = ('perm', 'r_diag', 'beta', 'rho', 'ns_mant', 'ns_exp', 'exponent', 'ped_unit')
+
+
+def same_list(final, ped, invalid, x):
+    same = True
+    for n, cand in enumerate(final):
+        if bool(cand['invalid']) != bool(invalid[n]):
+            same = False
+        elif not cand['invalid']:
+            same &= cand['ped'] == ped[n]
+            same &= all(tuple(cand['x'][j]) == tuple(x[n, j]) for j in range(4))
+    return same
+
+
+def cross_check(rng, vectors, qam1024=False):
+    """Vectors whose entry and z, final list or LLRs differ from the scalar model."""
+    checks = QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
+    per_case = vectors // len(checks)
+    bad = dict(entry=0, search=0, llr=0)
+    for mod, k, snr, layers, antennas in checks:
+        mods = layer_mods(mod)
+        h, y, sigma2, _ = draw(rng, per_case, mods, snr, layers, antennas)
+        hq, yq = quantize(h, y)
+        out = fixed_list(hq, yq, sigma2, mods, k, qam1024, layers, antennas)
+        entry, view = out['entry'], out['view']
+        mags, has, _, _ = v.llr_magnitudes(view, out['ped'], out['invalid'], out['x'], layers, mods, 16)
+        cfg = m.make_cfg(layers=layers, antennas=antennas, modulation=mods, k=k, llr_scale=16, llr_clip=127,
+                         bit_order=1, noise_exp=out['noise_exp'], qam1024=int(qam1024))
         for b in range(per_case):
             hs = [[tuple(int(c) for c in hq[b, a, l]) for l in range(4)] for a in range(8)]
             ys = [tuple(int(c) for c in yq[b, a]) for a in range(8)]
-            ref = m.qr_group(hs, int(noise[b]), cfg)
+            ref = m.qr_group(hs, out['noise'], cfg)
+            z_ref = m.rotate(ref, ys, cfg)
+            same = all(np.array_equal(np.asarray(ref.get(key, 0)), entry[key][b]) for key in ENTRY_KEYS)
+            same &= all(tuple(z_ref[n]) == tuple(out['z'][b, n]) for n in range(4))
+            bad['entry'] += not same
             ctx = m.context(ref, cfg, 0, 0, 0)
-            final = m.search(ctx, m.det_order(m.rotate(ref, ys, cfg), LAYERS))
-            same = ref['perm'] == list(entry['perm'][b]) and ref['r_diag'] == list(entry['r_diag'][b])
-            for n, cand in enumerate(final):
-                if bool(cand['invalid']) != bool(invalid[b, n]):
-                    same = False
-                elif not cand['invalid']:
-                    same &= cand['ped'] == ped[b, n]
-                    same &= all(tuple(cand['x'][j]) == tuple(x[b, n, j]) for j in range(4))
-            bad += not same
-    return bad, per_case * 4
+            final = m.search(ctx, m.det_order(z_ref, layers))
+            bad['search'] += not same_list(final, out['ped'][b], out['invalid'][b], out['x'][b])
+            expect = v.llr_values(view, mags, has, out['x'], layers, mods, b, qam1024, 127)
+            # a scalar model that cannot yet form these llrs counts as a mismatch
+            try:
+                bad['llr'] += m.llr(ctx, final)['llr'] != expect
+            except IndexError:
+                bad['llr'] += 1
+    return bad, per_case * len(checks)
 
 
 def snr_at(snrs, bers, target):
@@ -103,30 +155,78 @@ def snr_at(snrs, bers, target):
     return float('nan')
 
 
-def run_point(rng, mod, k, snr, min_errors, max_vectors, batch):
-    points = m.AXIS_POINTS[mod]
-    bits_per_vector = LAYERS * 2 * (points.bit_length() - 1)
+def label_bits(mods, measured):
+    return sum(2 * (v.AXIS_POINTS[mods[l]].bit_length() - 1) for l in measured)
+
+
+def count_errors(decided, sym, mods, measured):
+    return sum(v.bit_errors(decided[:, l:l + 1], sym[:, l:l + 1], v.AXIS_POINTS[mods[l]]).sum()
+               for l in measured)
+
+
+def run_point(rng, curve, snr, min_errors, max_vectors, batch):
+    mods, k, measured, qam1024 = curve['mods'], curve['k'], curve['measured'], curve['qam1024']
     errors_fixed = errors_float = vectors = clipped = 0
     while vectors < max_vectors and min(errors_fixed, errors_float) < min_errors:
-        h, y, sigma2, sym = draw(rng, batch, mod, snr)
-        fixed, clip = detect_fixed(h, y, sigma2, mod, k)
-        floating = detect_float(h, y, sigma2, mod, k)
-        errors_fixed += v.bit_errors(fixed, sym, points).sum()
-        errors_float += v.bit_errors(floating, sym, points).sum()
+        h, y, sigma2, sym = draw(rng, batch, mods, snr)
+        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024)
+        floating = detect_float(h, y, sigma2, mods, k)
+        errors_fixed += count_errors(fixed, sym, mods, measured)
+        errors_float += count_errors(floating, sym, mods, measured)
         clipped += clip
         vectors += batch
-    bits = vectors * bits_per_vector
-    return errors_fixed / bits, errors_float / bits, vectors, clipped
+    return dict(snr=snr, vectors=vectors, bits=vectors * label_bits(mods, measured), errors_fixed=errors_fixed,
+                errors_float=errors_float, clipped=clipped, noise_exp=noise_field(RX_POWER / 10 ** (snr / 10),
+                                                                                  qam1024)[1])
+
+
+def curve(name, mods, k, measured, sweep, qam1024):
+    return dict(name=name, mods=layer_mods(mods), k=k, measured=measured, sweep=sweep, qam1024=qam1024)
+
+
+SETS = {
+    'default': dict(
+        curves=[curve(name, mod, k, range(4), sweep, False)
+                for name, mod, sweep in (('16-QAM', 1, np.arange(16.0, 29.0)), ('64-QAM', 2, np.arange(22.0, 37.0)))
+                for k in (8, 16)],
+        min_errors=1000, max_vectors=400000, check_vectors=2000, out='build/model/accuracy.txt'),
+    '1024': dict(
+        curves=[curve('1024-QAM', 4, 16, range(4), np.arange(38.0, 48.0), True),
+                curve('1024-QAM', 4, 32, range(4), np.arange(38.0, 48.0), True),
+                curve('1024-QAM with QPSK', (4, 4, 0, 0), 16, (0, 1), np.arange(32.0, 44.0), True)],
+        min_errors=1000, max_vectors=120000, check_vectors=600, out='build/model/accuracy_1024.txt'),
+}
+
+
+def run_curve(rng, spec, min_errors, max_vectors):
+    points = []
+    for snr in spec['sweep']:
+        point = run_point(rng, spec, snr, min_errors, max_vectors, 4000)
+        points.append(point)
+        print('%s K=%d %.1f dB: %d vectors' % (spec['name'], spec['k'], snr, point['vectors']), flush=True)
+        if max(point['errors_fixed'], point['errors_float']) < TARGET_BER / 4 * point['bits']:
+            break
+    return points
+
+
+def run_seeded(seed, index, spec, min_errors, max_vectors):
+    return run_curve(np.random.default_rng([seed, index]), spec, min_errors, max_vectors)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('--out', default='build/model/accuracy.txt')
+    parser.add_argument('--set', choices=sorted(SETS), default='default')
+    parser.add_argument('--out')
     parser.add_argument('--seed', type=int, default=3)
-    parser.add_argument('--min-errors', type=int, default=1000)
-    parser.add_argument('--max-vectors', type=int, default=400000)
-    parser.add_argument('--check-vectors', type=int, default=2000)
+    parser.add_argument('--min-errors', type=int)
+    parser.add_argument('--max-vectors', type=int)
+    parser.add_argument('--check-vectors', type=int)
+    parser.add_argument('--jobs', type=int, default=1, help='curves run in parallel, 1024 set only')
     args = parser.parse_args()
+    spec = SETS[args.set]
+    min_errors = args.min_errors or spec['min_errors']
+    max_vectors = args.max_vectors or spec['max_vectors']
+    qam1024 = args.set == '1024'
     rng = np.random.default_rng(args.seed)
     start = time.time()
     lines = []
@@ -135,45 +235,51 @@ def main():
         print(text, flush=True)
         lines.append(text)
 
-    bad, total = cross_check(rng, args.check_vectors)
-    say('vectorized against scalar model: %d of %d vectors differ' % (bad, total))
-    say('channel: 4x4 Rayleigh, mean received power %.4f of full scale squared per antenna, '
-        'SNR = received signal power / noise variance per antenna' % RX_POWER)
+    bad, total = cross_check(rng, args.check_vectors or spec['check_vectors'], qam1024)
+    say('vectorized against scalar model, %d vectors: %d differ in entry or z, %d in the final list, %d in LLRs'
+        % (total, bad['entry'], bad['search'], bad['llr']))
+    say('channel: 4x4 Rayleigh, mean received power %.4f of full scale squared per antenna (I and Q at '
+        '-15 dBFS rms), SNR = received signal power / noise variance per antenna' % RX_POWER)
+    if qam1024:
+        say('NOISE_EXP: the largest value that keeps the 16-bit noise value below 2^15')
     say('')
-    say('%-8s %3s %6s %10s %10s %9s' % ('mod', 'K', 'SNR', 'BER fixed', 'BER float', 'vectors'))
 
+    if qam1024:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run_seeded, args.seed, n, c, min_errors, max_vectors)
+                       for n, c in enumerate(spec['curves'])]
+            results = [f.result() for f in futures]
+    else:
+        results = [run_curve(rng, c, min_errors, max_vectors) for c in spec['curves']]
+
+    say('%-20s %3s %5s %3s %10s %10s %8s %9s %11s %7s %7s'
+        % ('layers measured', 'K', 'SNR', 'NE', 'BER fixed', 'BER float', 'vectors', 'bits', 'errors fixed',
+           'float', 'clipped'))
     summary = []
-    for mod in (1, 2):
-        for k in (8, 16):
-            fixed_curve, float_curve, sweep = [], [], []
-            for snr in SWEEPS[mod]:
-                ber_fixed, ber_float, vectors, clipped = run_point(rng, mod, k, snr, args.min_errors,
-                                                                    args.max_vectors, 4000)
-                sweep.append(snr)
-                fixed_curve.append(ber_fixed)
-                float_curve.append(ber_float)
-                say('%-8s %3d %6.1f %10.3e %10.3e %9d%s' % (('QPSK', '16-QAM', '64-QAM')[mod], k, snr,
-                                                          ber_fixed, ber_float, vectors,
-                                                          '  clipped %d' % clipped if clipped else ''))
-                if ber_fixed < TARGET_BER / 4 and ber_float < TARGET_BER / 4:
-                    break
-            snr_fixed = snr_at(sweep, fixed_curve, TARGET_BER)
-            snr_float = snr_at(sweep, float_curve, TARGET_BER)
-            summary.append((mod, k, snr_fixed, snr_float))
+    for c, points in zip(spec['curves'], results):
+        for p in points:
+            say('%-20s %3d %5.1f %3d %10.3e %10.3e %8d %9d %11d %7d %7d'
+                % (c['name'], c['k'], p['snr'], p['noise_exp'], p['errors_fixed'] / p['bits'],
+                   p['errors_float'] / p['bits'], p['vectors'], p['bits'], p['errors_fixed'], p['errors_float'],
+                   p['clipped']))
+        sweep = [p['snr'] for p in points]
+        snr_fixed = snr_at(sweep, [p['errors_fixed'] / p['bits'] for p in points], TARGET_BER)
+        snr_float = snr_at(sweep, [p['errors_float'] / p['bits'] for p in points], TARGET_BER)
+        summary.append((c, snr_fixed, snr_float))
 
     say('')
-    say('%-8s %3s %16s %16s %8s' % ('mod', 'K', 'SNR fixed (dB)', 'SNR float (dB)', 'loss'))
+    say('%-20s %3s %16s %16s %8s' % ('layers measured', 'K', 'SNR fixed (dB)', 'SNR float (dB)', 'loss'))
     worst = 0.0
-    for mod, k, snr_fixed, snr_float in summary:
+    for c, snr_fixed, snr_float in summary:
         loss = snr_fixed - snr_float
-        worst = max(worst, loss)
-        say('%-8s %3d %16.2f %16.2f %8.2f' % (('QPSK', '16-QAM', '64-QAM')[mod], k, snr_fixed, snr_float, loss))
+        worst = max(worst, loss) if not np.isnan(loss) else float('nan')
+        say('%-20s %3d %16.2f %16.2f %8.2f' % (c['name'], c['k'], snr_fixed, snr_float, loss))
     say('')
     say('worst loss at BER 1e-3: %.2f dB (target 0.3 dB), %.0f s' % (worst, time.time() - start))
-    out = Path(args.out)
+    out = Path(args.out or spec['out'])
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text('\n'.join(lines) + '\n')
-    return 0 if worst <= 0.3 and bad == 0 else 1
+    return 0 if worst <= 0.3 and not any(bad.values()) else 1
 
 
 if __name__ == '__main__':

@@ -3,9 +3,16 @@ import numpy as np
 import anp_model as m
 
 I64 = np.int64
-NORM = np.array(m.NORM_CONST, I64)
+QAM1024 = 4
+AXIS_POINTS = (2, 4, 8, 16, 32)
+NORM = np.array((46341, 20724, 10112, 5026, 2510), I64)
 SEED = np.array([m.SEED.get(i, 0) for i in range(64)], I64)
-ENERGY = (2, 10, 42, 170)
+ENERGY = (2, 10, 42, 170, 682)
+PED_UNIT_MAX = 15
+
+
+def z_width(qam1024):
+    return 23 if qam1024 else 22
 
 
 # fixed-point helpers on int64 arrays
@@ -45,12 +52,14 @@ def rsqrt(x):
 
 # qr unit, one configuration for the whole batch
 
-def qr(h, noise, layers, antennas, mods):
-    """h is (B, 8, 4, 2) int64, noise (B,) int64."""
+def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False):
+    """h is (B, 8, 4, 2) int64, noise (B,) int64, noise_exp a scalar or (B,)."""
     batch = h.shape[0]
     rows = np.arange(batch)
     a24 = np.zeros((batch, 12, 4, 2), I64)
-    sigma = isqrt(noise << 26)
+    noise_exp = np.broadcast_to(np.asarray(noise_exp, I64), (batch,))
+    assert qam1024 or not noise_exp.any()
+    sigma = isqrt(np.left_shift(noise, 26 - noise_exp))
     for l in range(layers):
         c = NORM[mods[l]]
         a24[:, :antennas, l, :] = rnd(h[:, :antennas, l, :] * c, 8)
@@ -111,16 +120,20 @@ def qr(h, noise, layers, antennas, mods):
         for j in range(k + 1, layers):
             r_full[:, k, j] = r_row[rows, k, perm[:, j]]
 
+    ped_unit = np.zeros(batch, I64)
+    if qam1024:
+        unit = np.clip(11 + noise_exp - bitlen(noise) - 2 * g, 0, PED_UNIT_MAX)
+        ped_unit = np.where(noise == 0, 0, unit)
     ns_mant = np.full(batch, 0xFFFF, I64)
     ns_exp = np.zeros(batch, I64)
     y, s = rsqrt(np.maximum(noise, 1))
     ns_mant = np.where(noise == 0, ns_mant, np.minimum((y * y) >> 16, 0xFFFF))
-    ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s)
+    ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s - noise_exp + ped_unit)
     return dict(q=q_all, r_diag=r_diag, r_full=r_full, perm=perm, beta=beta, rho=rho,
-                ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, a_norm=a_norm)
+                ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, ped_unit=ped_unit, a_norm=a_norm)
 
 
-def rotate(entry, y, layers, antennas):
+def rotate(entry, y, layers, antennas, qam1024=False):
     """y is (B, 8, 2); returns z (B, 4, 2) in step order."""
     q = entry['q'][:, :, :antennas, :]
     yr = y[:, None, :antennas, 0]
@@ -129,8 +142,9 @@ def rotate(entry, y, layers, antennas):
     im = (q[..., 0] * yi - q[..., 1] * yr).sum(axis=2)
     shift = (14 - entry['exponent'])[:, None]
     z = np.zeros((y.shape[0], 4, 2), I64)
-    z[:, :layers, 0] = sat(rnd(re, shift), 22)[:, :layers]
-    z[:, :layers, 1] = sat(rnd(im, shift), 22)[:, :layers]
+    width = z_width(qam1024)
+    z[:, :layers, 0] = sat(rnd(re, shift), width)[:, :layers]
+    z[:, :layers, 1] = sat(rnd(im, shift), width)[:, :layers]
     return z
 
 
@@ -138,7 +152,8 @@ def detection_view(entry, z, layers):
     """Context fields in detection order as arrays."""
     steps = [layers - 1 - j for j in range(layers)]
     view = dict(r_diag=entry['r_diag'][:, steps], beta=entry['beta'][:, steps],
-                rho=entry['rho'][:, steps], perm=entry['perm'][:, steps], z=z[:, steps])
+                rho=entry['rho'][:, steps], perm=entry['perm'][:, steps], z=z[:, steps],
+                ped_unit=entry['ped_unit'], ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'])
     r_off = {}
     for j in range(layers):
         for jj in range(j):
@@ -149,16 +164,6 @@ def detection_view(entry, z, layers):
 
 # search, fixed point or floating point with the same tree
 
-def axis_orders(points, count):
-    s_max = points - 1
-    table = np.zeros((points, 2, count), I64)
-    for index in range(points):
-        s0 = -s_max + 2 * index
-        for up in (0, 1):
-            table[index, up] = _order(s0, up, s_max)[:count]
-    return table
-
-
 def _order(s0, up, s_max):
     order = [s0]
     for d in range(2, 2 * s_max + 1, 2):
@@ -168,9 +173,33 @@ def _order(s0, up, s_max):
     return order
 
 
+def _order_table():
+    # child symbols by modulation, nearest-point index, side and rank, 0 past the last point
+    table = np.zeros((len(AXIS_POINTS), 32, 2, 32), I64)
+    for mod, points in enumerate(AXIS_POINTS):
+        s_max = points - 1
+        for index in range(points):
+            for up in (0, 1):
+                order = _order(-s_max + 2 * index, up, s_max)
+                table[mod, index, up, :len(order)] = order
+    return table
+
+
+ORDER = _order_table()
+
+
+def axis_orders(points, count):
+    mod = AXIS_POINTS.index(points)
+    return ORDER[mod, :points, :, :count]
+
+
+def narrow_flag(layers, k, mod_top):
+    return mod_top != QAM1024 and layers == 2 and k >= 2 * AXIS_POINTS[mod_top] ** 2
+
+
 def level_caps(layers, k, mod_top, narrow_rule=True, caps=(8, 4)):
     out = []
-    narrow = narrow_rule and m.narrow_flag(layers, k, mod_top)
+    narrow = narrow_rule and narrow_flag(layers, k, mod_top)
     for level in range(2 * layers):
         if level < 2:
             out.append(caps[0])
@@ -181,22 +210,47 @@ def level_caps(layers, k, mod_top, narrow_rule=True, caps=(8, 4)):
     return out
 
 
-def search(view, layers, k, mod, exact=True, caps=None):
-    """K-best over the detection-order view. mod is one modulation for all layers.
+def detection_mods(view, mod):
+    """Modulation per vector and detection index from one code or a code per layer."""
+    perm = view['perm']
+    if np.ndim(mod) == 0:
+        return np.full(perm.shape, int(mod), I64)
+    return np.asarray(mod, I64)[perm]
 
-    Returns ped (B, K), invalid (B, K) and x (B, K, 4, 2) of the final list.
+
+def search(view, layers, k, mod, exact=True, caps=None, qam1024=False):
+    """K-best over the detection-order view.
+
+    mod is one modulation code for every layer or a list of codes in layer
+    order. caps, when given, replaces the child caps of every level. Returns
+    ped (B, K), invalid (B, K) and x (B, K, 4, 2) of the final list.
     """
     batch = view['z'].shape[0]
-    points = m.AXIS_POINTS[mod]
-    s_max = points - 1
-    caps = level_caps(layers, k, mod) if caps is None else caps
+    mods = detection_mods(view, mod)
+    points_all = np.asarray(AXIS_POINTS, I64)[mods]
+    if caps is None:
+        narrow = np.zeros(batch, bool)
+        if layers == 2:
+            top = mods[:, 0]
+            narrow = (top != QAM1024) & (k >= 2 * points_all[:, 0] ** 2)
+        cap_levels = []
+        for level in range(2 * layers):
+            cap = np.full(batch, 8 if level < 2 else 4, I64)
+            if level == 2:
+                cap = np.where(narrow, 2, cap)
+            cap_levels.append(cap)
+    else:
+        cap_levels = [np.full(batch, c, I64) for c in caps]
+    shift = m.PED_SHIFT - view.get('ped_unit', np.zeros(batch, I64))[:, None, None]
+    width_sat = z_width(qam1024)
     dtype = I64 if exact else np.float64
     ped = np.zeros((batch, k), dtype)
     invalid = np.ones((batch, k), bool)
     invalid[:, 0] = False
     x = np.zeros((batch, k, 4, 2), I64)
     u_im = np.zeros((batch, k), dtype)
-    t_values = np.arange(-(s_max - 1), s_max, 2)
+    t_values = np.arange(-30, 31, 2)
+    rows = np.arange(batch)[:, None]
 
     for level in range(2 * layers):
         j, imag = divmod(level, 2)
@@ -214,25 +268,28 @@ def search(view, layers, k, mod, exact=True, caps=None):
                 ur = ur - (rr * xr - ri * xi)
                 ui = ui - (rr * xi + ri * xr)
             if exact:
-                ur, ui = sat(ur, 22), sat(ui, 22)
+                ur, ui = sat(ur, width_sat), sat(ui, width_sat)
             v0, carry = ur, ui
+        points = points_all[:, j, None]
+        s_max = points - 1
         r = view['r_diag'][:, j, None]
         beta = view['beta'][:, j, None]
         rho = view['rho'][:, j, None]
         w = v0 * r
-        count = (w[..., None] > rho[..., None] * t_values).sum(axis=-1)
+        inside = np.abs(t_values) <= s_max[..., None] - 1
+        count = (inside & (w[..., None] > rho[..., None] * t_values)).sum(axis=-1)
         s0 = -s_max + 2 * count
         up = (w > rho * s0).astype(I64)
-        width = min(caps[level], points)
-        table = axis_orders(points, width)
-        s = table[count, up]
+        children = np.minimum(cap_levels[level], points_all[:, j])
+        width = int(children.max())
+        s = ORDER[mods[:, j, None], count, up][..., :width]
         e = v0[..., None] - r[..., None] * s
-        delta = e * e + beta[..., None] * (s_max * s_max - s * s)
+        delta = e * e + beta[..., None] * (s_max[..., None] ** 2 - s * s)
         if exact:
-            child_ped = np.minimum(0xFFFF, ped[..., None] + np.minimum(0xFFFF, delta >> m.PED_SHIFT))
+            child_ped = np.minimum(0xFFFF, ped[..., None] + np.minimum(0xFFFF, delta >> shift))
         else:
             child_ped = ped[..., None] + delta
-        child_invalid = np.broadcast_to(invalid[..., None], child_ped.shape)
+        child_invalid = invalid[..., None] | (np.arange(width) >= children[:, None, None])
 
         flat_ped = child_ped.reshape(batch, -1)
         flat_invalid = child_invalid.reshape(batch, -1)
@@ -241,11 +298,11 @@ def search(view, layers, k, mod, exact=True, caps=None):
         keep = pick.shape[1]
         parent = pick // width
         rank = pick % width
-        rows = np.arange(batch)[:, None]
         new_ped = np.full((batch, k), 0xFFFF if exact else np.inf, dtype)
         new_invalid = np.ones((batch, k), bool)
         new_ped[:, :keep] = flat_ped[rows, pick]
         new_invalid[:, :keep] = flat_invalid[rows, pick]
+        new_ped[:, :keep] = np.where(new_invalid[:, :keep], 0xFFFF if exact else np.inf, new_ped[:, :keep])
         new_x = np.zeros_like(x)
         new_x[:, :keep] = x[rows, parent]
         new_x[:, :keep, j, imag] = s[rows, parent, rank]
@@ -341,3 +398,60 @@ def bit_errors(sym_a, sym_b, points):
     for n in range(points.bit_length() - 1):
         total += (diff >> n) & 1
     return total.sum(axis=(-1, -2))
+
+
+# llr magnitudes from a final list
+
+def _label_table():
+    # axis label per modulation and symbol + 31, bit n is a_n
+    table = np.zeros((len(AXIS_POINTS), 64), I64)
+    for mod, points in enumerate(AXIS_POINTS):
+        b = points.bit_length() - 1
+        for s in range(-(points - 1), points, 2):
+            table[mod, s + 31] = sum(bit << n for n, bit in enumerate(m.axis_bits(s, b)))
+    return table
+
+
+LABEL = _label_table()
+LABEL_BITS = np.array([points.bit_length() - 1 for points in AXIS_POINTS], I64)
+
+
+def list_bits(view, x, layers, mod):
+    """Label bits of every list entry, (B, K, layers, 2, 5) in detection order, and their mask."""
+    mods = detection_mods(view, mod)[:, :layers]
+    labels = LABEL[mods[:, None, :, None], x[:, :, :layers, :] + 31]
+    bits = (labels[..., None] >> np.arange(5)) & 1
+    used = np.arange(5) < LABEL_BITS[mods][:, None, :, None, None]
+    return bits, np.broadcast_to(used, bits.shape)
+
+
+def llr_magnitudes(view, ped, invalid, x, layers, mod, scale):
+    """Unclipped LLR magnitudes and counter-hypothesis positions per label bit."""
+    bits, used = list_bits(view, x, layers, mod)
+    batch, k = ped.shape
+    differ = (bits != bits[:, :1]) & ~invalid[:, :, None, None, None]
+    differ[:, 0] = False
+    has = differ.any(axis=1)
+    first = np.argmax(differ, axis=1)
+    counter = np.take_along_axis(ped[:, :, None, None, None], first[:, None], axis=1)[:, 0]
+    delta = counter - ped[:, 0, None, None, None]
+    mant = view['ns_mant'][:, None, None, None]
+    exp = view['ns_exp'][:, None, None, None]
+    mag = (delta * mant * scale + np.left_shift(I64(1), exp + 3)) >> (exp + 4)
+    return mag, has & used[:, 0], bits, used[:, 0]
+
+
+def llr_values(view, mag, has, x, layers, mod, b, qam1024, clip):
+    """Signed LLRs of vector b in m_out slot order with BIT_ORDER 1, clipped to clip."""
+    stride = 10 if qam1024 else 8
+    out = [0] * (4 * stride)
+    mods = detection_mods(view, mod)
+    for j in range(layers):
+        layer = int(view['perm'][b, j])
+        bits = LABEL_BITS[mods[b, j]]
+        for axis in (0, 1):
+            label = LABEL[mods[b, j], x[b, 0, j, axis] + 31]
+            for n in range(bits):
+                size = min(int(mag[b, j, axis, n]), clip) if has[b, j, axis, n] else clip
+                out[stride * layer + axis * bits + n] = -size if (label >> n) & 1 else size
+    return out

@@ -4,3 +4,9 @@ model_independent.f    := dv/model/model_independent.f
 model_independent.top  := tb_pass_file
 model_independent.seed := 1
 model_independent.gen  := python3 dv/model/check_independent.py --quick --out $(TEST_DIR)
+
+# accuracy of the 1024-qam build against a floating-point k-best, outside the per-landing checks
+.PHONY: accuracy-1024
+accuracy-1024:
+	@mkdir -p $(BUILD)/model
+	python3 dv/model/accuracy.py --set 1024 --jobs 3 --out $(BUILD)/model/accuracy_1024.txt
