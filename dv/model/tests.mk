@@ -10,3 +10,17 @@ model_independent.gen  := python3 dv/model/check_independent.py --quick --out $(
 accuracy-1024:
 	@mkdir -p $(BUILD)/model
 	python3 dv/model/accuracy.py --set 1024 --jobs 3 --out $(BUILD)/model/accuracy_1024.txt
+
+# noise-free correlated 4x4 1024-qam channel whose first rotated sample needs 23 bits
+TESTS += model_correlated_1024
+model_correlated_1024.f      := dv/model/model_independent.f
+model_correlated_1024.top    := tb_pass_file
+model_correlated_1024.seed   := 1
+model_correlated_1024.gen    := python3 dv/model/check_correlated.py --out $(TEST_DIR)
+
+# llr magnitudes of the 1024-qam build against floating-point max-log at 45 db
+TESTS += model_llr_1024
+model_llr_1024.f      := dv/model/model_independent.f
+model_llr_1024.top    := tb_pass_file
+model_llr_1024.seed   := 1
+model_llr_1024.gen    := python3 dv/model/check_llr.py --out $(TEST_DIR)
