@@ -64,20 +64,22 @@ def quantize(h, y):
     return np.stack([q16(h.real), q16(h.imag)], axis=-1), np.stack([q16(y.real), q16(y.imag)], axis=-1)
 
 
-def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS):
+def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS, float_steps=False):
     mods = layer_mods(mod)
     value, exp = noise_field(sigma2, qam1024)
     noise = np.full(hq.shape[0], value, np.int64)
     entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024)
+    if float_steps:
+        entry = v.float_column_steps(entry, layers)
     z = v.rotate(entry, yq, layers, antennas, qam1024)
     view = v.detection_view(entry, z, layers)
     ped, invalid, x = v.search(view, layers, k, mods, qam1024=qam1024)
     return dict(entry=entry, z=z, view=view, ped=ped, invalid=invalid, x=x, noise=value, noise_exp=exp)
 
 
-def detect_fixed(h, y, sigma2, mod, k, qam1024=False):
+def detect_fixed(h, y, sigma2, mod, k, qam1024=False, float_steps=False):
     hq, yq = quantize(h, y)
-    out = fixed_list(hq, yq, sigma2, mod, k, qam1024)
+    out = fixed_list(hq, yq, sigma2, mod, k, qam1024, float_steps=float_steps)
     clipped = np.count_nonzero(np.abs(yq) >= 32767) + np.count_nonzero(np.abs(hq) >= 32767)
     return v.layer_symbols(out['view'], out['x'], LAYERS), clipped
 
@@ -166,10 +168,11 @@ def count_errors(decided, sym, mods, measured):
 
 def run_point(rng, curve, snr, min_errors, max_vectors, batch):
     mods, k, measured, qam1024 = curve['mods'], curve['k'], curve['measured'], curve['qam1024']
+    float_steps = curve.get('float_steps', False)
     errors_fixed = errors_float = vectors = clipped = 0
     while vectors < max_vectors and min(errors_fixed, errors_float) < min_errors:
         h, y, sigma2, sym = draw(rng, batch, mods, snr)
-        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024)
+        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024, float_steps)
         floating = detect_float(h, y, sigma2, mods, k)
         errors_fixed += count_errors(fixed, sym, mods, measured)
         errors_float += count_errors(floating, sym, mods, measured)
@@ -222,8 +225,12 @@ def main():
     parser.add_argument('--max-vectors', type=int)
     parser.add_argument('--check-vectors', type=int)
     parser.add_argument('--jobs', type=int, default=1, help='curves run in parallel, 1024 set only')
+    parser.add_argument('--float-column-steps', action='store_true',
+                        help='diagnosis: q and R of the fixed-point model from a floating-point QR')
     args = parser.parse_args()
     spec = SETS[args.set]
+    if args.float_column_steps:
+        spec = dict(spec, curves=[dict(c, float_steps=True) for c in spec['curves']])
     min_errors = args.min_errors or spec['min_errors']
     max_vectors = args.max_vectors or spec['max_vectors']
     qam1024 = args.set == '1024'
@@ -242,6 +249,9 @@ def main():
         '-15 dBFS rms), SNR = received signal power / noise variance per antenna' % RX_POWER)
     if qam1024:
         say('NOISE_EXP: the largest value that keeps the 16-bit noise value below 2^15')
+    if args.float_column_steps:
+        say('diagnosis: q and R of the fixed-point model from a floating-point QR of its working matrix, '
+            'rounded to the stored formats')
     say('')
 
     if qam1024:

@@ -455,3 +455,33 @@ def llr_values(view, mag, has, x, layers, mod, b, qam1024, clip):
                 size = min(int(mag[b, j, axis, n]), clip) if has[b, j, axis, n] else clip
                 out[stride * layer + axis * bits + n] = -size if (label >> n) & 1 else size
     return out
+
+
+# diagnosis: column steps in floating point
+
+def float_column_steps(entry, layers):
+    """The entry with q, R, beta and rho from a floating-point QR of the same
+    working matrix in the same pivot order, rounded to the stored formats."""
+    batch = entry['q'].shape[0]
+    rows = np.arange(batch)
+    work = (entry['a_norm'][..., 0] + 1j * entry['a_norm'][..., 1]) / 2 ** 17
+    perm = entry['perm']
+    q_f, r_f = np.linalg.qr(np.stack([work[rows, :, perm[:, k]] for k in range(layers)], axis=2))
+    diag = np.diagonal(r_f, axis1=1, axis2=2)
+    phase = np.where(np.abs(diag) > 0, diag / np.maximum(np.abs(diag), 1e-300), 1)
+    q_f = q_f * phase.conj()[:, None, :]
+    r_f = r_f * phase[:, :, None]
+    out = dict(entry)
+    out['q'] = np.zeros_like(entry['q'])
+    out['q'][:, :layers] = sat(np.round(np.stack([q_f.real, q_f.imag], -1) * 2 ** 14), 16).astype(I64).transpose(0, 2, 1, 3)
+    r_int = sat(np.round(np.stack([r_f.real, r_f.imag], -1) * 2 ** 15), 16).astype(I64)
+    steps = np.arange(layers)
+    out['r_full'] = np.zeros_like(entry['r_full'])
+    out['r_full'][:, :layers, :layers] = r_int
+    out['r_diag'] = np.zeros_like(entry['r_diag'])
+    out['r_diag'][:, :layers] = np.clip(r_int[:, steps, steps, 0], 0, (1 << 15) - 1)
+    bias = np.stack([entry['a_norm'][:, 8 + l, l, 0] ** 2 >> 4 for l in range(4)], axis=1)
+    square = out['r_diag'] ** 2
+    out['beta'] = np.where(np.arange(4) < layers, np.minimum(np.take_along_axis(bias, perm, axis=1), square), 0)
+    out['rho'] = square - out['beta']
+    return out

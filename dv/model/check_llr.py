@@ -33,11 +33,11 @@ def float_metrics(hq, yq, x, view, mods, layers, antennas):
     return (np.abs(err) ** 2).sum(axis=-1)
 
 
-def check_case(rng, mods, k, antennas, vectors):
+def check_case(rng, mods, k, antennas, vectors, float_steps):
     layers = 4
     h, y, sigma2, _ = a.draw(rng, vectors, mods, SNR_DB, layers, antennas)
     hq, yq = a.quantize(h, y)
-    out = a.fixed_list(hq, yq, sigma2, mods, k, True, layers, antennas)
+    out = a.fixed_list(hq, yq, sigma2, mods, k, True, layers, antennas, float_steps)
     view, ped, invalid, x = out['view'], out['ped'], out['invalid'], out['x']
     mag, has, bits, used = v.llr_magnitudes(view, ped, invalid, x, layers, mods, LLR_SCALE)
     fixed = mag * 16.0 / LLR_SCALE
@@ -51,8 +51,6 @@ def check_case(rng, mods, k, antennas, vectors):
     best_other = np.where(same, np.inf, metric).min(axis=1)
     floating = best_other - best_same
 
-    counter = np.take_along_axis(ped[:, :, None, None, None], v.llr_magnitudes.__defaults__ or
-                                 np.zeros(1, np.int64)[None], axis=1) if False else None
     sat = (ped == 0xFFFF) & ~invalid
     checked = has & ~sat.any(axis=1)[:, None, None, None]
     diff = np.abs(fixed - floating)
@@ -74,6 +72,8 @@ def main():
     parser.add_argument('--vectors', type=int, default=2000)
     parser.add_argument('--seed', type=int, default=14)
     parser.add_argument('--out', help='folder for result.txt')
+    parser.add_argument('--float-column-steps', action='store_true',
+                        help='diagnosis: q and R of the fixed-point model from a floating-point QR')
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     start = time.time()
@@ -81,9 +81,10 @@ def main():
     failed = False
     lines.append('LLR magnitudes before clipping against float max-log over the same final list, %.0f dB SNR, '
                  'LLR_SCALE %d, tolerance %.1f natural units + %.0f%% of the float LLR' % (SNR_DB, LLR_SCALE, TOL_ABS,
-                                                                                         100 * TOL_REL))
+                                                                                         100 * TOL_REL)
+                 + (', q and R from a floating-point QR (diagnosis)' if args.float_column_steps else ''))
     for mods, k, antennas in CASES:
-        r = check_case(rng, mods, k, antennas, args.vectors)
+        r = check_case(rng, mods, k, antennas, args.vectors, args.float_column_steps)
         name = '4x%d %s K=%d' % (antennas, '1024-QAM' if len(set(mods)) == 1 else '1024-QAM with QPSK', k)
         ok = r['fails'] == 0
         failed |= not ok
