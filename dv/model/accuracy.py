@@ -197,7 +197,7 @@ SETS = {
         curves=[curve('1024-QAM', 4, 16, range(4), np.arange(38.0, 48.0), True),
                 curve('1024-QAM', 4, 32, range(4), np.arange(38.0, 48.0), True),
                 curve('1024-QAM with QPSK', (4, 4, 0, 0), 16, (0, 1), np.arange(32.0, 44.0), True)],
-        min_errors=1000, max_vectors=120000, check_vectors=600, out='build/model/accuracy_1024.txt'),
+        min_errors=2000, max_vectors=200000, check_vectors=600, out='build/model/accuracy_1024.txt'),
 }
 
 
