@@ -43,7 +43,7 @@ set.
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which takes about an hour and a half and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
-     - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
+     - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
 Unit tests
 ----------
