@@ -108,3 +108,44 @@ otherwise.
      - medium
      - The ``s_samp`` ready flop is loaded from the rotation unit's job state after the cycle's transfers (open job, or the READY state of the bank next after a start or skip), so it falls as the RE that ends a job by count or ``tlast`` leaves the stage. A sample that ends a job by its slot number still waits in the stage
      - ``top_latency_late_channel`` (194 cycles at K=16)
+
+1024-QAM build
+--------------
+
+The plan for the 1024-QAM build was reviewed in the same way before it was
+built. Its cases are numbered on from the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - 4x8 1024-QAM with samples at -15 dBFS rms: the 16-bit noise variance (LSB 2^-20 of full scale squared) holds 2.6 at 41 dB and 1 at 45 dB, so LLR magnitudes are off by up to a factor of 2, and near 48 dB it is 0, which reads as zero noise and clips every LLR. Hard decisions, and so the BER check, do not show it
+     - high
+     - NOISE_EXP in CFG3 moves the LSB of the noise variance per job, which keeps better than 1% resolution from 20 to 50 dB at -15 dBFS rms. Its reset value 0 keeps the released behaviour
+     - ``model_llr_1024`` (LLR magnitudes against floating-point max-log on the same final list at 45 dB), ``top_q1024_snr45``
+   * - 20
+     - Noise-free channel with correlation 0.8, first detected column 0.449 e1, the others 0.399 e^(-i pi/4) e1 + 0.299 e(j+1), x0 = 31, x1 to x3 = 31+31i: Re z0 = 66.4 saturates at 64 with 22-bit z, the centre at levels 6 and 7 moves to 25.6 and the sent 31 is never enumerated, so a confidently wrong bit leaves at infinite SNR
+     - high
+     - z and u take 23 bits in the 1024-QAM build (rotation output, context, cancellation, v0 and w)
+     - ``top_q1024_correlated`` against the model, ``model_correlated_1024`` against a floating-point detector
+   * - 21
+     - The select stage already held the lane's latest path. 1024-QAM widens its picks from 16 to 32 candidates and the grid decode from 15 to 31 thresholds. A stage added at every level would put the eight levels at 163 cycles (budget 156) and the worst latency at 202 (target 200)
+     - medium
+     - The element keeps its stages in the 1024-QAM build, with the wider grid decode and picks inside the existing grid and select stages, and the eight levels stay at 155 cycles at K=16. The slicing of the imaginary axis at its real level was kept in reserve and not needed
+     - ``make synth SYNTH_BUILD=QAM1024=1`` and ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM1024=1``, ``search_lane_q1024``, ``top_q1024_throughput``, ``top_q1024_throughput_paced``, ``top_q1024_latency_late_channel`` against 200 cycles
+   * - 22
+     - BUILD has no free bit and the MODn codes 0 to 3 are all used. A 1024-QAM request written as MOD=3 plus a new bit that a default-build part does not store would commit and run as 256-QAM, with 8 label bits where software expects 10
+     - medium
+     - The 1024-QAM selection and the noise exponent sit in CFG3 and the build flag in BUILD1, new registers decoded in every build. A 1024-QAM request or a noise exponent in a build without 1024-QAM is refused with COMMIT_ERR bit 8 or 9
+     - ``regs_q1024``, ``regs_release``, ``top_cfg3`` (default build), ``top_q1024_cfg3``
+   * - 23
+     - Mixed 1024-QAM and QPSK job with equal channel gains: the QPSK column is 18.5 times the 1024-QAM column, which then has r_kk^2 of 1.5 to 6 PED LSB at the fixed PED_SHIFT and noise of 0.2 to 0.8 LSB at its operating point, so its LLRs come in coarse steps and the PED floor reorders paths
+     - medium
+     - In the 1024-QAM build the QR unit chooses a PED unit per group from the noise and the exponent g, stores it with the group entry, and the element shifts the increment by it. The noise scale's exponent takes it out again. The default build keeps its fixed PED_SHIFT
+     - ``make accuracy-1024`` (1024-QAM layers of a 4x4 job with two 1024-QAM and two QPSK layers at K=16 within 0.3 dB of a floating-point K-best), ``qr_q1024_noise``, ``top_q1024_mixed``

@@ -378,7 +378,8 @@ CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
 bit 0 at its intended value when it sets COMMIT. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
 FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
 and 3 for 256-QAM, for layer n. When Q1024 bit n is set, layer n is 1024-QAM
-and MODn is not read. LLR_SCALE is unsigned with 4 fractional bits.
+and MODn is not read, except by the 256-QAM check of a build without QAM256,
+which reads MODn as release 1.0 did. LLR_SCALE is unsigned with 4 fractional bits.
 BIT_ORDER selects the bit order within a layer (see LLR generation).
 
 .. list-table:: IRQ_STATUS, IRQ_ENABLE and COMMIT_ERR bits
