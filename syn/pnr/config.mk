@@ -38,12 +38,12 @@ endif
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # floorplan and placement
-# The default-size matrix store is almost all macros, and at 45% its die of
+# The default-size matrix store (both entry widths) is almost all macros, and at 45% its die of
 # 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
 # ideal clock and 50 ps of hold uncertainty, an input path then missed setup
 # at WC by 99 ps and the read register hold by 7 ps. The smaller die shortens
 # the tree. It has not been laid out at 45% with the ports timed from the tree since.
-ifeq ($(DESIGN_NICKNAME),matrix_store_full)
+ifneq ($(filter $(DESIGN_NICKNAME),matrix_store_full matrix_store_full_q1024),)
 export CORE_UTILIZATION = 60
 endif
 export CORE_UTILIZATION ?= 45
