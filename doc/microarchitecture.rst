@@ -54,13 +54,37 @@ takes (the pending set when armed, else the active set) and its job id.
 
 The shadow set holds the register fields as written, with MODn and the Q1024
 bits of CFG3 kept apart. An accepted commit forms the pending ``cfg_t`` from
-them. ``modulation[n]`` is ``MOD_QAM1024`` when Q1024 bit n is set, else MODn
-extended with a zero, and ``noise_exp`` is NOISE_EXP. In a build without
-``QAM1024`` the register file never forms the ``MOD_QAM1024`` code and ties
+them. ``modulation[n]`` is ``MOD_QAM1024`` (code 4) when Q1024 bit n is set,
+else MODn extended with a zero, and ``noise_exp`` is NOISE_EXP. In a build
+without ``QAM1024`` the register file never forms code 4 and ties
 ``noise_exp`` to zero whatever CFG3 holds, so synthesis removes the top
-modulation bit and the noise exponent from the pending and active sets. A
-commit that would need either is refused with COMMIT_ERR bit 8 or 9 and never
-reaches a job. CFG3 and BUILD1 are decoded in every build.
+modulation bit and the noise exponent from the pending and active sets. CFG3
+and BUILD1 are decoded in every build, and CFG3 reads back its Q1024 and
+NOISE_EXP fields as written in every build.
+
+.. list-table:: CFG3 and BUILD1 at commit and read
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Field
+     - Build without ``QAM1024``
+     - 1024-QAM build
+   * - Q1024 bit n, layer n used
+     - Refused, COMMIT_ERR bit 8
+     - ``modulation[n]`` is code 4
+   * - Q1024 bit n, layer n unused
+     - Not checked, ``modulation[n]`` from MODn
+     - ``modulation[n]`` is code 4, which no unit reads
+   * - NOISE_EXP not zero
+     - Refused, COMMIT_ERR bit 9
+     - Taken into ``noise_exp``
+   * - BUILD1
+     - Reads 0
+     - Reads 1
+
+A refused commit leaves the pending set, its arm and the active set as they
+were, so a 1024-QAM request never reaches a job of a build without
+``QAM1024``.
 
 The 256-QAM check (COMMIT_ERR bit 3) reads MODn as in release 1.0 in a build
 without ``QAM1024``, also on a layer whose Q1024 bit is set. Such a layer with
@@ -234,8 +258,8 @@ widths fit the same 28 macros a bank in the default depth. Without 1024-QAM
 the store also gives each descriptor with ``noise_exp`` and the top bit of
 every modulation code at zero.
 
-The multiplier saturates z to ``z_width(QAM1024)`` bits, 22 or 23 in the
-1024-QAM build, and the result queue holds that width. Only the output to the
+The multiplier saturates z to ``z_width(QAM1024)`` bits, which is 22, or 23
+in the 1024-QAM build, and the result queue holds that width. Only the output to the
 dispatcher sign-extends z into the 23-bit fields of ``cplxz_t``. The context
 carries the group's ``ped_unit`` and the 3-bit modulation code. Without
 1024-QAM the rotation unit forces ``ped_unit`` and the top modulation bit to
@@ -261,6 +285,16 @@ it is the only unit that forces them. The LLR generator leaves them at zero
 because its slot map never reaches them, and the packer passes them to
 ``m_out`` as it receives them.
 
+``result_t`` holds 40 hard bits in every build. A build with 32 slots ties
+bits 32 to 39 to zero at the output of the LLR generator, and the
+dispatcher does not store them and gives them to the packer as zero. In the 1024-QAM build
+``llr_disp_llr`` and ``disp_pack_llr`` carry 40 LLRs, slot ``10l + b`` for
+bit b of layer l, and a FIFO entry keeps all 40 slots. No slot is reserved
+there, because the build needs ``QAM256``. At 8-bit LLRs an entry is 377
+bits against 305 in the default build, and with RAM macros the wrapper tiles
+each lane's FIFO with nine 32 x 46 register-file macros instead of seven. The
+lane choice, credits and lane order do not depend on the build.
+
 Search lane
 -----------
 
@@ -273,6 +307,15 @@ final list (``final_t``). K reaches each element with every beat and is not
 part of the slice. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
 each parent's children sorted by key, with the parent slot and child rank
 filled in. Levels 0 and 1 have 8 children a parent, the others 4.
+
+Each parent's children follow the Schnorr-Euchner order of the interface
+specification. The select stage takes the nearest point from the threshold
+compares, and one function of that point, the side of ``w`` and the last
+point index of the layer's constellation maps each child rank to a point. The
+order alternates about the nearest point and goes on along the far side once
+the near side reaches an edge. Ranks at or above ``min(cap, P)`` are invalid,
+the cap being 8 at levels 0 and 1, 2 at level 2 when ``narrow`` is set and 4
+otherwise.
 
 The element takes 6 cycles, or 9 at the real levels from 2 on, where three
 cancellation stages (``anp_level_cancel``) form the axis value from ``z`` and
@@ -339,10 +382,21 @@ none), a search lane without 256-QAM has 690,544 cells and 117,316 registers
 against 752,184 and 125,415 in the default build.
 
 In the 1024-QAM build (``QAM1024`` = 1) the element's grid has 32 points, with
-63 thresholds and 32 errors a parent and odd magnitudes 1 to 31 in its
-tables. Symbols take 6 bits an axis, and ``v0``, ``u.im`` and the errors are
-one bit wider than in the default build, as the residual is. A smaller
-constellation uses the middle of the grid, as it does in the default build.
+63 thresholds and 32 errors a parent and the odd magnitudes 1 to 31 in its
+threshold, step and bias tables. Symbols take 6 bits an axis. The residual,
+and with it ``v0`` and ``u.im``, takes 23 bits (``u_width``), and the errors
+and ``w`` are one bit wider than in the default build, at 24 and 40 bits. The
+element keeps the 3-bit modulation code, and a smaller constellation uses the
+middle of the grid, as it does in the default build. The wider grid decode
+and picks stay inside the grid and select stages, so the element keeps its 6
+and 9 cycles.
+
+The caps do not change with the build. Every cap is below 32, so a valid
+1024-QAM parent always has exactly its cap of valid children, taken in the
+same order from the nearest of its 32 points. ``narrow`` depends only on the
+layer at detection index 0, and the rotation unit never sets it when that
+layer is 1024-QAM.
+
 The PED unit p of the vector (``lvl_ctx_t.ped_unit``) is applied as a left
 shift by p of the bias in the select stage and of the three square parts in
 the square stage, so the output stage adds and clamps at the same bits as in
@@ -352,9 +406,7 @@ bits and clamped at 2^33, which saturates the PED on its own. An error outside
 scaled square is at least 2^33. Every other sum stays below 2^35, so the parts
 are added modulo 2^36. The default build generates none of this logic. It
 takes the package's wider fields at its own widths at the input, and its
-stages, registers and results are those of release 1.0. Synthesized on its own
-with the libraries and constraints of ``make synth``, the search lane of the
-1024-QAM build meets the 2.5 ns clock with these stages.
+stages, registers and results are those of release 1.0.
 
 In the same build the sorters hold survivors at ``stored_surv_width``, with
 6-bit symbols and a 23-bit ``u_im``, which makes an entry 96 bits wide instead
@@ -370,11 +422,15 @@ default build cuts it off before the record and its FIFOs. Where a field
 leaves the lane in a shared type, it is sign-extended (``z``, symbols,
 ``u_im``) or zero-filled (modulation, PED unit). The lane's checker
 (``a_default_widths``) requires the same of every vector that the lane takes
-in the default build. The element keeps its stage count in both builds, so the
-lane takes 155 cycles at K=16 in each (``search_lane_s21`` and
-``search_lane_q1024``). Synthesized on its own, the 1024-QAM lane has 978,687
-cells and 150,331 registers and meets the clock with 35 ps to spare, and the
-default lane has 744,009 cells and 124,866 registers with 8 ps to spare.
+in the default build.
+
+Because no stage is added, the lane takes 155 cycles at K=16 from level 0 to
+its output in both builds, against a budget of 156 (``search_lane_s21`` and
+``search_lane_q1024``). When the 1024-QAM lane was added, ``make synth
+TOP=anp_search_lane SYNTH_BUILD=QAM1024=1`` gave it 978,687 cells and 150,331
+registers with 35 ps to spare, and the default lane then had 744,009 cells
+and 124,866 registers with 8 ps. The default lane's figure moves between
+commits (see the known issues), and its release figure is in the README.
 
 Unit boundaries
 ---------------
@@ -475,8 +531,119 @@ the default build.
 LLR generator and packer
 ------------------------
 
-``anp_llr_gen`` takes the final list 2 entries a cycle (``final_t``) with ``lctx_t`` and
-gives one ``result_t`` per vector, with its 32 LLRs of ``LLR_W`` bits beside
-it on ``llr_disp_llr``. Without 256-QAM its labels have 6 bits a layer. ``anp_out_pack`` turns each result into an
-``m_out`` beat and pushes the job's statistics to the register file at each
-job's last RE.
+``anp_llr_gen`` takes the final list 2 entries a cycle (``final_t``) with
+``lctx_t`` and gives one ``result_t`` per vector, with its LLRs of ``LLR_W``
+bits beside it on ``llr_disp_llr``, 32 of them or 40 in the 1024-QAM build.
+The first entry of the list gives the ML labels. ``anp_llr_soft`` compares
+the labels of each entry with them and keeps, for each label bit, the
+magnitude of the first valid entry whose bit differs. It takes three stages:
+the label differences, PED differences and scale ``M * F`` are registered,
+then the products ``delta * M * F`` are formed, and then they are shifted by
+``E + 3`` before the rounding and the clip. Without 256-QAM the labels have 6
+bits a layer. ``anp_out_pack`` turns each result into an ``m_out`` beat and
+pushes the job's statistics to the register file at each job's last RE.
+
+In the 1024-QAM build the generator reads symbols at 6 bits and modulation
+codes at 3 bits, and labels every axis with 5 Gray bits, 10 a layer and 40 a
+vector. For a 1024-QAM axis value with magnitude m, ``a0`` is the sign and
+``a1`` is ``m > 16``. The low four bits of m, negated when ``a1`` is 0, give
+``|m - 16|``, and ``a2`` to ``a4`` follow from it by the folds at 8, 4 and 2
+that 256-QAM uses. The slot map places bit b of layer l in slot ``10l + b``
+in either bit order. The soft path keeps its stages and widths, and only its
+label count grows from 32 to 40. The PED unit does not reach the generator,
+because the noise-scale exponent E in the context already holds it and stays
+in 1 to 49, so the product and the shift are those of the default build. The
+clip count of a result is at most 40 and keeps its 6 bits.
+
+The packer of the 1024-QAM build places LLR s at ``tdata[s*LLR_W +: LLR_W]``
+and hard bit s at ``tdata[40*LLR_W + s]`` for the 40 slots, which makes
+``m_out_tdata`` 360 bits wide at 8-bit LLRs (40 bits in the hard-only build,
+hard bit s at ``tdata[s]``). ``tuser`` and ``tlast`` are unchanged, and the
+clipped flag and STAT_CLIP count over the 40 LLRs of an RE.
+
+Widths per build
+----------------
+
+The table lists the main widths that differ between the builds, at 8-bit
+LLRs where the LLR width enters. The element's errors, thresholds, steps and
+biases grow with the residual and the grid as set out under Search lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 14 14 14
+
+   * - Quantity
+     - Held in
+     - Without 256-QAM
+     - Default
+     - 1024-QAM
+   * - Modulation code
+     - Rotation context, lane record, element, LLR generator
+     - 2
+     - 2
+     - 3
+   * - Noise exponent
+     - Pending and active sets, descriptor
+     - none
+     - none
+     - 4
+   * - Group entry word
+     - Matrix store
+     - 1,555
+     - 1,555
+     - 1,559
+   * - PED unit
+     - Group entry, vector context, lane record, element
+     - none
+     - none
+     - 4
+   * - z
+     - Rotation multiplier and result queue, lane record
+     - 22
+     - 22
+     - 23
+   * - Residual u, ``v0``, ``u_im``
+     - Cancellation, element, survivors
+     - 22
+     - 22
+     - 23
+   * - ``w = v0 * r``
+     - Element
+     - 39
+     - 39
+     - 40
+   * - Symbol, per axis
+     - Cancellation, element, sorters
+     - 4
+     - 5
+     - 6
+   * - Grid points (thresholds)
+     - Element
+     - 8 (15)
+     - 16 (31)
+     - 32 (63)
+   * - Stored survivor
+     - Sorters
+     - 79
+     - 87
+     - 96
+   * - Label bits a layer
+     - LLR generator
+     - 6
+     - 8
+     - 10
+   * - LLR and hard-bit slots
+     - LLR generator, dispatcher, packer
+     - 32, 24 filled
+     - 32
+     - 40
+   * - Result FIFO entry
+     - Dispatcher
+     - 233
+     - 305
+     - 377
+   * - ``m_out_tdata``
+     - Packer
+     - 288
+     - 288
+     - 360
