@@ -13,7 +13,8 @@ Checks in the per-landing run
 ``.ci/run`` runs ``make lint elab formal coverage mutants test`` in that
 order and ends with the test count. Lint and elaboration run one make target
 per build, and the coverage and mutant runs size their worker pools by the
-cores the run may use.
+cores the run may use. What these targets do for the 1024-QAM build is set
+out under 1024-QAM build.
 
 On the release RTL, restricted to three cores (``taskset -c 5-7``) on a clean
 clone with ``HOME`` unset, ``.ci/run`` passed in 73 minutes with 195 tests,
@@ -31,11 +32,11 @@ set.
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs and 65,536 groups a bank. The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``. In the default build and in ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
+     - Part of ``lint``, not run on the 1024-QAM build. In the default build and in ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
    * - ``elab``
-     - The synthesis front end reads each of the six builds and refuses latches, combinational loops, undriven and multiply driven nets
+     - The synthesis front end reads each of the seven builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
@@ -58,22 +59,9 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
-The matrix store and rotation tests also run on the 1024-QAM build. There the
-rotation generator draws 1024-QAM layers, noise exponents and PED units, and
-the store test checks that every entry reads back with its ``ped_unit``. In
-the default build the store test checks that ``ped_unit``, ``noise_exp`` and
-the top modulation bit read as zero. The edge case of the rotation tests runs
-on both builds and rotates samples at exponent 13 to values at and beyond the
-22-bit and 23-bit limits of z.
-
-In the 1024-QAM build six level element tests (levels 0, 1, 2, 3, 6 and 7),
-two search lane tests and two sorter tests at the survivor width of that build
-run against the model and the testbench sort. Their layers are mostly 1024-QAM
-and QPSK, mixed within a vector, and their PED units take every value from 0
-to 15. Half of the diagonals are small enough that a large PED unit leaves the
-nearest children below saturation. In a quarter of the vectors of the
-real-level element tests the imaginary observation sits at its limit, which
-drives the carried residual into its 23-bit saturation.
+The edge case of the rotation tests (``front_rotate_edge``) rotates samples
+at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
+of the 1024-QAM build are listed under 1024-QAM build.
 
 The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
 shapes that make the wrappers pick every macro of their tables except
@@ -224,7 +212,8 @@ checks every output beat, register read and statistics entry in order. The
 DUT starts from a random state, and a cycle watchdog fails a hung test. The
 cases cover the corner cases of the requirements and every framing row of the
 interface specification, and they run on the default build, on one lane, on
-the hard-output build, with 4-bit LLRs and without 256-QAM.
+the hard-output build, with 4-bit LLRs and without 256-QAM. The cases of the
+1024-QAM build are listed under 1024-QAM build.
 
 The cases of the build without 256-QAM mix QPSK, 16-QAM and 64-QAM across the
 layers of one vector at K=32 and at K=1, with 1 to 4 layers, 256-QAM on unused
@@ -700,6 +689,339 @@ matched the cancel unit's copy of the first flag, which cut the framing off the
 partition, so the solver could send a non-first beat straight after the reset.
 Without the cut, PDR had not settled the multiplier partitions after 15
 minutes.
+
+1024-QAM build
+--------------
+
+The tests of the 1024-QAM build run the unit and top-level testbenches with
+``QAM1024=1``, apart from ``regs_q1024``, ``regs_q1024_small`` and
+``top_cfg3``, which check CFG3, BUILD1 and the refusals in builds without
+it. The expected values come from the reference model with ``qam1024`` set
+in its build, from the floating-point and exhaustive checks in ``dv/model``
+and, for the sorters, from the sort in the testbench. Two tests of the build
+are known to fail, ``qr_q1024_zero`` and ``model_llr_1024`` (see Known failing
+tests below).
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``anp_model.py`` applies every rule of the 1024-QAM build of the interface
+specification when its build has ``qam1024`` set, and ``gen_case.py --build
+QAM1024=1`` sets it for the top-level cases. ``anp_vec.py`` holds the same
+arithmetic on arrays for the checks that need many vectors. The model's own
+checks of the build are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - What it checks
+   * - ``model_independent``
+     - Besides its default-build checks, the QR of 500 groups with noise
+       exponents and mixed modulations within the accuracy bound, with
+       noise-scale exponents in 1 to 49 and PED units in 0 to 15, the labels
+       of all 1,024 points against TS 38.211 clause 5.1.7 in both bit orders
+       and in slots ``10l + b``, the ``m_out`` layout of 40 slots, CFG3, BUILD1
+       and COMMIT_ERR bits 8 and 9 in both builds, equality with an exhaustive
+       fixed-point ML search on 1 and 2 layers at K=32, and LLRs at NOISE_EXP
+       0 and at the largest exponent that fits, which must agree within 1 for
+       at least 90% of the unclipped LLRs
+   * - ``model_correlated_1024``
+     - On the noise-free correlated 4x4 channel of design review case 20, the
+       vectorized model with 23-bit z and u detects the sent symbols at K=16 and 32 as the
+       floating-point K-best does, and the same search with 22-bit z and u
+       does not
+   * - ``model_llr_1024``
+     - Unclipped LLRs at 45 dB against floating-point max-log over the same
+       final list, within 1.5 natural units plus 1%, 2,000 vectors in each of
+       four cases. Known failing
+   * - ``make accuracy-1024``
+     - Not a test. The bit error rate of the model against a floating-point
+       K-best, target 0.3 dB. It takes about 13 minutes on three cores and is
+       not part of the per-landing run
+
+Unit tests
+~~~~~~~~~~
+
+Each unit test of the build runs in the testbench of its unit, as in the
+default build. The rotation generator draws 1024-QAM layers, noise exponents
+and PED units. The level element and lane tests have layers that are mostly
+1024-QAM and QPSK, mixed within a vector, with PED units of every value from
+0 to 15. Half of their diagonals are small enough that a large PED unit
+leaves the nearest children below saturation, and in a quarter of the vectors
+of the real-level element tests the imaginary observation sits at its limit,
+which drives the carried residual into its 23-bit saturation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``regs_q1024``
+     - Default build. BUILD1 reads 0, CFG3 reads back, COMMIT_ERR bit 8 for
+       Q1024 on a used layer and bit 9 for NOISE_EXP, alone and beside other
+       reasons, no reason for Q1024 on unused layers, and refusals that keep
+       the armed and active sets
+   * - ``regs_q1024_small``
+     - The same sequence in the reduced register build without 256-QAM, where
+       MODn = 3 under a Q1024 bit gives bits 3 and 8
+   * - ``regs_q1024_qam1024``
+     - The same sequence in the 1024-QAM build, where no commit is refused for
+       CFG3 and the offered configuration carries code 4 and the noise exponent
+   * - ``regs_release_qam1024``
+     - A release 1.0 sequence, which writes CFG0 to CFG2 only, with every MODn
+       combination at every layer count, gives the release configuration
+       (``regs_release`` runs it in the default build)
+   * - ``regs_commit_qam1024``
+     - The commit reasons of release 1.0 against the testbench's own rule
+   * - ``regs_shadow_qam1024``
+     - A shadow write after a commit never reaches a job
+   * - ``regs_commit_meet_qam1024``
+     - Commits, accepted and refused, in the cycle of a job start
+   * - ``regs_enable_qam1024``
+     - The ingest enable from ENABLE and CONFIGURED
+   * - ``regs_reuse_qam1024``
+     - Jobs without a new commit reuse the active set, and job ids wrap
+   * - ``regs_irq_qam1024``
+     - Sticky status bits, masking and write-one-to-clear
+   * - ``regs_stats_qam1024``
+     - The statistics FIFO when full, empty and with a push and a pop together
+   * - ``regs_apb_qam1024``
+     - Writes to read-only registers (BUILD1 among them), unmapped addresses
+       from 0x034 on, byte strobes (CFG3 among them) and back-to-back
+       transfers
+   * - ``regs_reset_qam1024``
+     - Resets inside transfers, and the reset values, CFG3 0 and BUILD1 1
+       among them
+   * - ``regs_random_qam1024``
+     - Random traffic with any CFG3 value against the testbench's register
+       model
+   * - ``front_store_q1024``
+     - Every entry reads back with its ``ped_unit``, at least 500 of them
+       nonzero (``front_store`` checks in the default build that
+       ``ped_unit``, ``noise_exp`` and the top modulation bit read as zero)
+   * - ``front_rotate_q1024``
+     - 60 jobs of the edge case, whose samples at exponent 13 rotate to values
+       at and beyond the 23-bit limit of z, per RE against the model
+   * - ``front_rotate_stall_q1024``
+     - 40 mixed jobs with input valid in 60% and output ready in 25% of cycles,
+       and a reset after 400 vectors
+   * - ``front_rotate_short_q1024``
+     - 120 short jobs that change K and modulation
+   * - ``qr_q1024_random``
+     - Every layer and antenna count, every mix with 1024-QAM on up to three
+       used layers and random four-layer mixes with random NOISE_EXP, bit for
+       bit against the model and within the accuracy bound
+   * - ``qr_q1024_noise``
+     - Every NOISE_EXP with noise values from 0 to 0xFFFF, both clamps of the
+       PED unit, the ends of the noise-scale exponent, samples at -15 dBFS
+       from 20 to 50 dB and rank-deficient channels
+   * - ``qr_q1024_zero``
+     - Zero channels with noise rows below 256 in A24. Known failing
+   * - ``qr_q1024_banks_gaps``
+     - 40 groups in alternating banks whose descriptors change after beat 0,
+       with input gaps in 30% of cycles and a reset at group 23
+   * - ``search_pe_l0_q1024``, ``search_pe_l1_q1024``, ``search_pe_l2_q1024``,
+       ``search_pe_l3_q1024``, ``search_pe_l6_q1024``, ``search_pe_l7_q1024``
+     - 300 vectors at each of levels 0, 1, 2, 3, 6 and 7, every child block
+       against the model
+   * - ``search_lane_q1024``, ``search_lane_q1024_s52``
+     - 400 vectors each through the lane against the model, with the latency
+       at K=16 at most 156 cycles
+   * - ``sorter_c4_q1024``, ``sorter_c8_q1024``
+     - Every K from 1 to 32 at the 96-bit survivor width, against the sort in
+       the testbench
+   * - ``back_llr_gen_qam1024``
+     - Final lists with all five modulations and 1024-QAM beside each other
+       modulation in every layer position, against the model, which the
+       generator checks against results it writes from the LLR rules alone
+   * - ``back_llr_gen_qam1024_w4``
+     - The same with 4-bit LLRs
+   * - ``back_llr_gen_qam1024_hard``
+     - The same in the hard-only build
+   * - ``back_dispatch_qam1024``
+     - Two behavioural lanes. Results leave in order with all 40 slots, the
+       slots past the 32nd carrying the inverse of the sequence number
+   * - ``back_dispatch_qam1024_hard``
+     - One lane in the hard-only build
+   * - ``back_dispatch_qam1024_macros``
+     - Two lanes on the macro models, 1,500 vectors
+   * - ``back_out_pack_qam1024``
+     - ``m_out`` beats of 40 slots under backpressure and the statistics, with
+       a job of 4,000 REs
+   * - ``back_out_pack_qam1024_w4``
+     - The same with 4-bit LLRs
+   * - ``back_out_pack_qam1024_hard``
+     - The same in the hard-only build
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The top-level cases of the build write CFG3 with every configuration. Four of
+them run default-build cases (``basic``, ``frame_mix``, ``mod_corners`` and
+``apb_read_traffic``) on the 1024-QAM build, where ``frame_mix`` and
+``mod_corners`` take 1024-QAM as the largest modulation. The background
+accesses of ``top_q1024_apb_read_traffic`` do not reach CFG3 or BUILD1, which
+the two ``cfg3`` cases and the register tests cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - ``top_q1024_random_k16``
+     - Three 4x8 jobs of 1024-QAM at K=16, NOISE_EXP 5, 7 and 2 at 36, 40 and
+       28 dB, one in bit order 1
+   * - ``top_q1024_random_k32``
+     - The same at K=32, NOISE_EXP 6, 3 and 1 at 38, 32 and 27 dB
+   * - ``top_q1024_k1``
+     - K=1 on four 1024-QAM layers and on two layers of 1024-QAM and QPSK
+   * - ``top_q1024_k_large``
+     - K=32 and 16 on one, two and four layers, where level 0 gives fewer
+       candidates than K
+   * - ``top_q1024_mixed``
+     - 1024-QAM beside QPSK, 16-QAM, 64-QAM and 256-QAM in one vector, in
+       both bit orders, and a 1024-QAM layer whose MODn holds 3
+   * - ``top_q1024_job_change``
+     - Six overlapping jobs that alternate between 1024-QAM and QPSK, each
+       committed while the one before runs
+   * - ``top_q1024_zero_channel``
+     - A zero channel with noise 0 on four layers and on two
+   * - ``top_q1024_rank_deficient``
+     - Rank-one channels with noise 0
+   * - ``top_q1024_saturated_ped``
+     - Samples far outside the grid, and noise 1 at NOISE_EXP 15, whose PED
+       unit makes every PED saturate and tie
+   * - ``top_q1024_ped_unit``
+     - PED units from 1 to the clamp at 15, at 46 to 90 dB with NOISE_EXP 15
+       and LLR_SCALE 1, which leaves the LLRs unclipped at the lower SNRs
+   * - ``top_q1024_correlated``
+     - The channel of design review case 20 at K=16 on 4 antennas and K=32 on
+       8, with ``|z|`` of at least 2^21, outside the 22-bit range
+   * - ``top_q1024_snr45``
+     - 4x8 1024-QAM at 45 dB with samples at -15 dBFS rms, at NOISE_EXP 9 and
+       15
+   * - ``top_q1024_throughput``
+     - 768 REs of 4x8 1024-QAM at K=16 with the issue interval measured and
+       every latency at most 200 cycles
+   * - ``top_q1024_throughput_paced``
+     - The same job with a sample every 4 cycles, which must be taken without
+       a stall after the first eighth of the samples
+   * - ``top_q1024_latency_late_channel``
+     - A 4-RE job followed by a job whose channel is still in the QR unit
+       (design review case 18), with every latency at most 200 cycles
+   * - ``top_q1024_basic``
+     - The ``basic`` case in the 1024-QAM build
+   * - ``top_q1024_frame_mix``
+     - The ``frame_mix`` case in the 1024-QAM build
+   * - ``top_q1024_mod_corners``
+     - The ``mod_corners`` case in the 1024-QAM build
+   * - ``top_q1024_apb_read_traffic``
+     - The ``apb_read_traffic`` case in the 1024-QAM build, with the register
+       checker
+   * - ``top_q1024_cfg3``
+     - CFG3 and BUILD1 reads, writes and byte strobes, and commits with Q1024
+       on used and unused layers and with NOISE_EXP, which this build accepts
+       (one of them is refused for K = 0), followed by two jobs
+   * - ``top_cfg3``
+     - The same case in the default build, where BUILD1 reads 0, Q1024 on a
+       used layer and NOISE_EXP are refused with COMMIT_ERR bits 8 and 9, and
+       the jobs run with the last accepted set
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The bound checkers state the properties below about the build. Those of a
+build without ``QAM1024`` show that no 1024-QAM code, noise exponent or PED
+unit passes a unit there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_q1024_refused``, ``a_noise_exp_refused`` (register file)
+     - After a refused commit, COMMIT_ERR bits 8 and 9 are set exactly when
+       the build lacks ``QAM1024`` and the shadow set had Q1024 on a used
+       layer or NOISE_EXP not zero
+   * - ``a_q1024_refuses``, ``a_noise_exp_refuses`` (register file)
+     - Such a commit is refused
+   * - ``a_entry_no_ped_unit``, ``a_desc_no_noise_exp``, ``a_desc_no_qam1024`` (matrix store)
+     - Without ``QAM1024``, entries read with PED unit 0 and descriptors hold
+       neither a noise exponent nor code 4
+   * - ``a_ped_unit_zero`` (QR unit)
+     - Without ``QAM1024``, every entry is written with PED unit 0
+   * - ``a_no_qam1024``, ``a_no_ped_unit`` (rotation unit and level element)
+     - Without ``QAM1024``, no vector or layer context carries code 4 or a
+       PED unit
+   * - ``a_narrow_not_qam1024`` (rotation unit)
+     - ``narrow`` is low when the layer at detection index 0 is 1024-QAM
+   * - ``a_default_widths`` (search lane)
+     - Without ``QAM1024``, every vector the lane takes has each z
+       sign-extended from 22 bits, no code above 3 and PED unit 0
+   * - ``a_hard_above_zero`` (LLR generator and packer)
+     - In a build with 32 slots, hard bits 32 to 39 are zero
+
+Known failing tests
+~~~~~~~~~~~~~~~~~~~
+
+Both tests stay in ``make test`` and are listed in ``dv/known_failing.txt``
+and in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``qr_q1024_zero``
+     - With NOISE_EXP above 0 the noise rows of A24 can be below 256. With a
+       zero channel the exponent rule then gives ``P = 0`` and ``g = 0``, so
+       Q and R are zero and miss the accuracy bound of the interface
+       specification. The case generator stops on the bound, so the simulator
+       does not run
+   * - ``model_llr_1024``
+     - At 45 dB, 476, 616, 45 and 4,714 unclipped LLRs of the four cases lie
+       outside the tolerance. The precision of the QR column steps causes most
+       of them, and in the job with QPSK layers the fewer bits that q and R of
+       the 1024-QAM columns keep beside the QPSK columns
+
+Per-landing run
+~~~~~~~~~~~~~~~
+
+The per-landing run covers the build as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - For the 1024-QAM build
+   * - ``lint``
+     - Verilator and slang lint ``QAM1024=1`` as one of the seven builds.
+       ``lint-unread`` does not run on it
+   * - ``elab``
+     - The synthesis front end reads ``QAM1024=1``, and ``elab-refuse``
+       requires ``QAM1024=1 QAM256=0`` to stop with its message
+   * - ``formal``
+     - No proof runs on the build. The configuration proof takes the
+       configuration of a build without ``QAM1024``
+   * - ``coverage``
+     - Every test of the build runs in Verilator in its own parameter set, and
+       its counts join the same points as those of the other builds. The case
+       generators of the two known failing tests stop, so the report lists
+       both with a failed generator step and leaves them out of the merge. A
+       failing top-level case of the build fails the target
+   * - ``mutants``
+     - The mutants run against the unit tests of the default build named in
+       ``dv/mutants/units.tsv``. No mutant lies on a line that only the
+       1024-QAM build generates, and no test of the build kills mutants
+   * - ``test``
+     - Every test above, including the two known failing ones
 
 Netlist checks
 --------------
