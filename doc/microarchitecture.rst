@@ -286,10 +286,10 @@ because its slot map never reaches them, and the packer passes them to
 ``m_out`` as it receives them.
 
 ``result_t`` holds 40 hard bits in every build. A build with 32 slots ties
-bits 32 to 39 to zero at the output of the LLR generator, and the
-dispatcher does not store them and gives them to the packer as zero. In the 1024-QAM build
-``llr_disp_llr`` and ``disp_pack_llr`` carry 40 LLRs, slot ``10l + b`` for
-bit b of layer l, and a FIFO entry keeps all 40 slots. No slot is reserved
+bits 32 to 39 to zero at the output of the LLR generator, and the dispatcher
+does not store them and gives them to the packer as zero. In the 1024-QAM
+build ``llr_disp_llr`` and ``disp_pack_llr`` carry 40 LLRs, slot ``10l + b``
+for bit b of layer l, and a FIFO entry keeps all 40 slots. No slot is reserved
 there, because the build needs ``QAM256``. At 8-bit LLRs an entry is 377
 bits against 305 in the default build, and with RAM macros the wrapper tiles
 each lane's FIFO with nine 32 x 46 register-file macros instead of seven. The
