@@ -309,10 +309,10 @@ each parent's children sorted by key, with the parent slot and child rank
 filled in. Levels 0 and 1 have 8 children a parent, the others 4.
 
 Each parent's children follow the Schnorr-Euchner order of the interface
-specification. The select stage takes the nearest point from the threshold
-compares, and one function of that point, the side of ``w`` and the last
-point index of the layer's constellation maps each child rank to a point. The
-order alternates about the nearest point and goes on along the far side once
+specification. The select stage finds the nearest point from the threshold
+compares. One function then maps each child rank to a point from the nearest
+point, the side of ``w`` and the last point index of the layer's
+constellation. The order alternates about the nearest point and goes on along the far side once
 the near side reaches an edge. Ranks at or above ``min(cap, P)`` are invalid,
 the cap being 8 at levels 0 and 1, 2 at level 2 when ``narrow`` is set and 4
 otherwise.
@@ -391,7 +391,7 @@ middle of the grid, as it does in the default build. The wider grid decode
 and picks stay inside the grid and select stages, so the element keeps its 6
 and 9 cycles.
 
-The caps do not change with the build. Every cap is below 32, so a valid
+The caps do not change with the build. Every cap is at most 8, so a valid
 1024-QAM parent always has exactly its cap of valid children, taken in the
 same order from the nearest of its 32 points. ``narrow`` depends only on the
 layer at detection index 0, and the rotation unit never sets it when that
