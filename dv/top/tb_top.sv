@@ -138,6 +138,20 @@ module tb_top #(
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
   longint unsigned samp_stall_cycles;
+  real interval_limit = 0.0;
+
+  // job changes on s_samp
+  int unsigned change_min = 0;
+  int unsigned change_count = 0;
+  int unsigned change_held_count = 0;
+  int unsigned change_in_flight_min = 32'hFFFF_FFFF;
+  int unsigned change_samp_total = 0;
+  int unsigned change_out_total = 0;
+  int unsigned change_target;
+  bit change_ended = 1'b0;
+  bit change_open = 1'b0;
+  bit change_held;
+  bit change_deep;
 
   initial begin
     clk = 1'b0;
@@ -347,6 +361,8 @@ module tb_top #(
         samp_taken_cycle = cycle;
       end
 
+      if (rst_n) track_job_change();
+
       if (rst_n && s_samp_tvalid) begin
         if (s_samp_tready) begin
           samp_accept_cycle.push_back(cycle);
@@ -357,6 +373,46 @@ module tb_top #(
       end
     end
   end
+
+  // A job change counts when the first s_samp beat after a tlast is taken with at least
+  // change_min vectors of earlier jobs short of m_out, and m_out holds a beat at least once
+  // before the last of them leaves.
+  function automatic void track_job_change();
+    if (m_out_tvalid && m_out_tready) change_out_total++;
+    if (change_open) begin
+      if (m_out_tvalid && !m_out_tready) change_held = 1'b1;
+      if (change_out_total >= change_target) begin
+        change_open = 1'b0;
+        if (change_held && change_deep) change_held_count++;
+      end
+    end
+    if (s_samp_tvalid && s_samp_tready) begin
+      if (change_ended && !change_open) begin
+        int unsigned in_flight = change_samp_total - change_out_total;
+        change_count++;
+        $display("job change %0d in cycle %0d: %0d vectors in flight, m_out %s", change_count,
+                 cycle, in_flight, m_out_tvalid && !m_out_tready ? "held" : "not held");
+        if (in_flight < change_in_flight_min) change_in_flight_min = in_flight;
+        change_open   = 1'b1;
+        change_target = change_samp_total;
+        change_held   = m_out_tvalid && !m_out_tready;
+        change_deep   = in_flight >= change_min;
+      end
+      change_samp_total++;
+      change_ended = s_samp_tlast;
+    end
+  endfunction
+
+  task automatic report_job_changes();
+    $display("MEASURE job_changes=%0d", change_count);
+    $display("MEASURE job_change_in_flight_min=%0d", change_in_flight_min);
+    $display("MEASURE job_changes_in_flight_held=%0d", change_held_count);
+    if (change_count == 0 || change_held_count != change_count) begin
+      $error("%0d of %0d job changes met %0d vectors in flight and a held m_out",
+             change_held_count, change_count, change_min);
+      errors++;
+    end
+  endtask
 
   // ready outputs move only in the time step of a rising edge
   bit ready_check;
@@ -1337,6 +1393,10 @@ module tb_top #(
     real interval;
     if (total < 16) begin
       $display("MEASURE skipped: %0d vectors", total);
+      if (latency_limit != 0 || interval_limit != 0.0) begin
+        $error("too few vectors to measure against the limits");
+        errors++;
+      end
       return;
     end
     interval = real'(samp_accept_cycle[total-1] - samp_accept_cycle[first]) /
@@ -1349,6 +1409,10 @@ module tb_top #(
     end
     foreach (gap_count[gap]) histogram = {histogram, $sformatf(" %0d:%0d", gap, gap_count[gap])};
     $display("MEASURE issue_interval_cycles=%0.2f", interval);
+    if (interval_limit != 0.0 && interval > interval_limit) begin
+      $error("issue interval of %0.2f cycles exceeds the limit of %0.2f", interval, interval_limit);
+      errors++;
+    end
     $display("MEASURE issue_gap_max_cycles=%0d", gap_max);
     $display("MEASURE issue_gap_histogram=%s", histogram.substr(1, histogram.len() - 1));
     $display("MEASURE samp_stall_steady_cycles=%0d",
@@ -1361,6 +1425,10 @@ module tb_top #(
     if (u_out.offer_cycle.size() != total) begin
       $display("MEASURE latency skipped: %0d vectors, %0d output beats", total,
                u_out.offer_cycle.size());
+      if (latency_limit != 0) begin
+        $error("latency not measured against its limit");
+        errors++;
+      end
       return;
     end
     for (int n = 0; n < total; n++) begin
@@ -1392,6 +1460,8 @@ module tb_top #(
     void'($value$plusargs("stall_cycles=%d", stall_limit));
     measure = $test$plusargs("measure");
     void'($value$plusargs("latency_limit=%d", latency_limit));
+    void'($value$plusargs("interval_limit=%f", interval_limit));
+    void'($value$plusargs("change_min=%d", change_min));
     stall_free  = $test$plusargs("stall_free");
     samp_rate   = $test$plusargs("samp_rate");
     ready_check = 1'b1;
@@ -1432,6 +1502,7 @@ module tb_top #(
     if (reg_check && bg_pop) sweep_stats();
 
     if (measure) report_measures();
+    if (change_min != 0) report_job_changes();
     if (release_checks > 0) begin
       $display(
           "bank release: the FREE cycle fell between two reads %0d times and on a read %0d times",
