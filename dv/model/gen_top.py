@@ -846,7 +846,7 @@ def llr_clip_max(sc):
     return (1 << (sc.run.block.build['llr_w'] - 1)) - 1
 
 
-def overlapped_jobs(sc, cfgs, first_slot, snrs):
+def overlapped_jobs(sc, cfgs, first_slot, snrs, settle_last=False):
     # commit each job and send its channel ahead of the previous job's samples
     held = None
     sc.commit(cfgs[0])
@@ -856,6 +856,10 @@ def overlapped_jobs(sc, cfgs, first_slot, snrs):
         sc.send_chan(cfg, slot, channels, noise_field(snr_db, cfg['noise_exp']))
         if n + 1 < len(cfgs):
             sc.commit(cfgs[n + 1])
+        elif settle_last:
+            # the read waits for the last channel, as the commits do for the others, so the last
+            # job's bank is ready while the previous job's vectors are still in flight
+            sc.read(m.REG_JOB_INFO)
         if held:
             sc.send_samp(*held)
         held = (cfg, slot, channels, snr_db)
@@ -2170,6 +2174,40 @@ def case_stat_clip_saturation(sc):
 
 # 1024-qam build. Noise exponents are chosen so that the noise field keeps 8 bits or more.
 
+class SearchRecord:
+    # records, for every RE that the block model searches, the number of valid candidates in
+    # each level's list and the final list, so a case can assert what its stimulus reaches
+    def __enter__(self):
+        self.searches = []
+        self.saved = (m.search, m.search_level)
+        search, search_level = self.saved
+
+        def record_level(ctx, z_det, level, parents):
+            survivors = search_level(ctx, z_det, level, parents)
+            self.searches[-1]['valid'].append(sum(1 for e in survivors if not e['invalid']))
+            return survivors
+
+        def record(ctx, z_det):
+            self.searches.append(dict(ctx=ctx, z_det=z_det, valid=[]))
+            final = search(ctx, z_det)
+            self.searches[-1]['final'] = final
+            return final
+
+        m.search, m.search_level = record, record_level
+        return self.searches
+
+    def __exit__(self, *exc):
+        m.search, m.search_level = self.saved
+
+
+def saturated_ties(final):
+    return sum(1 for e in final if not e['invalid'] and e['ped'] == m.PED_MAX)
+
+
+def require(count, least, what):
+    if count < least:
+        raise m.ScenarioError('%s: %d, at least %d wanted' % (what, count, least))
+
 Q = m.MOD_QAM1024
 
 
@@ -2197,12 +2235,26 @@ def case_q1024_k1(sc):
     sc.check()
 
 
-# level 0 gives 8 candidates, fewer than K, and a single 1024-qam layer gives 64 after level 1
+# level 0 gives 8 candidates, fewer than K. With the qpsk layer detected first, levels 0 to 2
+# give 2, 4 and 16, and the 1024-qam layer below takes a list with invalid parents. In the last
+# job two 1024-qam layers at K=32 must leave the narrow flag clear, and a set flag would change
+# the final list of some RE.
 def case_q1024_k_large(sc):
     sc.start()
-    sc.job(cfg_of(k=32, modulation=[Q] * 4, noise_exp=2), slot=40, snr_db=30)
-    sc.job(cfg_of(k=16, layers=1, antennas=2, modulation=[Q] * 4, noise_exp=4), slot=41, snr_db=34)
-    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[0, Q, 0, 0], noise_exp=4), slot=42, snr_db=34)
+    with SearchRecord() as searches:
+        sc.job(cfg_of(k=32, modulation=[Q] * 4, noise_exp=2), slot=40, snr_db=30)
+        sc.job(cfg_of(k=16, layers=1, antennas=2, modulation=[Q] * 4, noise_exp=4), slot=41, snr_db=34)
+        sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[0, Q, 0, 0], noise_exp=4), slot=42, snr_db=34)
+        sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[Q, Q, 0, 0], noise_exp=4), slot=43, snr_db=34)
+    require(sum(1 for r in searches if r['valid'][0] < r['ctx']['k']), len(searches),
+            'REs with fewer candidates than K at level 0')
+    require(sum(1 for r in searches if max(r['valid'][:3]) < r['ctx']['k']), 16,
+            'REs with fewer candidates than K at levels 0 to 2')
+    wide = [r for r in searches if r['ctx']['layers'] == 2 and r['ctx']['modulation'][0] == Q]
+    if any(r['ctx']['narrow'] for r in wide):
+        raise m.ScenarioError('narrow flag set with 1024-qam detected first')
+    require(sum(1 for r in wide if m.search(dict(r['ctx'], narrow=1), r['z_det']) != r['final']), 1,
+            'REs whose final list depends on the narrow flag')
     sc.check()
 
 
@@ -2217,46 +2269,98 @@ def case_q1024_mixed(sc):
     sc.check()
 
 
-# jobs alternate between 1024-qam and qpsk, each committed while the previous one runs
+# jobs alternate between 1024-qam and qpsk, each committed while the previous one runs. The last
+# job's channel can go in only after the fourth job's samples, so the fifth job is long enough to
+# keep vectors in flight until the last job's groups have left the QR unit.
 def case_q1024_job_change(sc):
     sc.start()
     plans = (dict(k=16, layers=4, modulation=[Q] * 4, noise_exp=6),
              dict(k=16, layers=4, modulation=[0] * 4),
              dict(k=32, layers=2, antennas=4, modulation=[Q, Q, 0, 0], noise_exp=5),
              dict(k=4, layers=2, antennas=4, modulation=[0, 0, 0, 0], bit_order=1),
-             dict(k=8, layers=4, modulation=[Q, 0, Q, 0], noise_exp=6, bit_order=1),
+             dict(k=8, layers=4, modulation=[Q, 0, Q, 0], noise_exp=6, bit_order=1, symbols=6),
              dict(k=1, layers=4, modulation=[0] * 4))
     snrs = (38, 12, 36, 10, 38, 14)
-    cfgs = [cfg_of(subcarriers=8, symbols=2, group_size=4, **plan) for plan in plans]
-    overlapped_jobs(sc, cfgs, 90, snrs)
+    cfgs = [cfg_of(**dict(dict(subcarriers=8, symbols=2, group_size=4), **plan)) for plan in plans]
+    overlapped_jobs(sc, cfgs, 90, snrs, settle_last=True)
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+def null_steps(sc, cfg, channels):
+    return [sum(1 for k in range(cfg['layers']) if m.qr_group(sc.h_ints(h), 0, cfg)['r_diag'][k] == 0)
+            for h in channels]
+
+
+# overlapped jobs on configurations drawn at random, with 1024-qam beside every other modulation,
+# any K, noise exponent and bit order, and small LLR scales under large clips
+def case_q1024_random_cfg(sc):
+    sc.start()
+    rng = sc.rng
+    cfgs = []
+    snrs = []
+    for _ in range(8):
+        layers = int(rng.integers(1, 5))
+        antennas = int(rng.integers(layers, 9))
+        modulation = [int(rng.choice([0, 1, 2, 3, Q, Q])) for _ in range(4)]
+        group_size = int(rng.integers(1, 13))
+        noise_exp = int(rng.integers(0, 16))
+        snr_db = int(rng.integers(20, 51))
+        # keep the noise field at 8 bits or more
+        while noise_field(snr_db, noise_exp) < 256 and noise_exp < 15:
+            noise_exp += 1
+        cfgs.append(cfg_of(layers=layers, antennas=antennas, modulation=modulation, k=int(rng.integers(1, 33)),
+                           group_size=group_size, subcarriers=int(rng.integers(1, 2 * group_size + 1)),
+                           symbols=int(rng.integers(1, 3)), llr_scale=int(rng.integers(1, 4)),
+                           llr_clip=int(rng.integers(64, 128)), bit_order=int(rng.integers(0, 2)),
+                           noise_exp=noise_exp))
+        snrs.append(snr_db)
+    overlapped_jobs(sc, cfgs, int(rng.integers(0, 256)), snrs)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# every column step is null
 def case_q1024_zero_channel(sc):
     sc.start()
-    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=50, kind='zero', noise=0, snr_db=None)
-    sc.job(cfg_of(k=32, layers=2, antennas=2, modulation=[Q, 0, 0, 0], subcarriers=4), slot=51,
-           kind='zero', noise=0, snr_db=None)
+    for slot, cfg in ((50, cfg_of(k=8, modulation=[Q] * 4, subcarriers=4)),
+                      (51, cfg_of(k=32, layers=2, antennas=2, modulation=[Q, 0, 0, 0], subcarriers=4))):
+        channels = sc.job(cfg, slot=slot, kind='zero', noise=0, snr_db=None)
+        if null_steps(sc, cfg, channels) != [cfg['layers']] * len(channels):
+            raise m.ScenarioError('zero channel with a column step that is not null')
     sc.check()
 
 
+# the first column step of each group has a column and the later ones are null
 def case_q1024_rank_deficient(sc):
     sc.start()
-    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=60, kind='rank1', noise=0, snr_db=None)
-    sc.job(cfg_of(k=32, layers=2, antennas=4, modulation=[Q, Q, 0, 0], subcarriers=4), slot=61,
-           kind='rank1', noise=0, snr_db=None)
+    for slot, cfg in ((60, cfg_of(k=8, modulation=[Q] * 4, subcarriers=4)),
+                      (61, cfg_of(k=32, layers=2, antennas=4, modulation=[Q, Q, 0, 0], subcarriers=4))):
+        channels = sc.job(cfg, slot=slot, kind='rank1', noise=0, snr_db=None)
+        for steps in null_steps(sc, cfg, channels):
+            if not 1 <= steps < cfg['layers']:
+                raise m.ScenarioError('rank-one channel with %d null column steps' % steps)
     sc.check()
 
 
 # samples far outside the grid, and a noise of 1 at the largest exponent, whose fine ped unit
-# makes every ped saturate and tie
+# makes every ped saturate and tie. Every final list holds two or more valid entries at 0xFFFF,
+# and in most the ML entry ties with a second entry whose bits differ.
 def case_q1024_saturated_ped(sc):
     sc.start()
-    sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=70, kind='diagonal', snr_db=40, scale=4.0)
-    sc.job(cfg_of(k=16, layers=2, antennas=2, modulation=[Q, 1, 0, 0], subcarriers=4, noise_exp=15),
-           slot=71, kind='diagonal', snr_db=None, noise=1, scale=3.8)
-    sc.job(cfg_of(k=32, layers=4, antennas=8, modulation=[Q] * 4, subcarriers=4, noise_exp=15), slot=72,
-           snr_db=None, noise=1, scale=2.0)
+    with SearchRecord() as searches:
+        sc.job(cfg_of(k=8, modulation=[Q] * 4, subcarriers=4), slot=70, kind='diagonal', snr_db=40, scale=4.0)
+        sc.job(cfg_of(k=16, layers=2, antennas=2, modulation=[Q, 1, 0, 0], subcarriers=4, noise_exp=15),
+               slot=71, kind='diagonal', snr_db=None, noise=1, scale=3.8)
+        sc.job(cfg_of(k=32, layers=4, antennas=8, modulation=[Q] * 4, subcarriers=4, noise_exp=15), slot=72,
+               snr_db=None, noise=1, scale=2.0)
+    require(sum(1 for r in searches if saturated_ties(r['final']) >= 2), len(searches),
+            'REs with a tie at PED 0xFFFF')
+    ml_ties = 0
+    for r in searches:
+        first, second = r['final'][:2]
+        if (first['ped'] == second['ped'] == m.PED_MAX and not second['invalid']
+                and m.symbol_bits(r['ctx'], first['x']) != m.symbol_bits(r['ctx'], second['x'])):
+            ml_ties += 1
+    require(ml_ties, len(searches) // 2, 'REs whose ML entry ties at 0xFFFF with other bits')
     sc.check()
 
 
@@ -2288,6 +2392,31 @@ def finding_channel():
     return h * FINDING_SCALE
 
 
+def ml_symbols(entry, samples, cfg, width):
+    saved = m.z_width, m.u_width
+    m.z_width = m.u_width = lambda qam1024: width
+    try:
+        ctx = m.context(entry, cfg, 0, 0, 0)
+        final = m.search(ctx, m.det_order(m.rotate(entry, samples, cfg), cfg['layers']))
+    finally:
+        m.z_width, m.u_width = saved
+    x = [None] * cfg['layers']
+    for j in range(cfg['layers']):
+        x[ctx['perm'][j]] = final[0]['x'][j]
+    return x
+
+
+# zero forcing in floating point on the port values, sliced to the 1024-qam grid
+def sliced_zf(h_ints, samples, antennas, layers):
+    hf = np.array([[complex(*h_ints[a][l]) for l in range(layers)] for a in range(antennas)])
+    yf = np.array([complex(*samples[a]) for a in range(antennas)])
+    x = np.linalg.lstsq(hf, yf, rcond=None)[0] * np.sqrt(ENERGY[Q])
+    axis = [np.clip(2 * np.round((v - 1) / 2) + 1, -31, 31) for v in (x.real, x.imag)]
+    return [(int(re), int(im)) for re, im in zip(*axis)]
+
+
+# The sent symbols of the directed vectors are checked against the model's ML candidate and a
+# floating-point zero-forcing detector, and the same search with 22-bit z and u must miss them.
 def case_q1024_correlated(sc):
     sc.start()
     h = finding_channel()
@@ -2308,6 +2437,13 @@ def case_q1024_correlated(sc):
                 peak = max(abs(c) for c in z[0])
                 if not (1 << 21) <= peak < (1 << 22) - 1:
                     raise m.ScenarioError('correlated channel gives |z| %d, outside the intended range' % peak)
+                sent = [(int(v.real), int(v.imag)) for v in vectors[n]]
+                if sliced_zf(sc.h_ints(h), samples, antennas, 4) != sent:
+                    raise m.ScenarioError('zero forcing misses the sent vector %d' % n)
+                if ml_symbols(entry, samples, cfg, m.z_width(1)) != sent:
+                    raise m.ScenarioError('the model misses the sent vector %d' % n)
+                if ml_symbols(entry, samples, cfg, 22) == sent:
+                    raise m.ScenarioError('vector %d is found with 22-bit z and u as well' % n)
             sc.run.do(('samp', samples, slot, int(n == len(rows) - 1)))
         sc.check()
 
@@ -2372,6 +2508,17 @@ def case_cfg3(sc):
         sc.read(m.REG_COMMIT_ERR)
         sc.read(m.REG_STATUS)
         sc.read(m.REG_CFG3)
+    # a 1024-qam request written as MOD 3 with its Q1024 bit, refused while a set is armed in a
+    # build without QAM1024, so the job runs on the armed set
+    request = cfg_of(subcarriers=4, symbols=1, modulation=[Q, 3, 3, 3], mod_field=[3, 0, 0, 0])
+    sc.set_cfg(request)
+    refused = sc.shadow_reasons()
+    sc.write(m.REG_CTRL, 3)
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    sc.read(m.REG_CFG0)
+    if not refused:
+        cfg = request
     channels = sc.job_channels(cfg)
     sc.send_chan(cfg, 1, channels, noise_field(20))
     sc.send_samp(cfg, 1, channels, 20)
@@ -2379,6 +2526,100 @@ def case_cfg3(sc):
     sc.job(cfg_of(subcarriers=4, symbols=1, write_cfg3=True), slot=2, snr_db=20)
     sc.read(m.REG_CFG3)
     sc.check()
+
+
+# Release 1.0 values for the default build (2 lanes, soft output, 256-QAM, 8-bit LLRs, KMAX 32 and
+# 1024 groups a bank), written out from the release 1.0 register table rather than taken from the
+# model, and the COMMIT_ERR word that each refused shadow set gives.
+RELEASE_ID = 0x414E5001
+RELEASE_BUILD = 0x0400208E
+RELEASE_REFUSALS = (
+    (dict(k=0), 0x01),
+    (dict(k=33), 0x01),
+    (dict(layers=0), 0x02),
+    (dict(layers=5), 0x02),
+    (dict(antennas=9), 0x02),
+    (dict(antennas=0), 0x06),
+    (dict(layers=4, antennas=3), 0x04),
+    (dict(group_size=13), 0x10),
+    (dict(group_size=0), 0x50),
+    (dict(subcarriers=0), 0x20),
+    (dict(symbols=0), 0x20),
+    (dict(subcarriers=3073, group_size=3), 0x40),
+    (dict(llr_clip=0), 0x80),
+    (dict(k=0, layers=0, group_size=0, symbols=0, llr_clip=0), 0xF3),
+)
+
+
+def release_read(sc, addr, value):
+    got = sc.read(addr)[0]
+    if got != value:
+        raise m.ScenarioError('model reads %08x at 0x%03x where release 1.0 gives %08x' % (got, addr, value))
+
+
+# a release 1.0 register sequence in the default build, which never touches CFG3 or BUILD1
+def case_release_regs(sc):
+    if sc.run.block.build['qam1024']:
+        raise m.ScenarioError('release_regs is a case of the build without 1024-QAM')
+    release_read(sc, m.REG_ID, RELEASE_ID)
+    release_read(sc, m.REG_BUILD, RELEASE_BUILD)
+    for addr in (m.REG_CTRL, m.REG_STATUS, m.REG_IRQ_STATUS, m.REG_IRQ_ENABLE, m.REG_COMMIT_ERR,
+                 m.REG_JOB_INFO, m.REG_CFG0, m.REG_CFG1, m.REG_CFG2, m.REG_STAT_JOB):
+        release_read(sc, addr, 0)
+
+    # read-only registers, byte strobes and unmapped addresses
+    for addr in (m.REG_ID, m.REG_BUILD, m.REG_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO):
+        sc.write(addr, 0xFFFFFFFF)
+        sc.read(addr)
+    sc.write(m.REG_CFG0, 0xFFFFFFFF, 0x5)
+    sc.read(m.REG_CFG0)
+    sc.write(m.REG_CFG1, 0xFFFFFFFF, 0xA)
+    sc.read(m.REG_CFG1)
+    sc.write(m.REG_CFG2, 0xFFFFFFFF)
+    sc.read(m.REG_CFG2)
+    for addr in (0x034, 0x03C, 0x050, 0x0FC, 0x021):
+        sc.write(addr, 0xFFFFFFFF)
+        sc.read(addr)
+    sc.write(m.REG_STAT_POP, 0)
+    sc.write(m.REG_CTRL, 1)
+    sc.read(m.REG_CTRL)
+
+    # refused commits before and after the first accepted one
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_COMMIT_ERR | m.IRQ_JOB_DONE)
+    good = cfg_of(k=16, modulation=[3, 2, 1, 0], subcarriers=8, group_size=4, symbols=2, llr_scale=40,
+                  bit_order=1)
+    for n, (fields, reasons) in enumerate(RELEASE_REFUSALS):
+        if n == len(RELEASE_REFUSALS) // 2:
+            sc.commit(good)
+            sc.read(m.REG_STATUS)
+        sc.commit(cfg_of(**fields))
+        release_read(sc, m.REG_COMMIT_ERR, reasons)
+        sc.read(m.REG_STATUS)
+        sc.read(m.REG_IRQ_STATUS)
+        sc.run.do(('irq',))
+        sc.write(m.REG_IRQ_STATUS, m.IRQ_COMMIT_ERR)
+        sc.run.do(('irq',))
+
+    # jobs on the armed set and on later commits
+    channels = sc.job_channels(good)
+    sc.send_chan(good, 1, channels, noise_field(28))
+    sc.send_samp(good, 1, channels, 28)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+    sc.job(cfg_of(k=32, layers=2, antennas=4, modulation=[0, 3, 3, 3], subcarriers=6, group_size=3,
+                  llr_scale=12), slot=2, snr_db=24)
+    sc.job(cfg_of(k=1, layers=3, antennas=3, modulation=[1, 1, 2, 3], subcarriers=4, llr_clip=127), slot=3,
+           snr_db=20)
+    sc.job(cfg_of(k=8, layers=1, antennas=8, modulation=[3, 0, 0, 0], subcarriers=4, llr_scale=255,
+                  llr_clip=1), slot=4, snr_db=30)
+    sc.check()
+    release_read(sc, m.REG_COMMIT_ERR, RELEASE_REFUSALS[-1][1])
+    sc.write(m.REG_CTRL, 0)
+    sc.read(m.REG_CTRL)
+    sc.read(m.REG_STATUS)
+
+    touched = {event[1] for event, _ in sc.run.log if event[0] in ('read', 'write')}
+    if touched & {m.REG_CFG3, m.REG_BUILD1}:
+        raise m.ScenarioError('release_regs accessed CFG3 or BUILD1')
 
 
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}

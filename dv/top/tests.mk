@@ -907,7 +907,7 @@ top_q1024_job_change.top      := tb_top
 top_q1024_job_change.seed     := 906
 top_q1024_job_change.dut      := anp_top
 top_q1024_job_change.params   := QAM1024=1
-top_q1024_job_change.plusargs := +case=q1024_job_change +gap_pct=0 +ready_pct=25
+top_q1024_job_change.plusargs := +case=q1024_job_change +gap_pct=0 +ready_pct=25 +change_min=8
 top_q1024_job_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_job_change --build QAM1024=1
 
 TESTS += top_q1024_zero_channel
@@ -961,7 +961,7 @@ top_q1024_throughput.top      := tb_top
 top_q1024_throughput.seed     := 912
 top_q1024_throughput.dut      := anp_top
 top_q1024_throughput.params   := QAM1024=1
-top_q1024_throughput.plusargs := +case=q1024_throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_q1024_throughput.plusargs := +case=q1024_throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4
 top_q1024_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_throughput --build QAM1024=1
 
 TESTS += top_q1024_throughput_paced
@@ -970,7 +970,7 @@ top_q1024_throughput_paced.top      := tb_top
 top_q1024_throughput_paced.seed     := 913
 top_q1024_throughput_paced.dut      := anp_top
 top_q1024_throughput_paced.params   := QAM1024=1
-top_q1024_throughput_paced.plusargs := +case=q1024_throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +stall_free
+top_q1024_throughput_paced.plusargs := +case=q1024_throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
 top_q1024_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_throughput --build QAM1024=1
 
 TESTS += top_q1024_latency_late_channel
@@ -1036,6 +1036,15 @@ top_q1024_ped_unit.params   := QAM1024=1
 top_q1024_ped_unit.plusargs := +case=q1024_ped_unit +gap_pct=10 +ready_pct=80
 top_q1024_ped_unit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_ped_unit --build QAM1024=1
 
+TESTS += top_q1024_random_cfg
+top_q1024_random_cfg.f        := dv/top/tb_top.f
+top_q1024_random_cfg.top      := tb_top
+top_q1024_random_cfg.seed     := 923
+top_q1024_random_cfg.dut      := anp_top
+top_q1024_random_cfg.params   := QAM1024=1
+top_q1024_random_cfg.plusargs := +case=q1024_random_cfg +gap_pct=20 +ready_pct=60
+top_q1024_random_cfg.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_random_cfg --build QAM1024=1
+
 # CFG3 and BUILD1 in the default build
 TESTS += top_cfg3
 top_cfg3.f        := dv/top/tb_top.f
@@ -1044,3 +1053,12 @@ top_cfg3.seed     := 920
 top_cfg3.dut      := anp_top
 top_cfg3.plusargs := +case=cfg3 +gap_pct=10 +ready_pct=90
 top_cfg3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case cfg3
+
+# release 1.0 registers only, in the default build
+TESTS += top_release_regs
+top_release_regs.f        := dv/top/tb_top.f
+top_release_regs.top      := tb_top
+top_release_regs.seed     := 922
+top_release_regs.dut      := anp_top
+top_release_regs.plusargs := +case=release_regs +gap_pct=20 +ready_pct=70 +idle_zero
+top_release_regs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case release_regs
