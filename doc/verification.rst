@@ -235,6 +235,48 @@ with the configuration committed before it. The 4-bit LLR case also checks
 that an LLR_CLIP above 7 is refused, and the hard-output cases check that the
 clipped flag and STAT_CLIP stay zero and that LLR_CLIP is not checked.
 
+The ``top_q1024_*`` cases run the 1024-QAM build. Where a case exists for a
+property of its stimulus, the case writer measures that property on the model
+and stops with an error when it is not met:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Property asserted by the case writer
+   * - ``top_q1024_k_large``
+     - Every RE has fewer valid candidates than K after level 0, and at least
+       16 REs (the job with a QPSK layer detected first) after levels 0 to 2
+   * - ``top_q1024_saturated_ped``
+     - Every final list holds two or more valid entries at PED 0xFFFF, and in
+       at least half of the REs the ML entry ties there with an entry whose
+       bits differ
+   * - ``top_q1024_zero_channel``
+     - Every column step of every group is null
+   * - ``top_q1024_rank_deficient``
+     - Every group has at least one null column step and one that is not
+   * - ``top_q1024_correlated``
+     - Re z of step 0 lies beyond the 22-bit range, and the model's ML
+       candidate and a floating-point zero-forcing detector on the port values
+       both give the sent symbols of the four directed vectors, while the same
+       search with 22-bit z and u misses them
+
+``top_q1024_job_change`` runs with ``+change_min=8``. The testbench then
+counts the vectors taken on ``s_samp`` and not yet out on ``m_out`` when the
+first sample of each new job is taken, and fails unless every job change
+meets at least 8 of them with ``m_out`` held at least once before they have
+all left. ``top_q1024_random_cfg`` draws eight overlapped jobs with 1 to 4
+layers, any modulation beside 1024-QAM, K from 1 to 32, noise exponents, bit
+orders, LLR scales from 1 to 3 and clips from 64 to 127.
+``top_release_regs`` runs in the default build and accesses only the
+registers of release 1.0. It reads every register at reset, writes the
+read-only registers, the shadow set with partial strobes and unmapped
+addresses, makes commits refused for each release 1.0 reason and a
+combination of them, and runs four jobs. The case writer checks the model's
+ID, BUILD and COMMIT_ERR values against the release 1.0 values written out in
+the case, and stops if the case touches CFG3 or BUILD1.
+
 The stream drivers and ``m_out_tready`` change one time unit after the rising
 edge, and the APB signals at the falling edge. A stream with ``tvalid`` low
 carries random ``tdata``, ``tuser`` and ``tlast``. Every case fails when
@@ -244,8 +286,11 @@ combinational path from an input port. ``+ready_check=0`` turns this check off.
 
 With ``+measure`` the testbench prints the issue interval, the ``s_samp``
 stall cycles and the latency from each sample's handshake to its output beat.
-``+latency_limit=N`` also fails the test when a latency exceeds N cycles, and
-``+stall_free`` when ``s_samp`` is refused after the first eighth of its beats.
+``+latency_limit=N`` also fails the test when a latency exceeds N cycles,
+``+interval_limit=N`` when the mean issue interval after the first eighth of
+the vectors exceeds N cycles, and ``+stall_free`` when ``s_samp`` is refused
+after the first eighth of its beats. A case with a limit fails when it has too
+few vectors to be measured.
 
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
