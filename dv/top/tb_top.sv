@@ -147,11 +147,9 @@ module tb_top #(
   int unsigned change_in_flight_min = 32'hFFFF_FFFF;
   int unsigned change_samp_total = 0;
   int unsigned change_out_total = 0;
-  int unsigned change_target;
+  int unsigned change_targets[$];
+  bit change_helds[$];
   bit change_ended = 1'b0;
-  bit change_open = 1'b0;
-  bit change_held;
-  bit change_deep;
 
   initial begin
     clk = 1'b0;
@@ -378,25 +376,27 @@ module tb_top #(
   // change_min vectors of earlier jobs short of m_out, and m_out holds a beat at least once
   // before the last of them leaves.
   function automatic void track_job_change();
+    if (change_min == 0) return;
     if (m_out_tvalid && m_out_tready) change_out_total++;
-    if (change_open) begin
-      if (m_out_tvalid && !m_out_tready) change_held = 1'b1;
-      if (change_out_total >= change_target) begin
-        change_open = 1'b0;
-        if (change_held && change_deep) change_held_count++;
-      end
+    if (m_out_tvalid && !m_out_tready) begin
+      foreach (change_helds[n]) change_helds[n] = 1'b1;
+    end
+    while (change_targets.size() != 0 && change_out_total >= change_targets[0]) begin
+      if (change_helds[0]) change_held_count++;
+      void'(change_targets.pop_front());
+      void'(change_helds.pop_front());
     end
     if (s_samp_tvalid && s_samp_tready) begin
-      if (change_ended && !change_open) begin
+      if (change_ended) begin
         int unsigned in_flight = change_samp_total - change_out_total;
         change_count++;
         $display("job change %0d in cycle %0d: %0d vectors in flight, m_out %s", change_count,
                  cycle, in_flight, m_out_tvalid && !m_out_tready ? "held" : "not held");
         if (in_flight < change_in_flight_min) change_in_flight_min = in_flight;
-        change_open   = 1'b1;
-        change_target = change_samp_total;
-        change_held   = m_out_tvalid && !m_out_tready;
-        change_deep   = in_flight >= change_min;
+        if (in_flight >= change_min) begin
+          change_targets.push_back(change_samp_total);
+          change_helds.push_back(m_out_tvalid && !m_out_tready);
+        end
       end
       change_samp_total++;
       change_ended = s_samp_tlast;
