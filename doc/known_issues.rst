@@ -10,8 +10,6 @@ not yet run, with its reason.
 
    * - Item
      - Reason
-   * - The top-level tests of the 1024-QAM build have not run
-     - The ``top_q1024_*`` tests and ``top_cfg3`` are generated from the reference model, but the RTL with the ``QAM1024`` parameter and the CFG3 and BUILD1 registers is not yet on the branch that holds them. The ``top_q1024_*`` tests do not elaborate there and ``top_cfg3`` sees 0x02C and 0x030 unmapped, so all of them are listed in ``dv/known_failing.txt``. The model's own 1024-QAM checks in ``model_independent`` pass
    * - The 1024-QAM build misses the 0.3 dB accuracy target at K=16
      - ``make accuracy-1024`` measures 0.36 dB at K=16 on 4x4 1024-QAM (``README.rst``, Measured results), and a run on another random stream (``--seed 4``) gave 0.71 dB at K=16, 0.26 dB at K=32 and 0.06 dB with QPSK layers. The model's error rate flattens near 5e-4 while that of the floating-point K-best keeps falling (at 47 dB 4.96e-4 against 1.94e-4 at K=16, and 3.40e-4 against 1.17e-4 at K=32), so the crossing of 1e-3 moves with the draw. With ``--float-column-steps``, which takes only q and R from a floating-point QR of the model's own working matrix in its own pivot order and rounds them to the stored 16-bit formats, the losses are 0.00, -0.02 and 0.03 dB and the model gives 1.96e-4 at 47 dB and K=16. The loss therefore comes from the precision of the QR column steps, not from the stored formats, the 23-bit z and u, NOISE_EXP or the PED unit. A fix changes the column-step arithmetic of the interface specification and needs a new run of ``make accuracy-1024``
    * - ``model_llr_1024`` fails
@@ -32,7 +30,7 @@ not yet run, with its reason.
      - ``formal_sim_reorder``, ``formal_sim_reorder_small`` and ``formal_sim_config`` pass in the simulator (``make test``), but Verilator refuses two constructs of their checkers (a property local variable across a variable delay, and ``$past`` with a clock argument), so the coverage run lists them as not built and leaves them out. The units they exercise are counted through their own unit tests and the top-level cases
    * - The fill-side configuration proof names internal registers of the ingest
      - Its invariants relate the ingest's group and beat counters, its padding and slot-change state and the beat and bank fields of its output skid to the bank counts, so a change to the ingest's job state or output register can need new invariants before ``config.prove_fill`` closes again
-   * - Latency is measured in the throughput cases and ``top_latency_late_channel`` only
+   * - Latency is measured in the throughput cases and the late-channel cases only (``top_throughput*``, ``top_latency_late_channel``, ``top_q1024_throughput*``, ``top_q1024_latency_late_channel``)
      - The model's expected files do not tie an output beat to the sample beat it came from, so cases that drop samples or add pad REs are not measured
    * - The QR saturation clamps and the rotation shift clamps are not reached from the ports
      - The exponent bounds every column norm, so the 18-bit and 16-bit clamps of the QR unit and the clamp of -q.im in its column steps do not act for any input, and the coverage run shows their arms and the rotation shift clamps as not taken
