@@ -76,7 +76,7 @@ otherwise.
    * - 12
      - The element as first written took 9 stages and put the K=16 latency at exactly 200 cycles
      - medium
-     - One stage compares with every grid point, so the element keeps 7 to 8 stages
+     - One stage compares with every grid point, so the element takes 6 cycles, or 9 at the real levels from 2 on with its three cancellation stages
      - ``search_lane_s21`` (155 cycles at K=16), ``top_throughput_paced``
    * - 13
      - With 2 layers the used layers sat at levels 4 to 7, so a 2-layer 64-QAM job's top layer got the 4-child cap
