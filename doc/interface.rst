@@ -904,6 +904,14 @@ in every build.
      - The ``s_chan`` noise value is in units of ``2^-(20+NE)``, where ``NE``
        is the job's NOISE_EXP. QR scaling uses
        ``sigma = ISQRT(noise * 2^(26-NE))``
+   * - Column steps
+     - With ``d_l = sum_i(conj(q[i]) * a[i][l])`` for a remaining column l,
+       ``r_kl = sat_16(rnd(d_l, 16))`` is stored as before, and the
+       projection takes ``t_kl = sat_18(rnd(d_l, 14))``, which has two more
+       fraction bits, in its place:
+       ``a[i][l] = sat_18(a[i][l] - rnd(q[i] * t_kl, 14))`` and
+       ``nu_l = max(0, nu_l - (t_kl.re^2 + t_kl.im^2))``. ``t_kl`` is zero
+       for a null column
    * - PED unit
      - Per group, ``p = 0`` for noise 0, else
        ``p = min(15, max(0, 11 + NE - bitlen(noise) - 2g))``. It is stored in

@@ -170,13 +170,14 @@ before the next group's pass 1 starts, 32 cycles after the current one.
      - ``prod_rr_q``, ``prod_ii_q``, ``prod_ri_q``, ``prod_ir_q``,
        ``prod_keep_q``, ``prod_half_q``
      - The four real products of every layer, ``conj(q) * a`` in pass 1 and
-       ``q * r`` in pass 2, with the choice of accumulator base
+       ``q * t`` in pass 2, with the choice of accumulator base
    * - Sum
      - ``sum_re_q``, ``sum_im_q``
      - ``rr - ii`` and ``ri + ir`` added to the base
 
 The base is the running sum on rows 1 to 11 of pass 1 and the rounding
-constant elsewhere (2^15 on row 0 of pass 1, 2^11 in pass 2). Because pass 1
+constant elsewhere (2^15 on row 0 of pass 1, 2^11 in pass 2, in the default
+build). Because pass 1
 multiplies by the conjugate, both passes share one sign pattern and the sum
 stage holds no select on the pass. The q stage rounds the bitwise inverse of
 the product with the same constant as q, which gives exactly -q.im, and clamps
@@ -203,6 +204,18 @@ and the noise-scale exponent. The PED unit travels in ``qr_ctx_t`` through the
 column steps to ``grp_entry_t.ped_unit``. The default build masks the
 modulation codes to 2 bits and drives the PED unit to zero, so that synthesis
 removes the new terms there.
+
+The 1024-QAM build also gives the projection two more fraction bits of r.
+At the end of pass 1 each column step registers t (18 bits, LSB 2^-17) beside
+the stored r, and pass 2 and the norm downdate take t where the default build
+takes r. Both are rounded from the same sums: the base of row 0 of pass 1 is
+the rounding constant of t (2^13), and r and the diagonal add the difference
+to 2^15 before their shift by 16. Pass 2 rounds at 2^13 and shifts by 14, and
+the downdate subtracts ``|t|^2`` without a shift. Because t fits the 18-bit
+operand that carries a in pass 1, the multipliers, the accumulators and the
+row RAMs keep their widths, and the latency is unchanged. In the default
+build t is the stored r itself and the added difference is zero, so the logic
+is that of release 1.0.
 
 Rotation and store
 ------------------

@@ -64,11 +64,12 @@ def quantize(h, y):
     return np.stack([q16(h.real), q16(h.imag)], axis=-1), np.stack([q16(y.real), q16(y.imag)], axis=-1)
 
 
-def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS, float_steps=False):
+def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS, float_steps=False,
+               step_bits=None):
     mods = layer_mods(mod)
     value, exp = noise_field(sigma2, qam1024)
     noise = np.full(hq.shape[0], value, np.int64)
-    entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024)
+    entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024, step_bits)
     if float_steps:
         entry = v.float_column_steps(entry, layers)
     z = v.rotate(entry, yq, layers, antennas, qam1024)
@@ -77,9 +78,9 @@ def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS
     return dict(entry=entry, z=z, view=view, ped=ped, invalid=invalid, x=x, noise=value, noise_exp=exp)
 
 
-def detect_fixed(h, y, sigma2, mod, k, qam1024=False, float_steps=False):
+def detect_fixed(h, y, sigma2, mod, k, qam1024=False, float_steps=False, step_bits=None):
     hq, yq = quantize(h, y)
-    out = fixed_list(hq, yq, sigma2, mod, k, qam1024, float_steps=float_steps)
+    out = fixed_list(hq, yq, sigma2, mod, k, qam1024, float_steps=float_steps, step_bits=step_bits)
     clipped = np.count_nonzero(np.abs(yq) >= 32767) + np.count_nonzero(np.abs(hq) >= 32767)
     return v.layer_symbols(out['view'], out['x'], LAYERS), clipped
 
@@ -169,10 +170,11 @@ def count_errors(decided, sym, mods, measured):
 def run_point(rng, curve, snr, min_errors, max_vectors, batch):
     mods, k, measured, qam1024 = curve['mods'], curve['k'], curve['measured'], curve['qam1024']
     float_steps = curve.get('float_steps', False)
+    step_bits = curve.get('step_bits')
     errors_fixed = errors_float = vectors = clipped = 0
     while vectors < max_vectors and min(errors_fixed, errors_float) < min_errors:
         h, y, sigma2, sym = draw(rng, batch, mods, snr)
-        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024, float_steps)
+        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024, float_steps, step_bits)
         floating = detect_float(h, y, sigma2, mods, k)
         errors_fixed += count_errors(fixed, sym, mods, measured)
         errors_float += count_errors(floating, sym, mods, measured)
@@ -216,6 +218,13 @@ def run_seeded(seed, index, spec, min_errors, max_vectors):
     return run_curve(np.random.default_rng([seed, index]), spec, min_errors, max_vectors)
 
 
+def step_bits_arg(text):
+    bits = tuple(int(field) for field in text.split(','))
+    if len(bits) != 3 or min(bits) < 0 or max(bits) > 6 or bits[2] > bits[0] + 2:
+        raise argparse.ArgumentTypeError('three counts A,Q,R from 0 to 6 with R at most A + 2, for example 2,2,2')
+    return bits
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--set', choices=sorted(SETS), default='default')
@@ -227,10 +236,15 @@ def main():
     parser.add_argument('--jobs', type=int, default=1, help='curves run in parallel, 1024 set only')
     parser.add_argument('--float-column-steps', action='store_true',
                         help='diagnosis: q and R of the fixed-point model from a floating-point QR')
+    parser.add_argument('--column-step-bits', type=step_bits_arg, metavar='A,Q,R',
+                        help="experiment: extra fraction bits of the working matrix, q' and t in the QR column "
+                             "steps instead of the build's own (0,0,0 is the default build's arithmetic)")
     args = parser.parse_args()
     spec = SETS[args.set]
     if args.float_column_steps:
         spec = dict(spec, curves=[dict(c, float_steps=True) for c in spec['curves']])
+    if args.column_step_bits is not None:
+        spec = dict(spec, curves=[dict(c, step_bits=args.column_step_bits) for c in spec['curves']])
     min_errors = args.min_errors or spec['min_errors']
     max_vectors = args.max_vectors or spec['max_vectors']
     qam1024 = args.set == '1024'
@@ -252,6 +266,9 @@ def main():
     if args.float_column_steps:
         say('diagnosis: q and R of the fixed-point model from a floating-point QR of its working matrix, '
             'rounded to the stored formats')
+    if args.column_step_bits is not None:
+        say("experiment: column steps with %d, %d and %d extra fraction bits in the working matrix, q' and t"
+            % args.column_step_bits)
     say('')
 
     if qam1024:

@@ -52,6 +52,14 @@ def out_bits(qam1024):
     return NUM_LAYERS * bits_per_layer(qam1024)
 
 
+# extra fraction bits of t, the r that the projection of the column steps takes
+T_EXTRA_BITS = 2
+
+
+def t_extra_bits(qam1024):
+    return T_EXTRA_BITS if qam1024 else 0
+
+
 def _seed(i):
     # largest r with (r - 0.5)^2 <= 2^36 / (i + 0.5), found exactly
     r = isqrt((1 << 39) // (2 * i + 1)) // 2 + 2
@@ -136,6 +144,7 @@ def qr_group(h, noise, cfg):
     bias = [(a[8 + l][l][0] ** 2) >> 4 for l in range(NUM_LAYERS)]
 
     # column steps
+    extra = t_extra_bits(qam1024)
     q_full = [[(0, 0)] * 12 for _ in range(NUM_LAYERS)]
     r_row = [dict() for _ in range(NUM_LAYERS)]
     r_diag = [0] * 4
@@ -161,13 +170,13 @@ def qr_group(h, noise, cfg):
         for l in remaining:
             re = sum(q[i][0] * a[i][l][0] + q[i][1] * a[i][l][1] for i in range(12))
             im = sum(q[i][0] * a[i][l][1] - q[i][1] * a[i][l][0] for i in range(12))
-            r = (sat(rnd(re, 16), 16), sat(rnd(im, 16), 16))
-            r_row[k][l] = r
+            r_row[k][l] = (sat(rnd(re, 16), 16), sat(rnd(im, 16), 16))
+            t = (sat(rnd(re, 16 - extra), 16 + extra), sat(rnd(im, 16 - extra), 16 + extra))
             for i in range(12):
-                pr = q[i][0] * r[0] - q[i][1] * r[1]
-                pi = q[i][0] * r[1] + q[i][1] * r[0]
-                a[i][l] = (sat(a[i][l][0] - rnd(pr, 12), 18), sat(a[i][l][1] - rnd(pi, 12), 18))
-            nu[l] = max(0, nu[l] - ((r[0] ** 2 + r[1] ** 2) << 4))
+                pr = q[i][0] * t[0] - q[i][1] * t[1]
+                pi = q[i][0] * t[1] + q[i][1] * t[0]
+                a[i][l] = (sat(a[i][l][0] - rnd(pr, 12 + extra), 18), sat(a[i][l][1] - rnd(pi, 12 + extra), 18))
+            nu[l] = max(0, nu[l] - ((t[0] ** 2 + t[1] ** 2) << (4 - 2 * extra)))
         beta[k] = min(bias[p], r_diag[k] ** 2)
         rho[k] = r_diag[k] ** 2 - beta[k]
 

@@ -52,8 +52,18 @@ def rsqrt(x):
 
 # qr unit, one configuration for the whole batch
 
-def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False):
-    """h is (B, 8, 4, 2) int64, noise (B,) int64, noise_exp a scalar or (B,)."""
+def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=None):
+    """h is (B, 8, 4, 2) int64, noise (B,) int64, noise_exp a scalar or (B,).
+
+    step_bits (A, Q, R) replaces the build's column-step arithmetic for
+    experiments: A more fraction bits in the working matrix, Q more in q'
+    than in the stored q, R more in t than in the stored r. The default build
+    is (0, 0, 0) and the 1024-QAM build (0, 0, T_EXTRA_BITS).
+    """
+    if step_bits is None:
+        step_bits = (0, 0, m.t_extra_bits(qam1024))
+    extra_a, extra_q, extra_r = step_bits
+    assert extra_r <= extra_a + 2
     batch = h.shape[0]
     rows = np.arange(batch)
     a24 = np.zeros((batch, 12, 4, 2), I64)
@@ -68,14 +78,19 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False):
     t = a24 >> 8
     power = (t * t).sum(axis=(1, 3))[:, :layers].max(axis=1)
     g = np.where(power == 0, 0, (28 - bitlen(power)) // 2)
-    gg = g[:, None, None, None]
-    up = np.left_shift(a24, np.maximum(gg - 6, 0))
-    down = rnd(a24, np.maximum(6 - gg, 1))
-    a = sat(np.where(gg >= 6, up, down), 18)
+    shift = g[:, None, None, None] + extra_a - 6
+    up = np.left_shift(a24, np.maximum(shift, 0))
+    down = rnd(a24, np.maximum(-shift, 1))
+    work_w = 18 + extra_a
+    a = sat(np.where(shift >= 0, up, down), work_w)
     a_norm = a.copy()
     nu = (a * a).sum(axis=(1, 3))
-    bias = np.stack([a[:, 8 + l, l, 0] ** 2 >> 4 for l in range(4)], axis=1)
+    bias = np.stack([a[:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(4)], axis=1)
 
+    null_norm = m.NULL_NORM << (2 * extra_a)
+    dot_shift = 16 + extra_a + extra_q - extra_r
+    store_shift = 16 + extra_a + extra_q
+    project_shift = 12 + extra_q + extra_r - extra_a
     remaining = np.zeros((batch, 4), bool)
     remaining[:, :layers] = True
     perm = np.tile(np.arange(4, dtype=I64), (batch, 1))
@@ -91,27 +106,32 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False):
         remaining[rows, p] = False
         col = a[rows, :, p, :]
         n = (col * col).sum(axis=(1, 2))
-        live = n >= m.NULL_NORM
+        live = n >= null_norm
         y, s = rsqrt(np.maximum(n, 1))
-        q = sat(rnd(col * y[:, None, None], (18 - s)[:, None, None]), 16)
-        q = np.where(live[:, None, None], q, 0)
-        q_all[:, k] = q
-        diag = np.clip(rnd((q * col).sum(axis=(1, 2)), 16), 0, (1 << 15) - 1)
+        prod = col * y[:, None, None]
+        q_shift = (18 - s)[:, None, None]
+        q_all[:, k] = np.where(live[:, None, None], sat(rnd(prod, q_shift), 16), 0)
+        q = np.where(live[:, None, None], sat(rnd(prod, q_shift - extra_q), 16 + extra_q), 0)
+        diag = np.clip(rnd((q * col).sum(axis=(1, 2)), store_shift), 0, (1 << 15) - 1)
         r_diag[:, k] = diag
+
+        # row k of r as stored, and t as the projection takes it
         qr_, qi = q[:, :, 0, None], q[:, :, 1, None]
         ar, ai = a[..., 0], a[..., 1]
-        re = sat(rnd((qr_ * ar + qi * ai).sum(axis=1), 16), 16)
-        im = sat(rnd((qr_ * ai - qi * ar).sum(axis=1), 16), 16)
+        dot_re = (qr_ * ar + qi * ai).sum(axis=1)
+        dot_im = (qr_ * ai - qi * ar).sum(axis=1)
         keep = remaining & live[:, None]
-        re = np.where(keep, re, 0)
-        im = np.where(keep, im, 0)
-        r_row[:, k, :, 0] = re
-        r_row[:, k, :, 1] = im
-        pr = qr_ * re[:, None, :] - qi * im[:, None, :]
-        pi = qr_ * im[:, None, :] + qi * re[:, None, :]
-        a[..., 0] = sat(ar - rnd(pr, 12), 18)
-        a[..., 1] = sat(ai - rnd(pi, 12), 18)
-        nu = np.maximum(0, nu - ((re * re + im * im) << 4))
+        r_row[:, k, :, 0] = np.where(keep, sat(rnd(dot_re, store_shift), 16), 0)
+        r_row[:, k, :, 1] = np.where(keep, sat(rnd(dot_im, store_shift), 16), 0)
+        t_re = np.where(keep, sat(rnd(dot_re, dot_shift), 16 + extra_r), 0)
+        t_im = np.where(keep, sat(rnd(dot_im, dot_shift), 16 + extra_r), 0)
+
+        # projection
+        pr = qr_ * t_re[:, None, :] - qi * t_im[:, None, :]
+        pi = qr_ * t_im[:, None, :] + qi * t_re[:, None, :]
+        a[..., 0] = sat(ar - rnd(pr, project_shift), work_w)
+        a[..., 1] = sat(ai - rnd(pi, project_shift), work_w)
+        nu = np.maximum(0, nu - np.left_shift(t_re * t_re + t_im * t_im, 4 + 2 * extra_a - 2 * extra_r))
         beta[:, k] = np.minimum(bias[rows, p], diag * diag)
         rho[:, k] = diag * diag - beta[:, k]
 
@@ -130,7 +150,8 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False):
     ns_mant = np.where(noise == 0, ns_mant, np.minimum((y * y) >> 16, 0xFFFF))
     ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s - noise_exp + ped_unit)
     return dict(q=q_all, r_diag=r_diag, r_full=r_full, perm=perm, beta=beta, rho=rho,
-                ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, ped_unit=ped_unit, a_norm=a_norm)
+                ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, ped_unit=ped_unit, a_norm=a_norm,
+                work_bits=extra_a)
 
 
 def rotate(entry, y, layers, antennas, qam1024=False):
@@ -464,7 +485,8 @@ def float_column_steps(entry, layers):
     working matrix in the same pivot order, rounded to the stored formats."""
     batch = entry['q'].shape[0]
     rows = np.arange(batch)
-    work = (entry['a_norm'][..., 0] + 1j * entry['a_norm'][..., 1]) / 2 ** 17
+    extra_a = entry['work_bits']
+    work = (entry['a_norm'][..., 0] + 1j * entry['a_norm'][..., 1]) / 2 ** (17 + extra_a)
     perm = entry['perm']
     q_f, r_f = np.linalg.qr(np.stack([work[rows, :, perm[:, k]] for k in range(layers)], axis=2))
     diag = np.diagonal(r_f, axis1=1, axis2=2)
@@ -480,7 +502,7 @@ def float_column_steps(entry, layers):
     out['r_full'][:, :layers, :layers] = r_int
     out['r_diag'] = np.zeros_like(entry['r_diag'])
     out['r_diag'][:, :layers] = np.clip(r_int[:, steps, steps, 0], 0, (1 << 15) - 1)
-    bias = np.stack([entry['a_norm'][:, 8 + l, l, 0] ** 2 >> 4 for l in range(4)], axis=1)
+    bias = np.stack([entry['a_norm'][:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(4)], axis=1)
     square = out['r_diag'] ** 2
     out['beta'] = np.where(np.arange(4) < layers, np.minimum(np.take_along_axis(bias, perm, axis=1), square), 0)
     out['rho'] = square - out['beta']

@@ -33,11 +33,11 @@ def float_metrics(hq, yq, x, view, mods, layers, antennas):
     return (np.abs(err) ** 2).sum(axis=-1)
 
 
-def check_case(rng, mods, k, antennas, vectors, float_steps):
+def check_case(rng, mods, k, antennas, vectors, float_steps, step_bits=None):
     layers = 4
     h, y, sigma2, _ = a.draw(rng, vectors, mods, SNR_DB, layers, antennas)
     hq, yq = a.quantize(h, y)
-    out = a.fixed_list(hq, yq, sigma2, mods, k, True, layers, antennas, float_steps)
+    out = a.fixed_list(hq, yq, sigma2, mods, k, True, layers, antennas, float_steps, step_bits)
     view, ped, invalid, x = out['view'], out['ped'], out['invalid'], out['x']
     mag, has, bits, used = v.llr_magnitudes(view, ped, invalid, x, layers, mods, LLR_SCALE)
     fixed = mag * 16.0 / LLR_SCALE
@@ -74,6 +74,9 @@ def main():
     parser.add_argument('--out', help='folder for result.txt')
     parser.add_argument('--float-column-steps', action='store_true',
                         help='diagnosis: q and R of the fixed-point model from a floating-point QR')
+    parser.add_argument('--column-step-bits', type=a.step_bits_arg, metavar='A,Q,R',
+                        help="experiment: extra fraction bits of the working matrix, q' and t in the QR column "
+                             "steps instead of the build's own")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     start = time.time()
@@ -82,9 +85,11 @@ def main():
     lines.append('LLR magnitudes before clipping against float max-log over the same final list, %.0f dB SNR, '
                  'LLR_SCALE %d, tolerance %.1f natural units + %.0f%% of the float LLR' % (SNR_DB, LLR_SCALE, TOL_ABS,
                                                                                          100 * TOL_REL)
-                 + (', q and R from a floating-point QR (diagnosis)' if args.float_column_steps else ''))
+                 + (', q and R from a floating-point QR (diagnosis)' if args.float_column_steps else '')
+                 + (', column steps with %d, %d and %d extra fraction bits (experiment)' % args.column_step_bits
+                    if args.column_step_bits is not None else ''))
     for mods, k, antennas in CASES:
-        r = check_case(rng, mods, k, antennas, args.vectors, args.float_column_steps)
+        r = check_case(rng, mods, k, antennas, args.vectors, args.float_column_steps, args.column_step_bits)
         name = '4x%d %s K=%d' % (antennas, '1024-QAM' if len(set(mods)) == 1 else '1024-QAM with QPSK', k)
         ok = r['fails'] == 0
         failed |= not ok

@@ -48,7 +48,8 @@ module anp_qr
 
   for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_step
     anp_qr_step #(
-        .STEP(step)
+        .QAM1024(QAM1024),
+        .STEP   (step)
     ) u_step (
         .clk            (clk),
         .rst_n          (rst_n),

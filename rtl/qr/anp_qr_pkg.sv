@@ -20,6 +20,14 @@ package anp_qr_pkg;
   // pivot norms below this are null columns
   localparam int unsigned NULL_NORM = 1024;
 
+  // extra fraction bits of t, the r that the 1024-qam projection takes. At most
+  // 2, so that t still fits the 18-bit operand that carries a in pass 1.
+  localparam int unsigned T_EXTRA_BITS = 2;
+
+  function automatic int unsigned t_extra_bits(input bit qam1024);
+    return qam1024 ? T_EXTRA_BITS : 0;
+  endfunction
+
   typedef struct packed {
     logic signed [A_W-1:0] im;
     logic signed [A_W-1:0] re;

@@ -2,7 +2,8 @@ module anp_qr_step
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter int unsigned STEP = 0
+    parameter bit          QAM1024 = QAM1024_DEF,
+    parameter int unsigned STEP    = 0
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -31,10 +32,17 @@ module anp_qr_step
   localparam int unsigned QPROD_W = A_W + Y_W + 1;
   localparam int unsigned PROD_W = QH_W + A_W;
   localparam int unsigned ACC_W = 40;
-  localparam int unsigned R_SQUARE_W = 2 * R_W;
+  localparam int unsigned EXTRA_T = t_extra_bits(QAM1024);
+  localparam int unsigned T_W = R_W + EXTRA_T;
+  localparam int unsigned T_SHIFT = 16 - EXTRA_T;
+  localparam int unsigned PROJ_SHIFT = 12 + EXTRA_T;
+  localparam int unsigned NU_SHIFT = 4 - 2 * EXTRA_T;
+  localparam int unsigned R_SQUARE_W = 2 * T_W;
   localparam int unsigned DIAG_SQUARE_W = 2 * (R_W - 1);
-  localparam logic signed [ACC_W-1:0] R_HALF = ACC_W'(1 << 15);
-  localparam logic signed [ACC_W-1:0] PROJ_HALF = ACC_W'(1 << 11);
+  localparam logic signed [ACC_W-1:0] R_HALF = ACC_W'(1) <<< (T_SHIFT - 1);
+  // the stored r and the diagonal round at 2^16 from the same sums as t
+  localparam logic signed [ACC_W-1:0] R_OFFSET = ACC_W'(1 << 15) - R_HALF;
+  localparam logic signed [ACC_W-1:0] PROJ_HALF = ACC_W'(1) <<< (PROJ_SHIFT - 1);
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
@@ -54,6 +62,15 @@ module anp_qr_step
       return -(QH_W + 1)'((1 <<< (QH_W - 1)) - 1);
     end
     return value[QH_W:0];
+  endfunction
+
+  function automatic logic signed [T_W-1:0] sat_t(input acc_t value);
+    if (value > acc_t'((1 <<< (T_W - 1)) - 1)) begin
+      return {1'b0, {(T_W - 1) {1'b1}}};
+    end else if (value < -acc_t'(1 <<< (T_W - 1))) begin
+      return {1'b1, {(T_W - 1) {1'b0}}};
+    end
+    return value[T_W-1:0];
   endfunction
 
   function automatic logic signed [A_W-1:0] sat_a(input acc_t value);
@@ -457,7 +474,7 @@ module anp_qr_step
     end
   end
 
-  // shared products: conj(q) * a in pass 1, q * r in pass 2
+  // shared products: conj(q) * a in pass 1, q * t in pass 2
   logic signed [QH_W-1:0] mul_q_re;
   logic signed [QH_W:0] mul_q_im;
   cplxa_t mul_operand[NUM_LAYERS];
@@ -472,20 +489,18 @@ module anp_qr_step
   logic signed [PROD_W-1:0] prod_ii_q[NUM_LAYERS];
   logic signed [PROD_W-1:0] prod_ri_q[NUM_LAYERS];
   logic signed [PROD_W-1:0] prod_ir_q[NUM_LAYERS];
-  logic [NUM_LAYERS-1:0][R_W-1:0] r_re;
-  logic [NUM_LAYERS-1:0][R_W-1:0] r_im;
+  logic [NUM_LAYERS-1:0][T_W-1:0] t_re;
+  logic [NUM_LAYERS-1:0][T_W-1:0] t_im;
 
   assign mul_q_re = p2_mul_active_q ? q_list_q[0].re : q_q.re;
   assign mul_q_im = p2_mul_active_q ? (QH_W + 1)'(q_list_q[0].im) : q_conj_im_q;
 
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_operand
-    assign r_re[layer] = own_q.r_layer[layer].re;
-    assign r_im[layer] = own_q.r_layer[layer].im;
     assign mul_operand[layer].re = p2_mul_active_q ? A_W'($signed(
-        r_re[layer]
+        t_re[layer]
     )) : row_delay_q[1][layer].re;
     assign mul_operand[layer].im = p2_mul_active_q ? A_W'($signed(
-        r_im[layer]
+        t_im[layer]
     )) : row_delay_q[1][layer].im;
   end
 
@@ -513,7 +528,7 @@ module anp_qr_step
     end
   end
 
-  // sums: accumulate r over the rows in pass 1, round q * r in pass 2
+  // sums: accumulate r over the rows in pass 1, round q * t in pass 2
   logic sum_valid_q;
   logic [ROW_W-1:0] sum_row_q;
   acc_t sum_re_q[NUM_LAYERS];
@@ -547,7 +562,7 @@ module anp_qr_step
   logic [NUM_LAYERS-1:0][R_SQUARE_W-1:0] r_square_q;
   logic signed [ACC_W-17:0] diag_round;
 
-  assign diag_round = sum_re_q[pivot_q][ACC_W-1:16];
+  assign diag_round = (ACC_W - 16)'((sum_re_q[pivot_q] + R_OFFSET) >>> 16);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,8 +582,8 @@ module anp_qr_step
     if (r_done_q) begin
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
         if (ctx_out_q.remaining[layer]) begin
-          own_q.r_layer[layer].re <= sat_q(sum_re_q[layer] >>> 16);
-          own_q.r_layer[layer].im <= sat_q(sum_im_q[layer] >>> 16);
+          own_q.r_layer[layer].re <= sat_q((sum_re_q[layer] + R_OFFSET) >>> 16);
+          own_q.r_layer[layer].im <= sat_q((sum_im_q[layer] + R_OFFSET) >>> 16);
         end else begin
           own_q.r_layer[layer] <= '0;
         end
@@ -586,13 +601,35 @@ module anp_qr_step
     end
   end
 
+  // t for pass 2 and the norm downdate, the stored r itself without extra bits
+  if (EXTRA_T == 0) begin : g_t_stored
+    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+      assign t_re[layer] = own_q.r_layer[layer].re;
+      assign t_im[layer] = own_q.r_layer[layer].im;
+    end
+  end else begin : g_t_own
+    always_ff @(posedge clk) begin
+      if (r_done_q) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          if (ctx_out_q.remaining[layer]) begin
+            t_re[layer] <= sat_t(sum_re_q[layer] >>> T_SHIFT);
+            t_im[layer] <= sat_t(sum_im_q[layer] >>> T_SHIFT);
+          end else begin
+            t_re[layer] <= '0;
+            t_im[layer] <= '0;
+          end
+        end
+      end
+    end
+  end
+
   // squares for the norm downdate and the bias split
   always_ff @(posedge clk) begin
     if (diag_valid_q) begin
       diag_square_q <= own_q.r_diag[R_W-2:0] * own_q.r_diag[R_W-2:0];
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        r_square_q[layer] <= R_SQUARE_W'(($signed(r_re[layer]) * $signed(r_re[layer])) +
-                                         ($signed(r_im[layer]) * $signed(r_im[layer])));
+        r_square_q[layer] <= R_SQUARE_W'(($signed(t_re[layer]) * $signed(t_re[layer])) +
+                                         ($signed(t_im[layer]) * $signed(t_im[layer])));
       end
     end
   end
@@ -635,11 +672,11 @@ module anp_qr_step
     end
   end
 
-  // nu = max(0, nu - (|r|^2 << 4))
+  // nu = max(0, nu - (|t|^2 << NU_SHIFT))
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_downdate
     logic [NORM_W:0] nu_next;
 
-    assign nu_next = (NORM_W + 1)'(ctx_out_q.nu[layer]) - ((NORM_W + 1)'(r_square_q[layer]) << 4);
+    assign nu_next = (NORM_W + 1)'(ctx_out_q.nu[layer]) - ((NORM_W + 1)'(r_square_q[layer]) << NU_SHIFT);
 
     always_ff @(posedge clk) begin
       if (pivot_valid_q) begin
@@ -652,7 +689,7 @@ module anp_qr_step
 
   assign step_next_ctx = ctx_out_q;
 
-  // projected rows out: a - rnd(q * r, 12)
+  // projected rows out: a - rnd(q * t, PROJ_SHIFT)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_next_valid <= 1'b0;
@@ -666,10 +703,10 @@ module anp_qr_step
       step_next_row <= sum_row_q;
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
         step_next_data[layer].re <= sat_a(
-            acc_t'(ram_read_data[layer].re) - (sum_re_q[layer] >>> 12)
+            acc_t'(ram_read_data[layer].re) - (sum_re_q[layer] >>> PROJ_SHIFT)
         );
         step_next_data[layer].im <= sat_a(
-            acc_t'(ram_read_data[layer].im) - (sum_im_q[layer] >>> 12)
+            acc_t'(ram_read_data[layer].im) - (sum_im_q[layer] >>> PROJ_SHIFT)
         );
       end
     end
