@@ -12,10 +12,10 @@ not yet run, with its reason.
      - Reason
    * - The top-level tests of the 1024-QAM build have not run
      - The ``top_q1024_*`` tests and ``top_cfg3`` are generated from the reference model, but the RTL with the ``QAM1024`` parameter and the CFG3 and BUILD1 registers is not yet on the branch that holds them. The ``top_q1024_*`` tests do not elaborate there and ``top_cfg3`` sees 0x02C and 0x030 unmapped, so all of them are listed in ``dv/known_failing.txt``. The model's own 1024-QAM checks in ``model_independent`` pass
-   * - The 1024-QAM build misses the 0.3 dB accuracy target at K=16
-     - ``make accuracy-1024`` measures 0.36 dB at K=16 on 4x4 1024-QAM (``README.rst``, Measured results), and a run on another random stream (``--seed 4``) gave 0.71 dB at K=16, 0.26 dB at K=32 and 0.06 dB with QPSK layers. The model's error rate flattens near 5e-4 while that of the floating-point K-best keeps falling (at 47 dB 4.96e-4 against 1.94e-4 at K=16, and 3.40e-4 against 1.17e-4 at K=32), so the crossing of 1e-3 moves with the draw. With ``--float-column-steps``, which takes only q and R from a floating-point QR of the model's own working matrix in its own pivot order and rounds them to the stored 16-bit formats, the losses are 0.00, -0.02 and 0.03 dB and the model gives 1.96e-4 at 47 dB and K=16. The loss therefore comes from the precision of the QR column steps, not from the stored formats, the 23-bit z and u, NOISE_EXP or the PED unit. A fix changes the column-step arithmetic of the interface specification and needs a new run of ``make accuracy-1024``
+   * - Below BER 1e-3 the 1024-QAM error rate still falls more slowly than that of floating point
+     - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails
-     - At 45 dB, 476 of 28,551, 616 of 33,753, 45 of 22,962 and 4,714 of 15,521 unclipped LLRs are outside 1.5 natural units plus 1% of floating-point max-log (4x4 1024-QAM at K=16 and 32, 4x8 at K=16, 4x4 with two QPSK layers at K=16), in 95, 95, 23 and 1,375 of the 2,000 vectors of each case, and the largest errors are 4.7, 7.8, 8.2 and 33.1 natural units. With ``--float-column-steps`` the counts are 2, 6, 27 and 2,779, so the column steps cause most of the deviations on 4x4 channels, as in the row above. In the job with QPSK layers the exponent follows the QPSK columns, whose normalization constant is 18.5 times that of 1024-QAM, so q and R of the 1024-QAM columns keep about four bits fewer, and those deviations remain with floating-point column steps
+     - At 45 dB, 131 of 28,557, 218 of 33,752, 31 of 22,972 and 3,195 of 15,535 unclipped LLRs are outside 1.5 natural units plus 1% of floating-point max-log (4x4 1024-QAM at K=16 and 32, 4x8 at K=16, 4x4 with two QPSK layers at K=16), in 25, 38, 20 and 1,116 of the 2,000 vectors of each case, and the largest errors are 4.2, 6.7, 7.9 and 18.5 natural units. Before t of the column steps had its two extra bits, the counts were 476, 616, 45 and 4,714. With ``--float-column-steps`` they are 2, 6, 27 and 2,779, and with the experiment ``--column-step-bits 2,2,2`` (two more bits in the working matrix and in q as well) 17, 43, 23 and 2,695, so on 4x4 channels the rest comes from the column steps' precision, mostly that of the working matrix and q. In the job with QPSK layers the exponent follows the QPSK columns, whose normalization constant is 18.5 times that of 1024-QAM, so q and R of the 1024-QAM columns keep about four bits fewer, and those deviations remain with floating-point column steps
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
    * - The build with 65,536 groups a bank is not synthesized

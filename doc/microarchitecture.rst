@@ -214,8 +214,8 @@ to 2^15 before their shift by 16. Pass 2 rounds at 2^13 and shifts by 14, and
 the downdate subtracts ``|t|^2`` without a shift. Because t fits the 18-bit
 operand that carries a in pass 1, the multipliers, the accumulators and the
 row RAMs keep their widths, and the latency is unchanged. In the default
-build t is the stored r itself and the added difference is zero, so the logic
-is that of release 1.0.
+build t is the stored r itself and the added difference is zero, so that
+build keeps the registers and the arithmetic of release 1.0.
 
 Rotation and store
 ------------------
