@@ -215,7 +215,7 @@ the downdate subtracts ``|t|^2`` without a shift. Because t fits the 18-bit
 operand that carries a in pass 1, the multipliers, the accumulators and the
 row RAMs keep their widths, and the latency is unchanged. In the default
 build t is the stored r itself and the added difference is zero, so that
-build keeps the registers and the arithmetic of release 1.0.
+build synthesizes to the same QR netlist as before t was added.
 
 Rotation and store
 ------------------
