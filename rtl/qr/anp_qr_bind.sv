@@ -1,6 +1,8 @@
 bind anp_qr anp_qr_chk #(.QAM1024(QAM1024)) u_qr_chk (.*);
 
-bind anp_qr_step anp_qr_step_chk u_qr_step_chk (
+bind anp_qr_step anp_qr_step_chk #(
+    .QAM1024(QAM1024)
+) u_qr_step_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .group_first     (group_first),
@@ -10,5 +12,9 @@ bind anp_qr_step anp_qr_step_chk u_qr_step_chk (
     .p2_mul_active_q (p2_mul_active_q),
     .prod_valid_q    (prod_valid_q),
     .prod_pass2_q    (prod_pass2_q),
-    .prod_last_q     (prod_last_q)
+    .prod_last_q     (prod_last_q),
+    .diag_valid_q    (diag_valid_q),
+    .t_re            (t_re),
+    .t_im            (t_im),
+    .own_q           (own_q)
 );

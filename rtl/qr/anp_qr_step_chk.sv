@@ -1,14 +1,24 @@
-module anp_qr_step_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic group_first,
-    input logic p1_active_q,
-    input logic p2_read_active_q,
-    input logic q_valid_q,
-    input logic p2_mul_active_q,
-    input logic prod_valid_q,
-    input logic prod_pass2_q,
-    input logic prod_last_q
+module anp_qr_step_chk
+  import anp_pkg::*;
+  import anp_qr_pkg::*;
+#(
+    parameter  bit          QAM1024 = QAM1024_DEF,
+    localparam int unsigned T_W     = R_W + t_extra_bits(QAM1024)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              group_first,
+    input logic                              p1_active_q,
+    input logic                              p2_read_active_q,
+    input logic                              q_valid_q,
+    input logic                              p2_mul_active_q,
+    input logic                              prod_valid_q,
+    input logic                              prod_pass2_q,
+    input logic                              prod_last_q,
+    input logic                              diag_valid_q,
+    input logic    [NUM_LAYERS-1:0][T_W-1:0] t_re,
+    input logic    [NUM_LAYERS-1:0][T_W-1:0] t_im,
+    input qr_res_t                           own_q
 );
 
   logic chk_rst_n;
@@ -35,6 +45,27 @@ module anp_qr_step_chk (
   a_pass_order :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       prod_valid_q && !prod_pass2_q && prod_last_q |-> ##1 !p2_mul_active_q ##1 p2_mul_active_q);
+
+  // r and t round the same sum, so r is within one of t at the width of r
+  localparam int unsigned EXTRA_T = T_W - R_W;
+
+  function automatic logic near_t(input logic [T_W-1:0] t, input logic [R_W-1:0] r);
+    logic signed [T_W:0] t_scaled;
+    logic signed [T_W:0] gap;
+    t_scaled = (EXTRA_T == 0) ? $signed({t[T_W-1], t}) :
+        ($signed({t[T_W-1], t}) + (T_W + 1)'(1 << EXTRA_T >> 1)) >>> EXTRA_T;
+    gap = t_scaled - (T_W + 1)'($signed(r));
+    return (gap >= -1) && (gap <= 1);
+  endfunction
+
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+    a_r_near_t :
+    assert property (@(posedge clk) disable iff (!chk_rst_n) diag_valid_q |-> near_t(
+        t_re[layer], own_q.r_layer[layer].re
+    ) && near_t(
+        t_im[layer], own_q.r_layer[layer].im
+    ));
+  end
 
   c_step_busy :
   cover property (@(posedge clk) disable iff (!chk_rst_n) p2_read_active_q ##[1:4] p1_active_q);
