@@ -1,0 +1,21 @@
+[tasks]
+level2
+level3
+
+[options]
+mode prove
+
+[engines]
+abc orpos; pdr
+
+[script]
+level2: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=2 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+level3: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=3 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+prep -top anp_level_pe_unit_miter
+
+[files]
+rtl/anp_pkg.sv
+rtl/search/anp_level_cancel.sv
+rtl/search/anp_level_pe.sv
+build/mutants_equiv/m45/mutant/anp_level_pe_mutant.sv
+dv/mutants/equiv/m44/anp_level_pe_unit_miter.sv
