@@ -41,7 +41,7 @@ set.
    * - ``coverage``
      - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which takes about an hour and a half and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, whose proofs took about two hours in all and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
      - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
@@ -700,6 +700,122 @@ matched the cancel unit's copy of the first flag, which cut the framing off the
 partition, so the solver could send a non-first beat straight after the reset.
 Without the cut, PDR had not settled the multiplier partitions after 15
 minutes.
+
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` changes one line of the RTL with an
+operator from the fixed list of ``dv/mutants/mutants.py`` and names the tests
+that must catch it, which the script takes from the unit's line in
+``dv/mutants/units.tsv``. The line of every unit that the 1024-QAM build
+changes also lists the unit's tests of that build, because a mutant on a line
+that only the 1024-QAM build elaborates can be caught only there.
+``qr_q1024_zero`` is left out, since it is known to fail.
+
+Rows m34 to m56 were drawn on the lines added since the release commit
+(b2eab92), one draw per unit with the script's default seed, for example
+``python3 dv/mutants/mutants.py draw --since b2eab92 --unit qr --count 4``. A
+single draw of 20 rows would have put 11 of them in the level element and
+none in the rotation unit, the matrix store, the search lane or the output
+packer. Each draw takes half its count from control lines, and only the QR
+unit, the level element, the search lane and the LLR generator have changed
+control lines, so 10 of the 23 rows are control rows. The dispatcher has no
+row, because none of its changed lines holds an operator of the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 22 52
+
+   * - Unit
+     - Count
+     - Rows
+     - Result
+   * - ``regs``
+     - 4
+     - m34, m35
+     - Killed
+   * - ``qr``
+     - 4
+     - m36 to m39
+     - m37 proved equivalent, the others killed
+   * - ``rotate``
+     - 4
+     - m40, m41
+     - Killed
+   * - ``matrix_store``
+     - 2
+     - m42
+     - Killed
+   * - ``level_pe``
+     - 7
+     - m43 to m49
+     - m43, m44 and m45 proved equivalent, the others killed
+   * - ``search_lane``
+     - 2
+     - m50
+     - Open
+   * - ``llr_gen``
+     - 5
+     - m51 to m55
+     - m54 and m55 proved equivalent, the others killed
+   * - ``out_pack``
+     - 2
+     - m56
+     - Does not build
+
+``python3 dv/mutants/mutants.py run --id m34 ... m56`` killed 15 of the 23
+rows. In the 1024-QAM build ``OUT_BITS`` equals ``NUM_BITS_MAX``, so the
+``<=`` of m56 opens the narrow branch of the output packer, whose part-select
+then runs against its range. The row is marked gone, as the table does for a
+row that does not build. The seven survivors were examined, and each was
+found to change the unit only under inputs that the design never gives it or
+in bits that nothing reads, so no test was changed. Six are proved, with
+``python3 dv/mutants/mutants.py equiv ID``, and m50 is open.
+
+m55 casts ``-magnitude`` wider before it is assigned to the narrower
+``folded``, and eqy proves it directly. m54 compares the folded 1024-QAM
+magnitude with ``>= 8`` instead of ``> 8``. The fold of an odd magnitude is
+odd, so the two agree on every legal symbol, and eqy proves it with the
+symbol inputs held on the odd-integer grid, as for m18. The run has 12,376
+partitions and took 21 minutes on a shared core.
+
+m43, m44 and m45 load the scaled bias and the PED unit of the level element
+also on non-first beats and on an idle stage that holds a first flag, the same
+kind of change as m05. Each is proved on level 2, which has the cancellation
+stages, and on level 3, with the lane framing of m05. The miter of m44 and
+m45 compares the original and the mutant, and PDR proves in under a minute a
+level that the flags of the multiply, grid and select stages agree and that
+every read of ``mul_unit``, ``grid_unit`` and ``select_unit`` sees equal
+values in both. The same miter for the select bias of m43 takes the
+multipliers of the grid stage into the proof, and PDR had not closed it after
+35 minutes. m43 is therefore proved on the mutant alone. Once a first beat has
+loaded the select bias, the grid stage still holds the bias and PED unit of
+that load whenever the mutant loads again, so the extra loads write the value
+already held, and every valid beat of the grid stage comes after such a load.
+Cover runs outside the table reached the reads of the miters of m37 and m44
+and the extra loads of m43.
+
+m37 sets the square-root flag of the QR scaling stage out of reset, which
+writes the noise products, rows and powers once in the first three cycles
+after reset and no other state. Its miter feeds the 32 beats of each group in
+order, as the channel ingest does. PDR proves in about a minute that the noise
+flags agree from the third cycle on and that every read of ``noise_row_q`` and
+``noise_power_q`` follows a later write of the noise pipeline, which writes
+every layer again from operands that are equal in both.
+
+m50 fills the bits of a level's record below its offset with ones instead of
+zeros. These bits hold the rows and cores of earlier layers, and of them a
+level reads only ``z`` and ``r_off`` of its own layer at an imaginary level,
+whose element does not use them. The eqy run of the search lane had not
+finished reading the two designs after 23 minutes, and a read of a KMAX 4
+lane was stopped after 4 minutes, so the row is open.
+
+``make mutants`` runs the 41 rows with status ``ci``. Run one row at a time on
+one core, they took 13 minutes, 6 for the 26 release rows and 7 for the 15
+rows of the 1024-QAM build. The regs rows take longest among the new rows
+(about 40 s), because the script builds all 21 tests of the unit before the
+first one runs. Spread over the 8 workers of an 8-core run, these row times
+give about 100 s. The 8-core run itself was not measured.
 
 Netlist checks
 --------------
