@@ -3,14 +3,14 @@ module anp_level_pe_bias_hold
 #(
     parameter int LEVEL = 2
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               lane_pe_valid,
-    input logic               lane_pe_first,
-    input logic               lane_pe_last,
-    input logic     [K_W-1:0] lane_pe_k,
-    input lvl_ctx_t           lane_pe_ctx,
-    input lvl_parent_t [1:0] lane_pe_parent
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  lane_pe_valid,
+    input logic                  lane_pe_first,
+    input logic                  lane_pe_last,
+    input logic        [K_W-1:0] lane_pe_k,
+    input lvl_ctx_t              lane_pe_ctx,
+    input lvl_parent_t [    1:0] lane_pe_parent
 );
 
   localparam int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
@@ -123,8 +123,22 @@ bind anp_level_pe_mutant anp_level_pe_bias_tap #(
     .BIAS_W($bits(grid_bias[0]))
 ) u_hold (
     .first(stage_first[GRID_STAGE]),
-    .bias({grid_bias[15], grid_bias[14], grid_bias[13], grid_bias[12],
-           grid_bias[11], grid_bias[10], grid_bias[9], grid_bias[8],
-           grid_bias[7], grid_bias[6], grid_bias[5], grid_bias[4],
-           grid_bias[3], grid_bias[2], grid_bias[1], grid_bias[0]})
+    .bias({
+      grid_bias[15],
+      grid_bias[14],
+      grid_bias[13],
+      grid_bias[12],
+      grid_bias[11],
+      grid_bias[10],
+      grid_bias[9],
+      grid_bias[8],
+      grid_bias[7],
+      grid_bias[6],
+      grid_bias[5],
+      grid_bias[4],
+      grid_bias[3],
+      grid_bias[2],
+      grid_bias[1],
+      grid_bias[0]
+    })
 );

@@ -3,14 +3,14 @@ module anp_level_pe_unit_miter
 #(
     parameter int LEVEL = 2
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               lane_pe_valid,
-    input logic               lane_pe_first,
-    input logic               lane_pe_last,
-    input logic     [K_W-1:0] lane_pe_k,
-    input lvl_ctx_t           lane_pe_ctx,
-    input lvl_parent_t [1:0] lane_pe_parent
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  lane_pe_valid,
+    input logic                  lane_pe_first,
+    input logic                  lane_pe_last,
+    input logic        [K_W-1:0] lane_pe_k,
+    input lvl_ctx_t              lane_pe_ctx,
+    input lvl_parent_t [    1:0] lane_pe_parent
 );
 
   localparam int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
