@@ -41,7 +41,7 @@ set.
    * - ``coverage``
      - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, whose proofs took about two hours in all and is not part of the per-landing run. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its proofs took about an hour and three quarters in all. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
      - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
@@ -769,15 +769,16 @@ rows. In the 1024-QAM build ``OUT_BITS`` equals ``NUM_BITS_MAX``, so the
 then runs against its range. The row is marked gone, as the table does for a
 row that does not build. The seven survivors were examined, and each was
 found to change the unit only under inputs that the design never gives it or
-in bits that nothing reads, so no test was changed. Six are proved, with
-``python3 dv/mutants/mutants.py equiv ID``, and m50 is open.
+in bits that nothing reads, so no test was changed. Six are proved, and
+``python3 dv/mutants/mutants.py equiv m37 m43 m44 m45 m54 m55`` passed in 12
+minutes on two cores. m50 is open.
 
 m55 casts ``-magnitude`` wider before it is assigned to the narrower
 ``folded``, and eqy proves it directly. m54 compares the folded 1024-QAM
 magnitude with ``>= 8`` instead of ``> 8``. The fold of an odd magnitude is
 odd, so the two agree on every legal symbol, and eqy proves it with the
-symbol inputs held on the odd-integer grid, as for m18. The run has 12,376
-partitions and took 21 minutes on a shared core.
+symbol inputs held on the odd-integer grid, as for m18. Its 12,376
+partitions took 10 minutes on two cores shared with the other proofs.
 
 m43, m44 and m45 load the scaled bias and the PED unit of the level element
 also on non-first beats and on an idle stage that holds a first flag, the same
@@ -792,13 +793,14 @@ multipliers of the grid stage into the proof, and PDR had not closed it after
 loaded the select bias, the grid stage still holds the bias and PED unit of
 that load whenever the mutant loads again, so the extra loads write the value
 already held, and every valid beat of the grid stage comes after such a load.
+PDR proves this in about five minutes for the two levels.
 Cover runs outside the table reached the reads of the miters of m37 and m44
 and the extra loads of m43.
 
 m37 sets the square-root flag of the QR scaling stage out of reset, which
 writes the noise products, rows and powers once in the first three cycles
 after reset and no other state. Its miter feeds the 32 beats of each group in
-order, as the channel ingest does. PDR proves in about a minute that the noise
+order, as the channel ingest does. PDR proves in under a minute that the noise
 flags agree from the third cycle on and that every read of ``noise_row_q`` and
 ``noise_power_q`` follows a later write of the noise pipeline, which writes
 every layer again from operands that are equal in both.
