@@ -55,4 +55,4 @@ not yet run, with its reason.
    * - A zero channel with small noise misses the QR accuracy bound in the 1024-QAM build
      - With NOISE_EXP above 0 the noise rows of A24 can be below 256. When the channel is zero as well, ``T = A24 >> 8`` is zero in every column, so the exponent rule gives ``P = 0`` and ``g = 0``, the working matrix rounds to a null matrix and Q and R are zero, while ``A_n`` is not. ``qr_q1024_zero`` fails on the accuracy check of its generator for this reason. Its entries match the reference model bit for bit when the simulator is run on the generated files. The default build can reach the same case only with noise 0 and every scaled channel component in 0 to 255. Taking ``P`` from A24 itself would remove the case and needs a change of the interface specification
    * - Mutant m50 of the search lane is open
-     - The mutant fills the bits of a level's record below the level's offset with ones instead of zeros. Of those bits a level reads only ``z`` and ``r_off`` of its own layer at an imaginary level, whose element does not use them, so the mutant is taken as equivalent, but it is not proved. The eqy run of the search lane at KMAX 32 had not finished reading the two designs after 23 minutes, and a read at KMAX 4 was stopped after 4 minutes. The row has status ``open`` and is not run by ``make mutants``
+     - The mutant fills the bits of a level's record below the level's offset with ones instead of zeros. Of those bits a level reads only ``z`` and ``r_off`` of its own layer at an imaginary level, whose element does not use them, so the mutant is taken as equivalent, but it is not proved. The eqy run of the search lane at KMAX 32 had not finished reading the two designs after 23 minutes, and a read at KMAX 4 was stopped after 4 minutes. A yosys check outside the repository found no cell that reads ``z`` or ``r_off`` in the flattened 1024-QAM level element at levels 1, 3, 5 and 7, against four cells at level 2, but that is not an equivalence proof of the lane. The row has status ``open`` and is not run by ``make mutants``
