@@ -480,13 +480,36 @@ package. Every such bit is listed with its reason in
      - Reason
    * - ``anp_level_pe``
      - ``lane_pe_ctx``
-     - ``r_off`` (199:104)
+     - ``r_off`` (205:110)
      - Level 0 and the imaginary levels read none, the real levels 2, 4 and
        6 read the entries of the 1, 2 and 3 layers detected before them
    * - ``anp_level_pe``
      - ``lane_pe_ctx``
-     - ``z`` (43:0)
+     - ``z`` (45:0)
      - Read by the real levels only
+   * - ``anp_level_pe``
+     - ``lane_pe_ctx``
+     - Top bit of each ``z`` half (45, 22) and of ``modulation`` (225),
+       ``ped_unit`` (49:46)
+     - Used only in a build with 1024-QAM
+   * - ``anp_level_pe``
+     - ``lane_pe_parent``
+     - Top bit of each symbol and of ``u_im`` of both parents
+     - Used only in a build with 1024-QAM, whose symbols take 6 bits and
+       ``u_im`` 23 bits
+   * - ``anp_search_lane``
+     - ``disp_lane_vec``
+     - Top bit of each ``z`` half and of each layer's ``modulation``,
+       ``ped_unit`` (13:10)
+     - Used only in a build with 1024-QAM
+   * - ``anp_llr_gen``
+     - ``lane_llr_entry``
+     - Top bit of each symbol of both entries
+     - Used only in a build with 1024-QAM
+   * - ``anp_dispatch``, ``anp_out_pack``
+     - ``llr_disp_res``, ``disp_pack_res``
+     - ``hard`` bits 39:32 of each result
+     - Filled only in a build with 1024-QAM, which has 40 label bits
    * - ``anp_qr_step``
      - ``prev_step_res``
      - 1847:0
