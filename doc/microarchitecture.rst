@@ -542,14 +542,14 @@ package. Every such bit is listed with its reason in
      - Kept only in a build with 1024-QAM
 
 ``make lint`` runs ``lint/unread_inputs.py``, which elaborates the top in the
-default build and with the parameters of ``top_small``, keeps the units of the
-layout as modules, removes logic that drives nothing, and fails on an input
-bit of a kept unit that no logic of the unit reads and that has no row in the
-list, and on a row that no longer matches such a bit. ``make lint-unread-full``
-also runs the optimizer on each unit, which finds bits that only constant or
-never-selected logic reads (the rows for ``prev_step_ctx``,
-``pe_sort_block`` and ``ingest_store_desc``), and takes about 20 minutes for
-the default build.
+default build, with ``QAM1024=1`` (build ``q1024`` of the list) and with the
+parameters of ``top_small``, keeps the units of the layout as modules, removes
+logic that drives nothing, and fails on an input bit of a kept unit that no
+logic of the unit reads and that has no row in the list, and on a row that no
+longer matches such a bit. ``make lint-unread-full`` also runs the optimizer
+on each unit, which finds bits that only constant or never-selected logic
+reads (the rows for ``prev_step_ctx``, ``pe_sort_block`` and
+``ingest_store_desc``), and takes about 20 minutes for the default build.
 
 LLR generator and packer
 ------------------------

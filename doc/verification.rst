@@ -34,7 +34,7 @@ set.
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``, not run on the 1024-QAM build. In the default build and in ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
+     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
    * - ``elab``
      - The synthesis front end reads each of the seven builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``
    * - ``formal``
@@ -1002,8 +1002,8 @@ The per-landing run covers the build as follows.
    * - Target
      - For the 1024-QAM build
    * - ``lint``
-     - Verilator and slang lint ``QAM1024=1`` as one of the seven builds.
-       ``lint-unread`` does not run on it
+     - Verilator and slang lint ``QAM1024=1`` as one of the seven builds,
+       and ``lint-unread`` checks the unread inputs of its kept units
    * - ``elab``
      - The synthesis front end reads ``QAM1024=1``, and ``elab-refuse``
        requires ``QAM1024=1 QAM256=0`` to stop with its message

@@ -16,6 +16,9 @@ import subprocess
 import sys
 import tempfile
 
+# builds checked beside the layout, with their parameter overrides
+BUILDS = {"default": [], "q1024": ["QAM1024=1"]}
+
 
 def parse_bits(text):
     bits = set()
@@ -146,19 +149,20 @@ def main():
     parser.add_argument("--layouts", default="syn/pnr/layouts.txt")
     parser.add_argument("--waivers", default="lint/unread_inputs.txt")
     parser.add_argument("--out", required=True, help="work folder")
-    parser.add_argument("--build", action="append", help="default or the layout, both if not given")
+    parser.add_argument("--build", action="append",
+                        help="default, q1024 or the layout, all of them if not given")
     parser.add_argument("--full", action="store_true", help="run the optimizer, about 20 minutes")
     args = parser.parse_args()
 
     kept = kept_modules(args.hierarchy, args.layout)
     waivers = read_waivers(args.waivers)
-    builds = {"default": [], args.layout: layout_params(args.layouts, args.layout)}
+    builds = {**BUILDS, args.layout: layout_params(args.layouts, args.layout)}
     if args.build:
         builds = {build: builds[build] for build in args.build}
     checks = ("quick", "full") if args.full else ("quick",)
     os.makedirs(args.out, exist_ok=True)
 
-    # both builds at once, each in its own yosys
+    # every build at once, each in its own yosys
     with concurrent.futures.ThreadPoolExecutor(len(builds)) as pool:
         runs = {
             build: pool.submit(elaborate, args.design, args.top, params, kept, args.full,
