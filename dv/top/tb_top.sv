@@ -447,6 +447,13 @@ module tb_top #(
   end
 
   // stimulus and expected files
+  function automatic bit names_qam1024(input string line);
+    for (int position = 0; position + 7 <= line.len(); position++) begin
+      if (line.substr(position, position + 6) == "qam1024") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic load_files();
     string path;
     string line;
@@ -454,6 +461,7 @@ module tb_top #(
     int fd;
     int line_number = 0;
     int count;
+    int header_fields;
     int build[7];
     event_t item;
     logic [OUT_DATA_W-1:0] out_data;
@@ -475,22 +483,38 @@ module tb_top #(
       item.line = line_number;
       case (kind)
         "#": begin
-          count = $sscanf(
-              line,
-              "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d qam1024=%d",
-              name,
-              model_seed,
-              build[0],
-              build[1],
-              build[2],
-              build[3],
-              build[4],
-              build[5],
-              build[6]
-          );
           // qam1024 is named only in that build
-          if (count == 8) build[6] = 0;
-          if (count < 8 || name != case_name) begin
+          build[6] = 0;
+          header_fields = names_qam1024(line) ? 9 : 8;
+          if (header_fields == 9) begin
+            count = $sscanf(
+                line,
+                "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d qam1024=%d",
+                name,
+                model_seed,
+                build[0],
+                build[1],
+                build[2],
+                build[3],
+                build[4],
+                build[5],
+                build[6]
+            );
+          end else begin
+            count = $sscanf(
+                line,
+                "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
+                name,
+                model_seed,
+                build[0],
+                build[1],
+                build[2],
+                build[3],
+                build[4],
+                build[5]
+            );
+          end
+          if (count != header_fields || name != case_name) begin
             $fatal(1, "%s:%0d: header not understood", path, line_number);
           end
           if (build[0] != NUM_LANES || build[1] != int'(SOFT_OUTPUT) || build[2] != int'(QAM256) ||
