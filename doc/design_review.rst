@@ -128,7 +128,7 @@ built. Its cases are numbered on from the table above.
      - 4x8 1024-QAM with samples at -15 dBFS rms: the 16-bit noise variance (LSB 2^-20 of full scale squared) holds 2.6 at 41 dB and 1 at 45 dB, so LLR magnitudes are off by up to a factor of 2, and near 48 dB it is 0, which reads as zero noise and clips every LLR. Hard decisions, and so the BER check, do not show it
      - high
      - NOISE_EXP in CFG3 moves the LSB of the noise variance per job, which keeps better than 1% resolution from 20 to 50 dB at -15 dBFS rms. Its reset value 0 keeps the released behaviour
-     - ``model_llr_1024`` (LLR magnitudes against floating-point max-log on the same final list at 45 dB), ``top_q1024_snr45``
+     - ``model_llr_1024`` (LLR magnitudes against floating-point max-log on the same final list at 45 dB, known failing, see ``doc/known_issues.rst``), ``top_q1024_snr45``
    * - 20
      - Noise-free channel with correlation 0.8, first detected column 0.449 e1, the others 0.399 e^(-i pi/4) e1 + 0.299 e(j+1), x0 = 31, x1 to x3 = 31+31i: Re z0 = 66.4 saturates at 64 with 22-bit z, the centre at levels 6 and 7 moves to 25.6 and the sent 31 is never enumerated, so a confidently wrong bit leaves at infinite SNR
      - high
@@ -143,7 +143,7 @@ built. Its cases are numbered on from the table above.
      - BUILD has no free bit and the MODn codes 0 to 3 are all used. A 1024-QAM request written as MOD=3 plus a new bit that a default-build part does not store would commit and run as 256-QAM, with 8 label bits where software expects 10
      - medium
      - The 1024-QAM selection and the noise exponent sit in CFG3 and the build flag in BUILD1, new registers decoded in every build. A 1024-QAM request or a noise exponent in a build without 1024-QAM is refused with COMMIT_ERR bit 8 or 9
-     - ``regs_q1024``, ``regs_release``, ``top_cfg3`` (default build), ``top_q1024_cfg3``
+     - ``regs_q1024``, ``regs_release``, ``top_cfg3`` and ``top_release_regs`` (default build), ``top_q1024_cfg3``
    * - 23
      - Mixed 1024-QAM and QPSK job with equal channel gains: the QPSK column is 18.5 times the 1024-QAM column, which then has r_kk^2 of 1.5 to 6 PED LSB at the fixed PED_SHIFT and noise of 0.2 to 0.8 LSB at its operating point, so its LLRs come in coarse steps and the PED floor reorders paths
      - medium
