@@ -447,11 +447,11 @@ module tb_top #(
   end
 
   // stimulus and expected files
-  function automatic bit names_qam1024(input string line);
-    for (int position = 0; position + 7 <= line.len(); position++) begin
-      if (line.substr(position, position + 6) == "qam1024") return 1'b1;
+  function automatic int field_position(input string line, input string field);
+    for (int position = 0; position + field.len() <= line.len(); position++) begin
+      if (line.substr(position, position + field.len() - 1) == field) return position;
     end
-    return 1'b0;
+    return -1;
   endfunction
 
   task automatic load_files();
@@ -462,6 +462,7 @@ module tb_top #(
     int line_number = 0;
     int count;
     int header_fields;
+    int qam1024_position;
     int build[7];
     event_t item;
     logic [OUT_DATA_W-1:0] out_data;
@@ -485,34 +486,22 @@ module tb_top #(
         "#": begin
           // qam1024 is named only in that build
           build[6] = 0;
-          header_fields = names_qam1024(line) ? 9 : 8;
-          if (header_fields == 9) begin
-            count = $sscanf(
-                line,
-                "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d qam1024=%d",
-                name,
-                model_seed,
-                build[0],
-                build[1],
-                build[2],
-                build[3],
-                build[4],
-                build[5],
-                build[6]
-            );
-          end else begin
-            count = $sscanf(
-                line,
-                "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
-                name,
-                model_seed,
-                build[0],
-                build[1],
-                build[2],
-                build[3],
-                build[4],
-                build[5]
-            );
+          qam1024_position = field_position(line, "qam1024=");
+          header_fields = (qam1024_position < 0) ? 8 : 9;
+          count = $sscanf(
+              line,
+              "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
+              name,
+              model_seed,
+              build[0],
+              build[1],
+              build[2],
+              build[3],
+              build[4],
+              build[5]
+          );
+          if (qam1024_position >= 0) begin
+            count += $sscanf(line.substr(qam1024_position, line.len() - 1), "qam1024=%d", build[6]);
           end
           if (count != header_fields || name != case_name) begin
             $fatal(1, "%s:%0d: header not understood", path, line_number);
