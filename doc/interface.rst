@@ -748,8 +748,16 @@ Columns ``l >= N`` are not used.
 
 Exponent. ``T = A24 >> 8`` per real component. ``P_l`` is the sum of ``T^2``
 over the 24 real components of column l, and ``P`` the largest ``P_l``. The
-exponent is ``g = 0`` for ``P = 0``, else ``g = floor((28 - bitlen(P)) / 2)``
-(rounded toward minus infinity), which is in -4 to 13.
+exponent is:
+
+* ``g = floor((28 - bitlen(P)) / 2)`` (rounded toward minus infinity) for
+  ``P > 0``;
+* ``g = 13`` for ``P = 0`` with some entry of A24 not zero, a weak matrix
+  whose every real component is in 0 to 255;
+* ``g = 0`` for a matrix that is zero in A24.
+
+g is in -4 to 13. A weak matrix takes the largest exponent, so its working
+matrix is ``A24 << 7`` exactly and a non-null ``A_n`` gives a non-null R.
 
 Working matrix. ``a[i][l] = sat_18(A24[i][l] << (g-6))`` when g is at least 6,
 else ``sat_18(rnd(A24[i][l], 6-g))``, for rows 0 to 11, I and Q separately.
