@@ -23,8 +23,14 @@ module anp_qr
   logic step_valid[NUM_LAYERS+1];
   logic [ROW_W-1:0] step_row[NUM_LAYERS+1];
   row_t step_data[NUM_LAYERS+1];
-  qr_ctx_t step_ctx[NUM_LAYERS+1];
+  logic [step_ctx_width(QAM1024)-1:0] step_ctx[NUM_LAYERS+1];
   qr_res_all_t step_res[NUM_LAYERS+1];
+  // without 1024-qam the ped unit of the scaling is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  qr_ctx_t scale_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_ctx_t scale_state;
+  logic [PU_W-1:0] final_unit;
 
   anp_qr_scale #(
       .QAM1024(QAM1024)
@@ -41,8 +47,28 @@ module anp_qr
       .scale_step_valid(step_valid[0]),
       .scale_step_row  (step_row[0]),
       .scale_step_data (step_data[0]),
-      .scale_step_ctx  (step_ctx[0])
+      .scale_step_ctx  (scale_ctx)
   );
+
+  // the ped unit rides on top of the step state with 1024-qam
+  always_comb begin
+    scale_state.tag       = scale_ctx.tag;
+    scale_state.layers    = scale_ctx.layers;
+    scale_state.exponent  = scale_ctx.exponent;
+    scale_state.ns_mant   = scale_ctx.ns_mant;
+    scale_state.ns_exp    = scale_ctx.ns_exp;
+    scale_state.remaining = scale_ctx.remaining;
+    scale_state.nu        = scale_ctx.nu;
+    scale_state.bias      = scale_ctx.bias;
+  end
+
+  if (QAM1024) begin : g_unit
+    assign step_ctx[0] = {scale_ctx.ped_unit, scale_state};
+    assign final_unit  = step_ctx[NUM_LAYERS][$bits(step_ctx_t)+:PU_W];
+  end else begin : g_state
+    assign step_ctx[0] = scale_state;
+    assign final_unit  = '0;
+  end
 
   assign step_res[0] = '0;
 
@@ -69,13 +95,13 @@ module anp_qr
   // entry out with the last step's first row, r in step order
   // norms, bias terms and the layer set end with the last step
   /* verilator lint_off UNUSEDSIGNAL */
-  qr_ctx_t final_ctx;
+  step_ctx_t final_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   qr_res_all_t final_res;
   logic final_first;
   grp_entry_t entry;
 
-  assign final_ctx   = step_ctx[NUM_LAYERS];
+  assign final_ctx   = step_ctx[NUM_LAYERS][$bits(step_ctx_t)-1:0];
   assign final_res   = step_res[NUM_LAYERS];
   assign final_first = step_valid[NUM_LAYERS] && (step_row[NUM_LAYERS] == '0);
 
@@ -97,7 +123,7 @@ module anp_qr
     entry.ns_mant  = final_ctx.ns_mant;
     entry.ns_exp   = final_ctx.ns_exp;
     entry.exponent = final_ctx.exponent;
-    entry.ped_unit = QAM1024 ? final_ctx.ped_unit : '0;
+    entry.ped_unit = final_unit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

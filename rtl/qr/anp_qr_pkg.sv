@@ -36,7 +36,7 @@ package anp_qr_pkg;
   // one row of the working matrix, all layers
   typedef cplxa_t [NUM_LAYERS-1:0] row_t;
 
-  // group state handed from step to step
+  // group state out of the scaling
   typedef struct packed {
     mtag_t tag;
     logic [LAYERS_W-1:0] layers;
@@ -48,6 +48,23 @@ package anp_qr_pkg;
     logic [NUM_LAYERS-1:0][NORM_W-1:0] nu;
     logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias;
   } qr_ctx_t;
+
+  // group state handed from step to step
+  typedef struct packed {
+    mtag_t tag;
+    logic [LAYERS_W-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [NUM_LAYERS-1:0] remaining;
+    logic [NUM_LAYERS-1:0][NORM_W-1:0] nu;
+    logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias;
+  } step_ctx_t;
+
+  // step state bits of a build, the ped unit on top only with 1024-qam
+  function automatic int unsigned step_ctx_width(input bit qam1024);
+    return $bits(step_ctx_t) + (qam1024 ? PU_W : 0);
+  endfunction
 
   // results of one column step, r by layer
   typedef struct packed {

@@ -5,21 +5,21 @@ module anp_qr_step
     parameter bit          QAM1024 = QAM1024_DEF,
     parameter int unsigned STEP    = 0
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    prev_step_valid,
-    input  logic        [ROW_W-1:0] prev_step_row,
-    input  row_t                    prev_step_data,
-    input  qr_ctx_t                 prev_step_ctx,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      prev_step_valid,
+    input  logic        [                  ROW_W-1:0] prev_step_row,
+    input  row_t                                      prev_step_data,
+    input  logic        [step_ctx_width(QAM1024)-1:0] prev_step_ctx,
     // results of this and later steps arrive as zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qr_res_all_t             prev_step_res,
+    input  qr_res_all_t                               prev_step_res,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    step_next_valid,
-    output logic        [ROW_W-1:0] step_next_row,
-    output row_t                    step_next_data,
-    output qr_ctx_t                 step_next_ctx,
-    output qr_res_all_t             step_next_res
+    output logic                                      step_next_valid,
+    output logic        [                  ROW_W-1:0] step_next_row,
+    output row_t                                      step_next_data,
+    output logic        [step_ctx_width(QAM1024)-1:0] step_next_ctx,
+    output qr_res_all_t                               step_next_res
 );
 
   localparam int unsigned LAST_ROW = NUM_ROWS - 1;
@@ -166,14 +166,14 @@ module anp_qr_step
   logic group_first;
   // the first step takes nu and the bias from its own rows
   /* verilator lint_off UNUSEDSIGNAL */
-  qr_ctx_t ctx_in_q;
+  step_ctx_t ctx_in_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign group_first = prev_step_valid && (prev_step_row == '0);
 
   always_ff @(posedge clk) begin
     if (group_first) begin
-      ctx_in_q <= prev_step_ctx;
+      ctx_in_q <= prev_step_ctx[$bits(step_ctx_t)-1:0];
     end
   end
 
@@ -315,7 +315,7 @@ module anp_qr_step
   assign y_used = null_q ? '0 : y_raw;
 
   // group state out, passed on at the pivot and completed at the end of pass 1
-  qr_ctx_t ctx_out_q;
+  step_ctx_t ctx_out_q;
   qr_res_t own_q;
   logic [NUM_LAYERS-1:0] remaining_out;
 
@@ -666,7 +666,6 @@ module anp_qr_step
       ctx_out_q.exponent  <= ctx_in_q.exponent;
       ctx_out_q.ns_mant   <= ctx_in_q.ns_mant;
       ctx_out_q.ns_exp    <= ctx_in_q.ns_exp;
-      ctx_out_q.ped_unit  <= ctx_in_q.ped_unit;
       ctx_out_q.remaining <= remaining_out;
       ctx_out_q.bias      <= bias_in;
     end
@@ -687,7 +686,27 @@ module anp_qr_step
     end
   end
 
-  assign step_next_ctx = ctx_out_q;
+  // the ped unit follows the group state
+  if (QAM1024) begin : g_unit
+    logic [PU_W-1:0] unit_in_q;
+    logic [PU_W-1:0] unit_out_q;
+
+    always_ff @(posedge clk) begin
+      if (group_first) begin
+        unit_in_q <= prev_step_ctx[$bits(step_ctx_t)+:PU_W];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pivot_valid_q) begin
+        unit_out_q <= unit_in_q;
+      end
+    end
+
+    assign step_next_ctx = {unit_out_q, ctx_out_q};
+  end else begin : g_state
+    assign step_next_ctx = ctx_out_q;
+  end
 
   // projected rows out: a - rnd(q * t, PROJ_SHIFT)
   always_ff @(posedge clk or negedge rst_n) begin
