@@ -224,10 +224,13 @@ the entry write (230 cycles in the unit testbench) are unchanged. When the recip
 of the noise is ready, the stage registers ``11 + NE - bitlen(noise)`` and
 ``41 - 2s - NE`` while the group's noise and descriptor are still held. In the
 cycle that writes the group state, the exponent g turns them into the PED unit
-and the noise-scale exponent. The PED unit travels in ``qr_ctx_t`` through the
-column steps to ``grp_entry_t.ped_unit``. The default build masks the
-modulation codes to 2 bits and drives the PED unit to zero, so that synthesis
-removes the new terms there.
+and the noise-scale exponent. The scaling hands the PED unit on in
+``qr_ctx_t``. The column steps pass the group state of release 1.0
+(``step_ctx_t``) and, in the 1024-QAM build only, the PED unit above it
+(``step_ctx_width``), which reaches ``grp_entry_t.ped_unit``. A default
+build's steps therefore hold the release's state registers and ports. The
+default build masks the modulation codes to 2 bits and drives the PED unit of
+the entry to zero, so that synthesis removes the new terms there.
 
 The 1024-QAM build also gives the projection two more fraction bits of r.
 At the end of pass 1 each column step registers t (18 bits, LSB 2^-17) beside
