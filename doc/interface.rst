@@ -893,8 +893,9 @@ the LLR counts as clipped. The sign is positive when the hard bit is 0.
 
 A build with ``QAM1024`` = 1 follows every rule above with the changes listed
 here. A build with ``QAM1024`` = 0 follows the rules above exactly, and its
-ports, registers and results are those of release 1.0. CFG3 and BUILD1 exist
-in every build.
+ports, registers and results are those of release 1.0, except for a weak
+matrix (QR unit, Exponent), which release 1.0 gave exponent 0 and a null Q
+and R. CFG3 and BUILD1 exist in every build.
 
 .. list-table:: Differences of the 1024-QAM build
    :header-rows: 1
