@@ -17,7 +17,7 @@ not yet run, with its reason.
    * - The 1024-QAM build and the default build meet 2.5 ns with 1 to 3 ps to spare
      - On the RTL with the 1024-QAM option ``make synth SYNTH_BUILD=QAM1024=1`` meets the clock with 1 ps to spare (a level element's grid bias), ``make synth`` with 2 ps (the sum stage of a QR column step), and the QR unit alone with 3 ps in the 1024-QAM build and 2 ps in the default build. The default build kept 39 ps on the release commit, where its latest path was the rotation unit's first multiplier stage. The estimate of these paths moves by tens of ps between commits (see the search lane row), so a later change anywhere in the block can tip a build past the clock. The unit layouts of the same logic meet setup with 71 ps or more at WC
    * - The default build's area grew by 0.16% with the 1024-QAM option
-     - ``make synth`` gives 425,714 um2 against 425,046 um2 on the release commit. The register file decodes CFG3 and BUILD1 in every build, as the specification requires, and its layout grew by 7 um2. Where the rest comes from was not traced. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit, at almost the same area (160,348 against 159,911 um2) and with more hold slack at WC (74.5 against 30.4 ps). That difference was not traced either
+     - ``make synth`` gives 425,714 um2 against 425,046 um2 on the release commit. The register file decodes CFG3 and BUILD1 in every build, as the specification requires, and its layout grew by 7 um2. Where the rest comes from was not traced. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit, at almost the same area (160,348 against 159,911 um2). Its synthesized netlist has the registers and macros of the release commit, and the 19,143 extra tap and end cells come from another placement of its macros, which cuts the rows into more segments (``README.rst``, Layouts). The count and the hold slack of that layout therefore move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are not proved equal to their RTL
      - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC, but ``make equiv-NAME`` gave no answer for them. A first run with a 4 GB and 3,600 s budget stopped at the memory budget for the top level and at the time budget for the cancelling level, and the imaginary level was not run to the end. A second run with ``EQUIV_RSS_GB=7 EQUIV_WALL_S=5400`` (6 GB and 4,200 s for the imaginary level), three threads on a loaded machine, ended with no relation found between the registers of the top level, and with 2,792 and 5,987 compare points undecided at the time budget for the cancelling and imaginary levels. Their netlists have 50,290 to 64,634 instances, against about 30,000 for the default elements, which are proved in 105 to 142 s. Every other layout of a unit that the 1024-QAM build changes is proved. Next steps: a run with the reset named, and more memory and time on a machine that runs nothing else
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
