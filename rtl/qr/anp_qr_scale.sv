@@ -35,6 +35,7 @@ module anp_qr_scale
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned WIDE_W = A24_W + 8;
   localparam int unsigned SHIFT_W = 5;
+  localparam logic signed [EXP_W-1:0] WEAK_EXPONENT = EXP_W'(13);
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -219,6 +220,8 @@ module anp_qr_scale
   logic [POWER_W-1:0] power_acc_q;
   logic [NUM_LAYERS-1:0][POWER_W-1:0] power_data_q;
   logic power_last_q;
+  logic square_nonzero_q;
+  logic power_nonzero_q;
 
   assign t_re = a24_re_q[A24_W-1:8];
   assign t_im = a24_im_q[A24_W-1:8];
@@ -238,6 +241,19 @@ module anp_qr_scale
       square_beat_q <= a24_beat_q;
       square_re_q   <= SQUARE_W'(t_re * t_re);
       square_im_q   <= SQUARE_W'(t_im * t_im);
+    end
+  end
+
+  // any nonzero a24 of the group
+  always_ff @(posedge clk) begin
+    if (a24_valid_q) begin
+      square_nonzero_q <= (a24_re_q != '0) || (a24_im_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (square_valid_q) begin
+      power_nonzero_q <= ((square_beat_q == '0) ? 1'b0 : power_nonzero_q) || square_nonzero_q;
     end
   end
 
@@ -275,6 +291,7 @@ module anp_qr_scale
   logic noise_row_valid_q;
   logic [NUM_LAYERS-1:0][NOISE_ROW_W-1:0] noise_row_q;
   logic [NUM_LAYERS-1:0][NOISE_SQUARE_W-1:0] noise_power_q;
+  logic noise_nonzero_q;
   logic noise_start;
 
   assign noise_start = in_valid_q && (in_beat_q == '0);
@@ -379,6 +396,12 @@ module anp_qr_scale
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (noise_row_valid_q) begin
+      noise_nonzero_q <= (noise_row_q != '0);
+    end
+  end
+
   logic ns_valid;
   logic [Y_W-1:0] ns_y;
   logic signed [S_W-1:0] ns_shift;
@@ -419,10 +442,13 @@ module anp_qr_scale
   // exponent from the largest column power
   logic sum_valid_q;
   logic [NUM_LAYERS-1:0][POWER_W-1:0] power_total_q;
+  logic total_nonzero_q;
   logic max_pair_valid_q;
   logic [1:0][POWER_W-1:0] power_pair_q;
+  logic pair_nonzero_q;
   logic max_valid_q;
   logic [POWER_W-1:0] power_max_q;
+  logic max_nonzero_q;
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
   logic [NSE_W-1:0] ns_exp;
@@ -448,6 +474,7 @@ module anp_qr_scale
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
+      total_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
 
@@ -455,12 +482,14 @@ module anp_qr_scale
     if (sum_valid_q) begin
       power_pair_q[0] <= (power_total_q[1] > power_total_q[0]) ? power_total_q[1] : power_total_q[0];
       power_pair_q[1] <= (power_total_q[3] > power_total_q[2]) ? power_total_q[3] : power_total_q[2];
+      pair_nonzero_q <= total_nonzero_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (max_pair_valid_q) begin
-      power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+      power_max_q   <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+      max_nonzero_q <= pair_nonzero_q;
     end
   end
 
@@ -473,9 +502,17 @@ module anp_qr_scale
     end
   end
 
-  assign exponent = (power_bitlen == '0) ? '0 : EXP_W'((8'sd28 - $signed(
-      {2'b00, power_bitlen}
-  )) >>> 1);
+  // a weak matrix, nonzero in a24 with every t zero, takes the largest exponent
+  always_comb begin
+    if (power_bitlen != '0) begin
+      exponent = EXP_W'((8'sd28 - $signed({2'b00, power_bitlen})) >>> 1);
+    end else if (max_nonzero_q) begin
+      exponent = WEAK_EXPONENT;
+    end else begin
+      exponent = '0;
+    end
+  end
+
   if (QAM1024) begin : g_ped_unit
     logic [NOISE_BITLEN_W-1:0] noise_bitlen;
     logic signed [TERM_W-1:0] unit_base_q;
