@@ -33,6 +33,9 @@ module anp_qr_chk
   localparam int unsigned PTR_W = $clog2(MAX_PENDING);
   localparam logic [NSE_W-1:0] NS_EXP_MIN = NSE_W'(1);
   localparam logic [NSE_W-1:0] NS_EXP_MAX = NSE_W'(49);
+  localparam logic signed [EXP_W-1:0] EXPONENT_WEAK = EXP_W'(13);
+  localparam int unsigned A24_PROD_W = SAMPLE_W + 17;
+  localparam int unsigned SIGMA_W = 32;
 
   // group tracking, a ring of outstanding tags with their start cycle
   logic beat_accept;
@@ -44,6 +47,8 @@ module anp_qr_chk
   mtag_t pending_tag_q[MAX_PENDING];
   logic [31:0] pending_start_q[MAX_PENDING];
   logic [NOISE_W-1:0] pending_noise_q[MAX_PENDING];
+  logic pending_weak_q[MAX_PENDING];
+  logic pending_zero_q[MAX_PENDING];
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W:0] count_q;
@@ -52,6 +57,9 @@ module anp_qr_chk
   logic [31:0] oldest_age;
   logic oldest_noise_zero;
   logic desc_narrow;
+  desc_t group_desc_q;
+  logic group_weak;
+  logic group_zero;
 
   assign beat_accept = ingest_qr_valid && qr_ingest_ready;
   assign group_done  = beat_accept && (ingest_qr_beat == 5'(GROUP_BEATS - 1));
@@ -68,8 +76,88 @@ module anp_qr_chk
     if (beat_accept && (ingest_qr_beat == '0)) begin
       group_noise_q <= ingest_qr_noise;
       group_tag_q   <= ingest_qr_tag;
+      group_desc_q  <= store_qr_desc[ingest_qr_tag.bank];
     end
   end
+
+  // a24 of the group from the inputs, as the exponent rule reads it
+  function automatic logic [SIGMA_W-1:0] isqrt(input logic [2*SIGMA_W-1:0] value);
+    logic [SIGMA_W-1:0] root;
+    logic [SIGMA_W-1:0] trial;
+    root = '0;
+    for (int bit_index = SIGMA_W - 1; bit_index >= 0; bit_index--) begin
+      trial = root | (SIGMA_W'(1) << bit_index);
+      if ((2 * SIGMA_W)'(trial) * (2 * SIGMA_W)'(trial) <= value) begin
+        root = trial;
+      end
+    end
+    return root;
+  endfunction
+
+  desc_t beat_desc;
+  logic [1:0] beat_layer;
+  logic [2:0] beat_antenna;
+  logic beat_used;
+  logic signed [A24_PROD_W-1:0] beat_a24_re;
+  logic signed [A24_PROD_W-1:0] beat_a24_im;
+  logic beat_a24_nonzero;
+  logic beat_t_nonzero;
+  logic antenna_a24_nonzero;
+  logic antenna_t_nonzero;
+  logic antenna_a24_q;
+  logic antenna_t_q;
+  logic noise_a24_nonzero;
+  logic noise_t_nonzero;
+
+  assign beat_desc = (ingest_qr_beat == '0) ? store_qr_desc[ingest_qr_tag.bank] : group_desc_q;
+  assign beat_layer = ingest_qr_beat[4:3];
+  assign beat_antenna = ingest_qr_beat[2:0];
+  assign beat_used = (LAYERS_W'(beat_layer) < beat_desc.cfg.layers)
+      && (ANT_W'(beat_antenna) < beat_desc.cfg.antennas);
+  assign beat_a24_re = ($signed(
+      ingest_qr_data.re
+  ) * $signed(
+      {1'b0, norm_const(beat_desc.cfg.modulation[beat_layer])}
+  ) + A24_PROD_W'(128)) >>> 8;
+  assign beat_a24_im = ($signed(
+      ingest_qr_data.im
+  ) * $signed(
+      {1'b0, norm_const(beat_desc.cfg.modulation[beat_layer])}
+  ) + A24_PROD_W'(128)) >>> 8;
+  assign beat_a24_nonzero = beat_used && ((beat_a24_re != '0) || (beat_a24_im != '0));
+  assign beat_t_nonzero = beat_used && (((beat_a24_re >>> 8) != '0) || ((beat_a24_im >>> 8) != '0));
+  assign antenna_a24_nonzero = ((ingest_qr_beat == '0) ? 1'b0 : antenna_a24_q) || beat_a24_nonzero;
+  assign antenna_t_nonzero = ((ingest_qr_beat == '0) ? 1'b0 : antenna_t_q) || beat_t_nonzero;
+
+  always_ff @(posedge clk) begin
+    if (beat_accept) begin
+      antenna_a24_q <= antenna_a24_nonzero;
+      antenna_t_q   <= antenna_t_nonzero;
+    end
+  end
+
+  // noise rows, sigma = ISQRT(noise * 2^(26 - NE))
+  always_comb begin
+    logic [NEXP_W-1:0] noise_exp;
+    logic [SIGMA_W-1:0] sigma;
+    logic [2*SIGMA_W-1:0] noise_row;
+    noise_exp = QAM1024 ? group_desc_q.cfg.noise_exp : '0;
+    sigma = isqrt((2 * SIGMA_W)'(group_noise_q) << (26 - noise_exp));
+    noise_row = '0;
+    noise_a24_nonzero = 1'b0;
+    noise_t_nonzero = 1'b0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (LAYERS_W'(layer) < group_desc_q.cfg.layers) begin
+        noise_row = ((2 * SIGMA_W)'(sigma) * norm_const(group_desc_q.cfg.modulation[layer]) +
+                     (2 * SIGMA_W)'(1 << 15)) >> 16;
+        noise_a24_nonzero = noise_a24_nonzero || (noise_row != '0);
+        noise_t_nonzero = noise_t_nonzero || ((noise_row >> 8) != '0);
+      end
+    end
+  end
+
+  assign group_zero = !antenna_a24_nonzero && !noise_a24_nonzero;
+  assign group_weak = !group_zero && !antenna_t_nonzero && !noise_t_nonzero;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,6 +171,8 @@ module anp_qr_chk
         pending_tag_q[tail_q] <= group_tag_q;
         pending_start_q[tail_q] <= cycle_q;
         pending_noise_q[tail_q] <= group_noise_q;
+        pending_weak_q[tail_q] <= group_weak;
+        pending_zero_q[tail_q] <= group_zero;
         tail_q <= (tail_q == PTR_W'(MAX_PENDING - 1)) ? '0 : tail_q + 1'b1;
       end
       if (qr_store_valid && (count_q != '0)) begin
@@ -197,6 +287,16 @@ module anp_qr_chk
         qr_store_valid |-> qr_store_entry.ped_unit == '0);
   end
 
+  // exponent of a weak matrix and of a matrix zero in a24
+  a_exponent_weak :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && pending_weak_q[head_q] |->
+      qr_store_entry.exponent == EXPONENT_WEAK);
+
+  a_exponent_zero :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && pending_zero_q[head_q] |-> qr_store_entry.exponent == '0);
+
   a_perm_unique :
   assert property (@(posedge clk) disable iff (!chk_rst_n) qr_store_valid |-> perm_unique);
 
@@ -212,6 +312,10 @@ module anp_qr_chk
   ) && !$isunknown(
       qr_store_entry
   ));
+
+  c_weak_group :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && pending_weak_q[head_q]);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!chk_rst_n)
