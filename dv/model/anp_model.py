@@ -6,6 +6,7 @@ NUM_LEVELS = 8
 PED_MAX = 0xFFFF
 PED_SHIFT = 17
 NULL_NORM = 1 << 10
+G_WEAK = 13
 PED_UNIT_MAX = 15
 
 MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256, MOD_QAM1024 = range(5)
@@ -130,7 +131,12 @@ def qr_group(h, noise, cfg):
     for l in range(n_lay):
         col = sum((v[0] >> 8) ** 2 + (v[1] >> 8) ** 2 for v in (a24[i][l] for i in range(12)))
         power = max(power, col)
-    g = 0 if power == 0 else (28 - bitlen(power)) // 2
+    weak = any(v != (0, 0) for row in a24 for v in row[:n_lay])
+    if power > 0:
+        g = (28 - bitlen(power)) // 2
+    else:
+        # weak matrix, every component in 0 to 255
+        g = G_WEAK if weak else 0
 
     # working matrix
     def norm(v):

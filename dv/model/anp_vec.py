@@ -77,7 +77,8 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=N
 
     t = a24 >> 8
     power = (t * t).sum(axis=(1, 3))[:, :layers].max(axis=1)
-    g = np.where(power == 0, 0, (28 - bitlen(power)) // 2)
+    weak = (a24[:, :, :layers, :] != 0).any(axis=(1, 2, 3))
+    g = np.where(power > 0, (28 - bitlen(power)) // 2, np.where(weak, m.G_WEAK, 0))
     shift = g[:, None, None, None] + extra_a - 6
     up = np.left_shift(a24, np.maximum(shift, 0))
     down = rnd(a24, np.maximum(-shift, 1))
