@@ -339,8 +339,7 @@ def set_q1024_noise(rng):
     return cases
 
 
-# a zero channel with noise rows below 256 has P = 0, so g = 0 and the rows round to a null
-# matrix, which misses the accuracy bound
+# a zero channel whose noise rows are below 256 is a weak matrix
 def set_q1024_zero(rng):
     cases = []
     for noise_exp in (0, 1, 8, 14, 15):
@@ -349,6 +348,148 @@ def set_q1024_zero(rng):
                           noise, 4, 8, [MOD_QAM1024] * 4, noise_exp))
             cases.append((f"q1024 zero channel n1 ne{noise_exp} noise {noise}", zero_channel(),
                           noise, 1, 1, [MOD_QAM1024, 0, 0, 0], noise_exp))
+    return cases
+
+
+# weak matrices, every used component of A24 in 0 to 255 but not all zero
+
+def scaled(value, mod):
+    return rnd(value * model.NORM_CONST[mod], 8)
+
+
+def weak_limit(mod):
+    value = 0
+    while scaled(value + 1, mod) <= 255:
+        value += 1
+    return value
+
+
+def weak_channel(rng, layers, antennas, mods, least=1, junk=False):
+    h = [[(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) if junk else (0, 0)
+          for _ in range(NUM_LAYERS)] for _ in range(NUM_ANT)]
+    for l in range(layers):
+        top = weak_limit(mods[l])
+        for a in range(antennas):
+            h[a][l] = (rng.randint(least, top), rng.randint(least, top))
+    return h
+
+
+def weak_noise_rows(noise, noise_exp, mods, layers):
+    sigma = math.isqrt(noise << (26 - noise_exp))
+    return [rnd(sigma * model.NORM_CONST[mods[l]], 16) for l in range(layers)]
+
+
+def weak_cases(rng, mods_of, noise_of, modulations):
+    cases = []
+    for layers in range(1, NUM_LAYERS + 1):
+        for antennas in range(1, NUM_ANT + 1):
+            for rep in range(2):
+                mods = mods_of(rng, layers)
+                noise, noise_exp = noise_of(rng, mods, layers)
+                outside = " full scale outside" if rep else ""
+                cases.append((f"weak n{layers} m{antennas} mods{mods[:layers]}{outside}",
+                              weak_channel(rng, layers, antennas, mods, junk=rep == 1),
+                              noise, layers, antennas, mods, noise_exp))
+
+    # every modulation on every layer count, with zeros among the components
+    for mod in range(modulations):
+        mods = [mod] * NUM_LAYERS
+        top = weak_limit(mod)
+        ramp = [[((4 * a + l) % top + 1, (4 * a + l + 5) % top + 1) for l in range(NUM_LAYERS)]
+                for a in range(NUM_ANT)]
+        noise, noise_exp = noise_of(rng, mods, NUM_LAYERS)
+        cases.append((f"weak ramp mod {mod}", ramp, noise, NUM_LAYERS, NUM_ANT, mods, noise_exp))
+        for layers in range(1, NUM_LAYERS + 1):
+            noise, noise_exp = noise_of(rng, mods, layers)
+            cases.append((f"weak sparse n{layers} mod {mod}",
+                          weak_channel(rng, layers, NUM_ANT, mods, least=0), noise, layers, NUM_ANT,
+                          mods, noise_exp))
+    return cases
+
+
+def default_weak_mods(rng, layers):
+    return random_mods(rng)
+
+
+def q1024_weak_mods(rng, layers):
+    return with_qam1024(rng, q1024_mods(rng), layers)
+
+
+def set_weak(rng):
+    cases = weak_cases(rng, default_weak_mods, lambda rng, mods, layers: (0, 0), 4)
+
+    # the smallest component the ports can give is 20, from 256-qam
+    for layers, antennas in ((1, 1), (4, 8), (2, 5)):
+        for a, l, part in ((0, 0, 0), (antennas - 1, layers - 1, 1)):
+            h = zero_channel()
+            h[a][l] = (1, 0) if part == 0 else (0, 1)
+            cases.append((f"single component n{layers} m{antennas} row {a} column {l} {'IQ'[part]}", h, 0,
+                          layers, antennas, [3] * NUM_LAYERS))
+    h = zero_channel()
+    h[3][2] = (1, 0)
+    cases.append(("single component qpsk", h, 0, 4, 8, [0] * NUM_LAYERS))
+
+    # every component 255
+    full = [[(13, 13)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    for layers, antennas in ((4, 8), (1, 1), (2, 8), (3, 4)):
+        cases.append((f"all 255 n{layers} m{antennas}", full, 0, layers, antennas, [3] * NUM_LAYERS))
+
+    # one weak column, the others zero
+    for l in range(NUM_LAYERS):
+        mods = random_mods(rng)
+        h = zero_channel()
+        for a in range(NUM_ANT):
+            h[a][l] = weak_channel(rng, NUM_LAYERS, NUM_ANT, mods)[a][l]
+        cases.append((f"one weak column {l}", h, 0, 4, 8, mods))
+    h = zero_channel()
+    for a in range(NUM_ANT):
+        h[a][0] = (13, 13)
+    cases.append(("one weak column 0 of 255, n2", h, 0, 2, 8, [3] * NUM_LAYERS))
+
+    # zero in use, full scale outside the used rows and columns
+    h = [[(32767, -32768)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    for a in range(3):
+        for l in range(2):
+            h[a][l] = (0, 0)
+    cases.append(("zero in use, full scale outside", h, 0, 2, 3, random_mods(rng)))
+    h = [row[:] for row in h]
+    h[2][1] = (0, 13)
+    cases.append(("weak in use, full scale outside", h, 0, 2, 3, [3] * NUM_LAYERS))
+
+    # just past weak, 275 or -20 in one component, which gives P = 1 and g = 13 as well
+    for value in (14, -1):
+        h = weak_channel(rng, NUM_LAYERS, NUM_ANT, [3] * NUM_LAYERS)
+        h[5][1] = (value, 13)
+        cases.append((f"weak but one of {scaled(value, 3)}", h, 0, 4, 8, [3] * NUM_LAYERS))
+    return cases
+
+
+def q1024_weak_noise(rng, mods, layers):
+    # noise rows below 256 need NOISE_EXP above 0, and noise 0 gives none
+    for _ in range(100):
+        noise_exp = rng.randint(1, 15)
+        noise = rng.choice((0, 1, 2, 3, rng.randint(1, 40)))
+        if max(weak_noise_rows(noise, noise_exp, mods, layers)) <= 255:
+            return noise, noise_exp
+    return 0, rng.randint(0, 15)
+
+
+def set_q1024_weak(rng):
+    cases = weak_cases(rng, q1024_weak_mods, q1024_weak_noise, 5)
+
+    # noise rows alone, 2 the smallest
+    for noise_exp, noise in ((15, 1), (15, 3), (12, 2), (9, 1)):
+        mods = [MOD_QAM1024] * NUM_LAYERS
+        if max(weak_noise_rows(noise, noise_exp, mods, NUM_LAYERS)) > 255:
+            raise AssertionError(f"noise {noise} at NOISE_EXP {noise_exp} is not weak")
+        cases.append((f"q1024 noise rows only ne{noise_exp} noise {noise}", zero_channel(), noise,
+                      NUM_LAYERS, NUM_ANT, mods, noise_exp))
+
+    # every component 255 with noise rows
+    full = [[(26, 26)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    for noise_exp, noise in ((15, 0), (15, 1), (13, 5)):
+        cases.append((f"q1024 all 255 ne{noise_exp} noise {noise}", full, noise, NUM_LAYERS, NUM_ANT,
+                      [MOD_QAM1024] * NUM_LAYERS, noise_exp))
     return cases
 
 
@@ -371,7 +512,26 @@ SETS = {
     "q1024_noise": set_q1024_noise,
     "q1024_zero": set_q1024_zero,
     "q1024_banks": set_q1024_banks,
+    "weak": set_weak,
+    "q1024_weak": set_q1024_weak,
 }
+
+# every group of these sets is weak but for the named neighbours, and none may skip the QR check
+WEAK_SETS = ("weak", "q1024_weak")
+NOT_WEAK = ("zero in use", "weak but one")
+
+
+def weak_values_missed(cases, modulations):
+    seen = {part for case in cases for a in range(case.cfg["antennas"])
+            for l in range(case.cfg["layers"]) for part in case.entry["a24"][a][l]}
+    wanted = {scaled(value, mod) for mod in range(modulations) for value in range(1, weak_limit(mod) + 1)}
+    return sorted(wanted - seen)
+
+
+def is_weak(case):
+    cfg = case.cfg
+    used = [case.entry["a24"][i][l] for i in range(12) for l in range(cfg["layers"])]
+    return all(0 <= part <= 255 for value in used for part in value) and any(v != (0, 0) for v in used)
 
 # what a set must reach in the 1024-QAM build: noise exponents, ped units, both clamps
 COVERAGE_SETS = ("q1024_noise",)
@@ -552,6 +712,15 @@ def main():
             worst_exact, worst_exact_name = exact, case.name
         if ratio >= BOUND:
             failed.append((case.name, f"accuracy bound missed: {ratio * 512:.4f} x 2^-9"))
+    if args.set in WEAK_SETS:
+        if checked != len(cases):
+            failed.append((args.set, f"{len(cases) - checked} groups skipped the QR check"))
+        for case in cases:
+            if is_weak(case) == case.name.startswith(NOT_WEAK):
+                failed.append((case.name, "weak" if is_weak(case) else "not weak"))
+        missed = weak_values_missed(cases, 5 if args.set.startswith("q1024") else 4)
+        if missed:
+            failed.append((args.set, f"components of A24 never driven: {missed}"))
     if args.set in COVERAGE_SETS:
         failed += [(args.set, f"not reached: {miss}") for miss in coverage_misses(cases)]
 

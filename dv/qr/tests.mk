@@ -59,3 +59,17 @@ qr_q1024_banks_gaps.params   := QAM1024=1
 qr_q1024_banks_gaps.plusargs := +scramble=1 +gap_percent=30 +reset_group=23
 qr_q1024_banks_gaps.gen      := python3 dv/qr/gen_qr_cases.py --set q1024_banks --seed 114 --out $(TEST_DIR)
 qr_q1024_banks_gaps.dut      := anp_qr
+
+# weak matrices, every used component of A24 in 0 to 255, which take g = 13
+TESTS += qr_weak
+qr_weak.f    := dv/qr/qr_tb.f
+qr_weak.top  := tb_anp_qr
+qr_weak.seed := 105
+qr_weak.gen  := python3 dv/qr/gen_qr_cases.py --set weak --seed 105 --out $(TEST_DIR)
+
+TESTS += qr_q1024_weak
+qr_q1024_weak.f      := dv/qr/qr_tb.f
+qr_q1024_weak.top    := tb_anp_qr
+qr_q1024_weak.seed   := 115
+qr_q1024_weak.params := QAM1024=1
+qr_q1024_weak.gen    := python3 dv/qr/gen_qr_cases.py --set q1024_weak --seed 115 --out $(TEST_DIR)
