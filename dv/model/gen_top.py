@@ -353,6 +353,58 @@ def case_zero_channel(sc):
     sc.check()
 
 
+# weak channels, every used component of A24 in 1 to 255 (integer port values up to weak_limit)
+
+def weak_limit(mod):
+    value = 0
+    while m.rnd((value + 1) * m.NORM_CONST[mod], 8) <= 255:
+        value += 1
+    return value
+
+
+def weak_channels(sc, cfg, least=1):
+    channels = []
+    for _ in range(-(-cfg['subcarriers'] // cfg['group_size'])):
+        h = np.zeros((8, 4), complex)
+        for l in range(cfg['layers']):
+            top = weak_limit(cfg['modulation'][l])
+            parts = sc.rng.integers(least, top + 1, (cfg['antennas'], 2))
+            h[:cfg['antennas'], l] = (parts[:, 0] + 1j * parts[:, 1]) / FULL_SCALE
+        channels.append(h)
+    return channels
+
+
+def require_weak(sc, cfg, channels, noise):
+    for h in channels:
+        entry = m.qr_group(sc.h_ints(h), noise, cfg)
+        used = [entry['a24'][i][l] for i in range(12) for l in range(cfg['layers'])]
+        if not all(0 <= part <= 255 for value in used for part in value) or entry['exponent'] != 13:
+            raise m.ScenarioError('group that is not a weak matrix with g = 13')
+
+
+def weak_job(sc, cfg, slot, noise=0, least=1, channels=None, scale=1.0):
+    sc.commit(cfg)
+    channels = weak_channels(sc, cfg, least) if channels is None else channels
+    require_weak(sc, cfg, channels, noise)
+    sc.send_chan(cfg, slot, channels, noise)
+    sc.send_samp(cfg, slot, channels, None, scale=scale)
+
+
+def case_weak_channel(sc):
+    sc.start()
+    weak_job(sc, cfg_of(k=8, modulation=[3] * 4, subcarriers=8, group_size=2), slot=52)
+    weak_job(sc, cfg_of(k=16, layers=2, antennas=4, modulation=[1, 2, 0, 0], subcarriers=6, group_size=3,
+                        bit_order=1), slot=53)
+    weak_job(sc, cfg_of(k=32, layers=1, antennas=1, modulation=[0, 0, 0, 0], subcarriers=4, group_size=1),
+             slot=54)
+    weak_job(sc, cfg_of(k=4, layers=3, antennas=6, modulation=[2, 0, 3, 1], subcarriers=4, llr_scale=1),
+             slot=55, least=0)
+    # samples far above the channel drive the peds toward saturation
+    weak_job(sc, cfg_of(k=16, layers=4, antennas=8, modulation=[0, 1, 2, 3], subcarriers=4, group_size=2),
+             slot=56, scale=60.0)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 def case_rank_deficient(sc):
     sc.start()
     sc.job(cfg_of(k=8, subcarriers=4), slot=60, kind='rank1', noise=0, snr_db=None)
@@ -2327,6 +2379,24 @@ def case_q1024_zero_channel(sc):
         if null_steps(sc, cfg, channels) != [cfg['layers']] * len(channels):
             raise m.ScenarioError('zero channel with a column step that is not null')
     sc.check()
+
+
+# zero and weak channels whose noise rows stay below 256, with NOISE_EXP above 0
+def case_q1024_weak_channel(sc):
+    sc.start()
+    zero = cfg_of(k=8, modulation=[Q] * 4, subcarriers=4, noise_exp=15)
+    weak_job(sc, zero, slot=60, noise=1, channels=sc.job_channels(zero, 'zero'))
+    zero = cfg_of(k=16, layers=2, antennas=2, modulation=[Q, 3, 0, 0], subcarriers=4, noise_exp=12)
+    weak_job(sc, zero, slot=61, noise=300, channels=sc.job_channels(zero, 'zero'))
+    weak_job(sc, cfg_of(k=16, modulation=[Q] * 4, subcarriers=8, group_size=4, noise_exp=15), slot=62,
+             noise=5000)
+    weak_job(sc, cfg_of(k=32, layers=3, antennas=5, modulation=[0, Q, 2, 0], subcarriers=6, group_size=3,
+                        bit_order=1, noise_exp=14), slot=63, noise=20)
+    weak_job(sc, cfg_of(k=4, layers=1, antennas=8, modulation=[Q, 0, 0, 0], subcarriers=4, group_size=1,
+                        noise_exp=9), slot=64, noise=40, least=0)
+    weak_job(sc, cfg_of(k=16, layers=4, antennas=8, modulation=[Q, 1, Q, 3], subcarriers=4, group_size=2,
+                        noise_exp=15), slot=65, noise=30, scale=60.0)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
 # the first column step of each group has a column and the later ones are null

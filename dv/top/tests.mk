@@ -255,6 +255,14 @@ top_zero_channel.dut      := anp_top
 top_zero_channel.plusargs := +case=zero_channel +gap_pct=10 +ready_pct=90
 top_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case zero_channel
 
+TESTS += top_weak_channel
+top_weak_channel.f        := dv/top/tb_top.f
+top_weak_channel.top      := tb_top
+top_weak_channel.seed     := 133
+top_weak_channel.dut      := anp_top
+top_weak_channel.plusargs := +case=weak_channel +gap_pct=10 +ready_pct=40
+top_weak_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case weak_channel
+
 # one lane
 TESTS += top_basic_one_lane
 top_basic_one_lane.f        := dv/top/tb_top.f
@@ -918,6 +926,15 @@ top_q1024_zero_channel.dut      := anp_top
 top_q1024_zero_channel.params   := QAM1024=1
 top_q1024_zero_channel.plusargs := +case=q1024_zero_channel +gap_pct=10 +ready_pct=90
 top_q1024_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_zero_channel --build QAM1024=1
+
+TESTS += top_q1024_weak_channel
+top_q1024_weak_channel.f        := dv/top/tb_top.f
+top_q1024_weak_channel.top      := tb_top
+top_q1024_weak_channel.seed     := 924
+top_q1024_weak_channel.dut      := anp_top
+top_q1024_weak_channel.params   := QAM1024=1
+top_q1024_weak_channel.plusargs := +case=q1024_weak_channel +gap_pct=10 +ready_pct=40
+top_q1024_weak_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case q1024_weak_channel --build QAM1024=1
 
 TESTS += top_q1024_rank_deficient
 top_q1024_rank_deficient.f        := dv/top/tb_top.f
