@@ -113,6 +113,56 @@ def same_list(final, ped, invalid, x):
     return same
 
 
+def compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024):
+    entry = v.qr(hq, noise, layers, antennas, mods, noise_exp, qam1024)
+    z = v.rotate(entry, yq, layers, antennas, qam1024)
+    view = v.detection_view(entry, z, layers)
+    ped, invalid, x = v.search(view, layers, k, mods, qam1024=qam1024)
+    mags, has, _, _ = v.llr_magnitudes(view, ped, invalid, x, layers, mods, 16)
+    cfg = m.make_cfg(layers=layers, antennas=antennas, modulation=mods, k=k, llr_scale=16, llr_clip=127,
+                     bit_order=1, noise_exp=noise_exp, qam1024=int(qam1024))
+    for b in range(hq.shape[0]):
+        hs = [[tuple(int(c) for c in hq[b, a, l]) for l in range(4)] for a in range(8)]
+        ys = [tuple(int(c) for c in yq[b, a]) for a in range(8)]
+        ref = m.qr_group(hs, int(noise[b]), cfg)
+        z_ref = m.rotate(ref, ys, cfg)
+        same = all(np.array_equal(np.asarray(ref.get(key, 0)), entry[key][b]) for key in ENTRY_KEYS)
+        same &= all(tuple(z_ref[n]) == tuple(z[b, n]) for n in range(4))
+        bad['entry'] += not same
+        ctx = m.context(ref, cfg, 0, 0, 0)
+        final = m.search(ctx, m.det_order(z_ref, layers))
+        bad['search'] += not same_list(final, ped[b], invalid[b], x[b])
+        expect = v.llr_values(view, mags, has, x, layers, mods, b, qam1024, 127)
+        # a scalar model that cannot yet form these llrs counts as a mismatch
+        try:
+            bad['llr'] += m.llr(ctx, final)['llr'] != expect
+        except IndexError:
+            bad['llr'] += 1
+
+
+def weak_draw(rng, batch, mods, layers, antennas, qam1024):
+    """Weak matrices, every used A24 component in 0 to 255, and noise that keeps the noise rows there."""
+    hq = np.zeros((batch, 8, 4, 2), np.int64)
+    for l in range(layers):
+        scaled = v.rnd(np.arange(40) * v.NORM[mods[l]], 8)
+        top = int(np.flatnonzero(scaled <= 255).max())
+        hq[:, :antennas, l] = rng.integers(0, top + 1, (batch, antennas, 2))
+    hq[:, 0, 0, 0] = np.maximum(hq[:, 0, 0, 0], 1)
+    points = np.array([v.AXIS_POINTS[mod] for mod in mods[:layers]])
+    sym = rng.integers(0, points[None, :, None], (batch, layers, 2)) * 2 - (points[None, :, None] - 1)
+    x = (sym[..., 0] + 1j * sym[..., 1]) / np.sqrt([v.ENERGY[mod] for mod in mods[:layers]])
+    y = np.einsum('bal,bl->ba', hq[:, :, :layers, 0] + 1j * hq[:, :, :layers, 1], x)
+    yq = np.stack([np.round(y.real), np.round(y.imag)], axis=-1).astype(np.int64)
+    noise_exp = 15 if qam1024 else 0
+    noise = np.zeros(batch, np.int64)
+    if qam1024:
+        rows = np.array([[v.rnd(v.isqrt(np.array([n << 11]))[0] * v.NORM[mod], 16) for mod in mods[:layers]]
+                         for n in range(64)])
+        top = int(np.flatnonzero(rows.max(axis=1) <= 255).max())
+        noise = rng.integers(0, top + 1, batch)
+    return hq, yq, noise, noise_exp
+
+
 def cross_check(rng, vectors, qam1024=False):
     """Vectors whose entry and z, final list or LLRs differ from the scalar model."""
     checks = QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
@@ -122,29 +172,24 @@ def cross_check(rng, vectors, qam1024=False):
         mods = layer_mods(mod)
         h, y, sigma2, _ = draw(rng, per_case, mods, snr, layers, antennas)
         hq, yq = quantize(h, y)
-        out = fixed_list(hq, yq, sigma2, mods, k, qam1024, layers, antennas)
-        entry, view = out['entry'], out['view']
-        mags, has, _, _ = v.llr_magnitudes(view, out['ped'], out['invalid'], out['x'], layers, mods, 16)
-        cfg = m.make_cfg(layers=layers, antennas=antennas, modulation=mods, k=k, llr_scale=16, llr_clip=127,
-                         bit_order=1, noise_exp=out['noise_exp'], qam1024=int(qam1024))
-        for b in range(per_case):
-            hs = [[tuple(int(c) for c in hq[b, a, l]) for l in range(4)] for a in range(8)]
-            ys = [tuple(int(c) for c in yq[b, a]) for a in range(8)]
-            ref = m.qr_group(hs, out['noise'], cfg)
-            z_ref = m.rotate(ref, ys, cfg)
-            same = all(np.array_equal(np.asarray(ref.get(key, 0)), entry[key][b]) for key in ENTRY_KEYS)
-            same &= all(tuple(z_ref[n]) == tuple(out['z'][b, n]) for n in range(4))
-            bad['entry'] += not same
-            ctx = m.context(ref, cfg, 0, 0, 0)
-            final = m.search(ctx, m.det_order(z_ref, layers))
-            bad['search'] += not same_list(final, out['ped'][b], out['invalid'][b], out['x'][b])
-            expect = v.llr_values(view, mags, has, out['x'], layers, mods, b, qam1024, 127)
-            # a scalar model that cannot yet form these llrs counts as a mismatch
-            try:
-                bad['llr'] += m.llr(ctx, final)['llr'] != expect
-            except IndexError:
-                bad['llr'] += 1
+        value, noise_exp = noise_field(sigma2, qam1024)
+        compare_models(bad, hq, yq, np.full(per_case, value, np.int64), noise_exp, mods, k, layers, antennas,
+                       qam1024)
     return bad, per_case * len(checks)
+
+
+def cross_check_weak(rng, vectors, qam1024=False):
+    """The same on weak matrices, each check's modulations over 1 to 4 layers and 1 to 8 antennas."""
+    checks = QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
+    shapes = [(layers, antennas) for layers in range(1, 5) for antennas in range(1, 9)]
+    per_shape = max(1, vectors // (len(checks) * len(shapes)))
+    bad = dict(entry=0, search=0, llr=0)
+    for mod, k, _, _, _ in checks:
+        mods = layer_mods(mod)
+        for layers, antennas in shapes:
+            hq, yq, noise, noise_exp = weak_draw(rng, per_shape, mods, layers, antennas, qam1024)
+            compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024)
+    return bad, per_shape * len(checks) * len(shapes)
 
 
 def snr_at(snrs, bers, target):
@@ -259,6 +304,11 @@ def main():
     bad, total = cross_check(rng, args.check_vectors or spec['check_vectors'], qam1024)
     say('vectorized against scalar model, %d vectors: %d differ in entry or z, %d in the final list, %d in LLRs'
         % (total, bad['entry'], bad['search'], bad['llr']))
+    # a stream of its own, so the sweep below draws as before
+    weak_rng = np.random.default_rng([args.seed, 1])
+    weak, total = cross_check_weak(weak_rng, args.check_vectors or spec['check_vectors'], qam1024)
+    say('the same on weak matrices, %d vectors: %d differ in entry or z, %d in the final list, %d in LLRs'
+        % (total, weak['entry'], weak['search'], weak['llr']))
     say('channel: 4x4 Rayleigh, mean received power %.4f of full scale squared per antenna (I and Q at '
         '-15 dBFS rms), SNR = received signal power / noise variance per antenna' % RX_POWER)
     if qam1024:
@@ -306,7 +356,7 @@ def main():
     out = Path(args.out or spec['out'])
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text('\n'.join(lines) + '\n')
-    return 0 if worst <= 0.3 and not any(bad.values()) else 1
+    return 0 if worst <= 0.3 and not any(bad.values()) and not any(weak.values()) else 1
 
 
 if __name__ == '__main__':
