@@ -59,6 +59,32 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+Weak matrices, whose used components of A24 all lie in 0 to 255 and which
+take exponent 13, have a test of their own in each build. Because A24 is
+``rnd(H * c_l, 8)``, the smallest nonzero component the ports can give is 20
+(256-QAM, H = 1) in the default build. A component of 1 cannot be driven, and
+noise rows below 256 need NOISE_EXP, so the default-build set has noise 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``qr_weak``
+     - 104 groups: two weak matrices for every layer count from 1 to 4 and
+       antenna count from 1 to 8, one with full-scale values on the unused
+       rows and columns. A sparse weak matrix of each modulation on each
+       layer count, and a ramp per modulation, so that every A24 value the
+       ports can give from 1 to 255 is driven. A single component of 20 (I or
+       Q, at either corner) and of 181 (QPSK), every component 255, one weak
+       column beside zero columns, and a zero matrix in use with full-scale
+       values outside it (g = 0). Two neighbours one step past weak, 275 or
+       -20 in one component, which give P = 1 and also g = 13. Bit for bit
+       against the model, and every group within the accuracy bound, which
+       the generator requires of every group and which the release rule
+       (g = 0) misses on 101 of them
+
 The edge case of the rotation tests (``front_rotate_edge``) rotates samples
 at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
 of the 1024-QAM build are listed under 1024-QAM build.
@@ -215,6 +241,15 @@ interface specification, and they run on the default build, on one lane, on
 the hard-output build, with 4-bit LLRs and without 256-QAM. The cases of the
 1024-QAM build are listed under 1024-QAM build.
 
+``top_weak_channel`` runs five jobs on weak channels with noise 0 (every
+used port value of the channel from 1 to the largest that keeps A24 at 255
+or below, and from 0 in one job), with 1 to 4 layers, every modulation, K
+from 4 to 32, both bit orders, and samples 60 times the channel's scale in
+the last job. ``m_out`` is ready in 40% of cycles. The case writer stops
+unless every group is a weak matrix with g = 13 in the model. Because the
+noise is 0, the LLRs clip wherever the two PEDs differ, and the LLRs, hard
+bits and statistics are checked against the model.
+
 The cases of the build without 256-QAM mix QPSK, 16-QAM and 64-QAM across the
 layers of one vector at K=32 and at K=1, with 1 to 4 layers, 256-QAM on unused
 layers and jobs that overlap. The expected LLR slots and hard bits 8l+6 and
@@ -243,6 +278,8 @@ and stops with an error when it is not met:
        bits differ
    * - ``top_q1024_zero_channel``
      - Every column step of every group is null
+   * - ``top_q1024_weak_channel``
+     - Every group is a weak matrix with g = 13
    * - ``top_q1024_rank_deficient``
      - Every group has at least one null column step and one that is not
    * - ``top_q1024_correlated``
@@ -864,7 +901,13 @@ which drives the carried residual into its 23-bit saturation.
        PED unit, the ends of the noise-scale exponent, samples at -15 dBFS
        from 20 to 50 dB and rank-deficient channels
    * - ``qr_q1024_zero``
-     - Zero channels with noise rows below 256 in A24. Known failing
+     - Zero channels with noise rows below 256 in A24, weak matrices whose
+       only nonzero components are the noise rows
+   * - ``qr_q1024_weak``
+     - 96 groups, the weak matrices of ``qr_weak`` with 1024-QAM on a used
+       layer and every modulation, and noise values with NOISE_EXP from 1 to
+       15 that keep the noise rows below 256. Noise rows alone, down to the
+       smallest of 2, and every component 255 with noise rows
    * - ``qr_q1024_banks_gaps``
      - 40 groups in alternating banks whose descriptors change after beat 0,
        with input gaps in 30% of cycles and a reset at group 23
@@ -935,6 +978,13 @@ the two ``cfg3`` cases and the register tests cover.
        committed while the one before runs
    * - ``top_q1024_zero_channel``
      - A zero channel with noise 0 on four layers and on two
+   * - ``top_q1024_weak_channel``
+     - Six jobs under ``m_out`` ready in 40% of cycles: zero channels with
+       noise 1 at NOISE_EXP 15 and noise 300 at 12, and weak channels with
+       noise 5000, 20, 40 and 30 at NOISE_EXP 15, 14, 9 and 15, all of which
+       keep the noise rows below 256. 1024-QAM beside every other
+       modulation, 1 to 4 layers, K from 4 to 32, and samples 60 times the
+       channel's scale in the last job
    * - ``top_q1024_rank_deficient``
      - Rank-one channels with noise 0
    * - ``top_q1024_saturated_ped``
