@@ -430,20 +430,22 @@ def set_weak(rng):
     cases.append(("single component qpsk", h, 0, 4, 8, [0] * NUM_LAYERS))
 
     # every component 255
-    full = [[(13, 13)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    top = weak_limit(3)
+    full = [[(top, top)] * NUM_LAYERS for _ in range(NUM_ANT)]
     for layers, antennas in ((4, 8), (1, 1), (2, 8), (3, 4)):
         cases.append((f"all 255 n{layers} m{antennas}", full, 0, layers, antennas, [3] * NUM_LAYERS))
 
     # one weak column, the others zero
     for l in range(NUM_LAYERS):
         mods = random_mods(rng)
+        weak = weak_channel(rng, NUM_LAYERS, NUM_ANT, mods)
         h = zero_channel()
         for a in range(NUM_ANT):
-            h[a][l] = weak_channel(rng, NUM_LAYERS, NUM_ANT, mods)[a][l]
+            h[a][l] = weak[a][l]
         cases.append((f"one weak column {l}", h, 0, 4, 8, mods))
     h = zero_channel()
     for a in range(NUM_ANT):
-        h[a][0] = (13, 13)
+        h[a][0] = (top, top)
     cases.append(("one weak column 0 of 255, n2", h, 0, 2, 8, [3] * NUM_LAYERS))
 
     # zero in use, full scale outside the used rows and columns
@@ -453,25 +455,24 @@ def set_weak(rng):
             h[a][l] = (0, 0)
     cases.append(("zero in use, full scale outside", h, 0, 2, 3, random_mods(rng)))
     h = [row[:] for row in h]
-    h[2][1] = (0, 13)
+    h[2][1] = (0, top)
     cases.append(("weak in use, full scale outside", h, 0, 2, 3, [3] * NUM_LAYERS))
 
     # just past weak, 275 or -20 in one component, which gives P = 1 and g = 13 as well
-    for value in (14, -1):
+    for value in (top + 1, -1):
         h = weak_channel(rng, NUM_LAYERS, NUM_ANT, [3] * NUM_LAYERS)
-        h[5][1] = (value, 13)
+        h[5][1] = (value, top)
         cases.append((f"weak but one of {scaled(value, 3)}", h, 0, 4, 8, [3] * NUM_LAYERS))
     return cases
 
 
 def q1024_weak_noise(rng, mods, layers):
     # noise rows below 256 need NOISE_EXP above 0, and noise 0 gives none
-    for _ in range(100):
-        noise_exp = rng.randint(1, 15)
-        noise = rng.choice((0, 1, 2, 3, rng.randint(1, 40)))
-        if max(weak_noise_rows(noise, noise_exp, mods, layers)) <= 255:
-            return noise, noise_exp
-    return 0, rng.randint(0, 15)
+    noise_exp = rng.randint(1, 15)
+    noise = rng.choice((1, 2, 3, rng.randint(1, 40)))
+    if max(weak_noise_rows(noise, noise_exp, mods, layers)) > 255:
+        noise = 0
+    return noise, noise_exp
 
 
 def set_q1024_weak(rng):
@@ -486,7 +487,8 @@ def set_q1024_weak(rng):
                       NUM_LAYERS, NUM_ANT, mods, noise_exp))
 
     # every component 255 with noise rows
-    full = [[(26, 26)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    top = weak_limit(MOD_QAM1024)
+    full = [[(top, top)] * NUM_LAYERS for _ in range(NUM_ANT)]
     for noise_exp, noise in ((15, 0), (15, 1), (13, 5)):
         cases.append((f"q1024 all 255 ne{noise_exp} noise {noise}", full, noise, NUM_LAYERS, NUM_ANT,
                       [MOD_QAM1024] * NUM_LAYERS, noise_exp))
