@@ -244,10 +244,11 @@ module anp_qr_scale
     end
   end
 
-  // any nonzero a24 of the group
+  // any nonzero a24 of the group. The flag is read only when every t is zero, so the low byte
+  // of each component stands for the whole.
   always_ff @(posedge clk) begin
     if (a24_valid_q) begin
-      square_nonzero_q <= (a24_re_q != '0) || (a24_im_q != '0);
+      square_nonzero_q <= (a24_re_q[7:0] != '0) || (a24_im_q[7:0] != '0);
     end
   end
 
@@ -398,7 +399,12 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (noise_row_valid_q) begin
-      noise_nonzero_q <= (noise_row_q != '0);
+      noise_nonzero_q <= 1'b0;
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        if (noise_row_q[layer][7:0] != '0) begin
+          noise_nonzero_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -442,13 +448,11 @@ module anp_qr_scale
   // exponent from the largest column power
   logic sum_valid_q;
   logic [NUM_LAYERS-1:0][POWER_W-1:0] power_total_q;
-  logic total_nonzero_q;
   logic max_pair_valid_q;
   logic [1:0][POWER_W-1:0] power_pair_q;
-  logic pair_nonzero_q;
   logic max_valid_q;
   logic [POWER_W-1:0] power_max_q;
-  logic max_nonzero_q;
+  logic group_nonzero_q;
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
   logic [NSE_W-1:0] ns_exp;
@@ -474,7 +478,8 @@ module anp_qr_scale
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
-      total_nonzero_q <= power_nonzero_q || noise_nonzero_q;
+      // held for the exponent two stages on, as the next group comes 32 cycles later
+      group_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
 
@@ -482,14 +487,12 @@ module anp_qr_scale
     if (sum_valid_q) begin
       power_pair_q[0] <= (power_total_q[1] > power_total_q[0]) ? power_total_q[1] : power_total_q[0];
       power_pair_q[1] <= (power_total_q[3] > power_total_q[2]) ? power_total_q[3] : power_total_q[2];
-      pair_nonzero_q <= total_nonzero_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (max_pair_valid_q) begin
-      power_max_q   <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
-      max_nonzero_q <= pair_nonzero_q;
+      power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
     end
   end
 
@@ -506,7 +509,7 @@ module anp_qr_scale
   always_comb begin
     if (power_bitlen != '0) begin
       exponent = EXP_W'((8'sd28 - $signed({2'b00, power_bitlen})) >>> 1);
-    end else if (max_nonzero_q) begin
+    end else if (group_nonzero_q) begin
       exponent = WEAK_EXPONENT;
     end else begin
       exponent = '0;
