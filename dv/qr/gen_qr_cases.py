@@ -13,6 +13,7 @@ compares the noise scale with the noise variance it stands for.
 """
 
 import argparse
+import itertools
 import math
 import pathlib
 import random
@@ -466,6 +467,36 @@ def set_weak(rng):
     return cases
 
 
+# weak, zero and ordinary groups in every order, some with full-scale values outside the used part
+def set_weak_mixed(rng):
+    kinds = ("weak", "zero", "ordinary")
+    order = [rng.choice(kinds) for _ in range(60)]
+    pairs = set(zip(order, order[1:]))
+    if len(pairs) != len(kinds) ** 2:
+        raise AssertionError(f"weak_mixed misses the orders {set(itertools.product(kinds, kinds)) - pairs}")
+    cases = []
+    for index, kind in enumerate(order):
+        layers = rng.randint(1, NUM_LAYERS)
+        antennas = rng.randint(1, NUM_ANT)
+        mods = random_mods(rng)
+        junk = rng.random() < 0.5
+        if kind == "weak":
+            h = weak_channel(rng, layers, antennas, mods, least=0, junk=junk)
+            h[0][0] = (h[0][0][0], max(1, h[0][0][1]))
+            noise = 0
+        elif kind == "zero":
+            h = weak_channel(rng, layers, antennas, mods, least=0, junk=junk)
+            for a in range(antennas):
+                for l in range(layers):
+                    h[a][l] = (0, 0)
+            noise = 0
+        else:
+            h = gauss_channel(rng, rng.choice((6000, 300)))
+            noise = random_noise(rng)
+        cases.append((f"{index} {kind} n{layers} m{antennas}", h, noise, layers, antennas, mods))
+    return cases
+
+
 def q1024_weak_noise(rng, mods, layers):
     # noise rows below 256 need NOISE_EXP above 0, and noise 0 gives none
     noise_exp = rng.randint(1, 15)
@@ -515,6 +546,7 @@ SETS = {
     "q1024_zero": set_q1024_zero,
     "q1024_banks": set_q1024_banks,
     "weak": set_weak,
+    "weak_mixed": set_weak_mixed,
     "q1024_weak": set_q1024_weak,
 }
 
@@ -723,6 +755,10 @@ def main():
         missed = weak_values_missed(cases, 5 if args.set.startswith("q1024") else 4)
         if missed:
             failed.append((args.set, f"components of A24 never driven: {missed}"))
+    if args.set == "weak_mixed":
+        for case in cases:
+            if is_weak(case) != (case.name.split()[1] == "weak"):
+                failed.append((case.name, "weak" if is_weak(case) else "not weak"))
     if args.set in COVERAGE_SETS:
         failed += [(args.set, f"not reached: {miss}") for miss in coverage_misses(cases)]
 

@@ -73,3 +73,12 @@ qr_q1024_weak.top    := tb_anp_qr
 qr_q1024_weak.seed   := 115
 qr_q1024_weak.params := QAM1024=1
 qr_q1024_weak.gen    := python3 dv/qr/gen_qr_cases.py --set q1024_weak --seed 115 --out $(TEST_DIR)
+
+# weak, zero and ordinary groups in every order, with input gaps, both banks and a reset
+TESTS += qr_weak_gaps_reset
+qr_weak_gaps_reset.f        := dv/qr/qr_tb.f
+qr_weak_gaps_reset.top      := tb_anp_qr
+qr_weak_gaps_reset.seed     := 106
+qr_weak_gaps_reset.plusargs := +scramble=1 +gap_percent=30 +reset_group=17
+qr_weak_gaps_reset.gen      := python3 dv/qr/gen_qr_cases.py --set weak_mixed --seed 106 --out $(TEST_DIR)
+qr_weak_gaps_reset.dut      := anp_qr
