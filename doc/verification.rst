@@ -60,7 +60,7 @@ the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
 Weak matrices, whose used components of A24 all lie in 0 to 255 and which
-take exponent 13, have a test of their own in each build. Because A24 is
+take exponent 13, have tests of their own in each build. Because A24 is
 ``rnd(H * c_l, 8)``, the smallest nonzero component the ports can give is 20
 (256-QAM, H = 1) in the default build. A component of 1 cannot be driven, and
 noise rows below 256 need NOISE_EXP, so the default-build set has noise 0.
@@ -84,6 +84,12 @@ noise rows below 256 need NOISE_EXP, so the default-build set has noise 0.
        against the model, and every group within the accuracy bound, which
        the generator requires of every group and which the release rule
        (g = 0) misses on 101 of them
+   * - ``qr_weak_gaps_reset``
+     - 60 groups drawn as weak, zero in use or ordinary, so that every ordered
+       pair of the three kinds occurs, about half of the weak and zero groups
+       with full-scale values outside the used rows and columns. Input gaps
+       in 30% of cycles, both bank descriptors changing after beat 0, and a
+       reset at group 17
 
 The edge case of the rotation tests (``front_rotate_edge``) rotates samples
 at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
@@ -780,9 +786,8 @@ The tests of the 1024-QAM build run the unit and top-level testbenches with
 ``top_cfg3``, which check CFG3, BUILD1 and the refusals in builds without
 it. The expected values come from the reference model with ``qam1024`` set
 in its build, from the floating-point and exhaustive checks in ``dv/model``
-and, for the sorters, from the sort in the testbench. Two tests of the build
-are known to fail, ``qr_q1024_zero`` and ``model_llr_1024`` (see Known failing
-tests below).
+and, for the sorters, from the sort in the testbench. One test of the build
+is known to fail, ``model_llr_1024`` (see Known failing tests below).
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -1064,7 +1069,7 @@ unit passes a unit there.
 Known failing tests
 ~~~~~~~~~~~~~~~~~~~
 
-Both tests stay in ``make test`` and are listed in ``dv/known_failing.txt``
+The test stays in ``make test`` and is listed in ``dv/known_failing.txt``
 and in the known issues.
 
 .. list-table::
@@ -1073,12 +1078,6 @@ and in the known issues.
 
    * - Test
      - Reason
-   * - ``qr_q1024_zero``
-     - With NOISE_EXP above 0 the noise rows of A24 can be below 256. With a
-       zero channel the exponent rule then gives ``P = 0`` and ``g = 0``, so
-       Q and R are zero and miss the accuracy bound of the interface
-       specification. The case generator stops on the bound, so the simulator
-       does not run
    * - ``model_llr_1024``
      - At 45 dB, 476, 616, 45 and 4,714 unclipped LLRs of the four cases lie
        outside the tolerance. The precision of the QR column steps causes most
@@ -1107,15 +1106,15 @@ The per-landing run covers the build as follows.
        configuration of a build without ``QAM1024``
    * - ``coverage``
      - Every test of the build runs in Verilator in its own parameter set, and
-       its counts join the same points as those of the other builds. The case
-       generators of the two known failing tests stop, so the report lists
-       both with a failed generator step and leaves them out of the merge. A
-       failing top-level case of the build fails the target
+       its counts join the same points as those of the other builds. The
+       generator of the known failing test stops, so the report lists it with
+       a failed generator step and leaves it out of the merge. A failing
+       top-level case of the build fails the target
    * - ``mutants``
      - Rows m34 to m56 lie on the lines of the build, and each unit's
        mutants also run against its tests of the build (Mutants below)
    * - ``test``
-     - Every test above, including the two known failing ones
+     - Every test above, including the known failing one
 
 Mutants
 -------
@@ -1126,7 +1125,8 @@ that must catch it, which the script takes from the unit's line in
 ``dv/mutants/units.tsv``. The line of every unit that the 1024-QAM build
 changes also lists the unit's tests of that build, because a mutant on a line
 that only the 1024-QAM build elaborates can be caught only there.
-``qr_q1024_zero`` is left out, since it is known to fail.
+The QR unit's line does not list ``qr_q1024_zero``, which failed until a weak
+matrix took exponent 13, or the weak-matrix tests, which came later.
 
 Rows m34 to m56 were drawn on the lines added since the release commit
 (b2eab92), one draw per unit with the script's default seed, for example
