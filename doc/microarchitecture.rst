@@ -213,6 +213,14 @@ QPSK) sets the scaling product and the column powers, and the smallest nonzero
 inputs of any modulation reach the top of the exponent range, which sets the
 shift ranges, so 256-QAM adds only the constant 5026 to the constant select.
 
+The scaling stage also marks a group in which some component of A24 is not
+zero, which gives a weak matrix (every ``T`` zero) the exponent 13 instead of 0.
+The mark is read only when every ``T`` is zero, so it is formed from the low byte
+of each registered A24 component and of each noise row. It is collected over
+the beats beside the column powers, registered with the column totals and
+held through the two compare stages, so the exponent is formed in the same
+cycle as before and neither the interval nor the latency changes.
+
 In the 1024-QAM build the scaling stage adds the noise exponent NE and the PED
 unit. The root of the noise is taken as ``ISQRT((noise << NE[0]) << 26)``, one
 bit pair wider than in the default build, and shifted right by ``ceil(NE/2)``
