@@ -59,6 +59,38 @@ Three level element tests, a search lane test and a sorter test also run on
 the build without 256-QAM, with used layers drawn from the modulations that
 build accepts.
 
+Weak matrices, whose used components of A24 all lie in 0 to 255 and which
+take exponent 13, have tests of their own in each build. Because A24 is
+``rnd(H * c_l, 8)``, the smallest nonzero component the ports can give is 20
+(256-QAM, H = 1) in the default build. A component of 1 cannot be driven, and
+noise rows below 256 need NOISE_EXP, so the default-build set has noise 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``qr_weak``
+     - 104 groups: two weak matrices for every layer count from 1 to 4 and
+       antenna count from 1 to 8, one with full-scale values on the unused
+       rows and columns. A sparse weak matrix of each modulation on each
+       layer count, and a ramp per modulation, so that every A24 value the
+       ports can give from 1 to 255 is driven. A single component of 20 (I or
+       Q, at either corner) and of 181 (QPSK), every component 255, one weak
+       column beside zero columns, and a zero matrix in use with full-scale
+       values outside it (g = 0). Two neighbours one step past weak, 275 or
+       -20 in one component, which give P = 1 and also g = 13. Bit for bit
+       against the model, and every group within the accuracy bound, which
+       the generator requires of every group and which the release rule
+       (g = 0) misses on 101 of them
+   * - ``qr_weak_gaps_reset``
+     - 60 groups drawn as weak, zero in use or ordinary, so that every ordered
+       pair of the three kinds occurs, about half of the weak and zero groups
+       with full-scale values outside the used rows and columns. Input gaps
+       in 30% of cycles, both bank descriptors changing after beat 0, and a
+       reset at group 17
+
 The edge case of the rotation tests (``front_rotate_edge``) rotates samples
 at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
 of the 1024-QAM build are listed under 1024-QAM build.
@@ -215,6 +247,15 @@ interface specification, and they run on the default build, on one lane, on
 the hard-output build, with 4-bit LLRs and without 256-QAM. The cases of the
 1024-QAM build are listed under 1024-QAM build.
 
+``top_weak_channel`` runs five jobs on weak channels with noise 0 (every
+used port value of the channel from 1 to the largest that keeps A24 at 255
+or below, and from 0 in one job), with 1 to 4 layers, every modulation, K
+from 4 to 32, both bit orders, and samples 60 times the channel's scale in
+the last job. ``m_out`` is ready in 40% of cycles. The case writer stops
+unless every group is a weak matrix with g = 13 in the model. Because the
+noise is 0, the LLRs clip wherever the two PEDs differ, and the LLRs, hard
+bits and statistics are checked against the model.
+
 The cases of the build without 256-QAM mix QPSK, 16-QAM and 64-QAM across the
 layers of one vector at K=32 and at K=1, with 1 to 4 layers, 256-QAM on unused
 layers and jobs that overlap. The expected LLR slots and hard bits 8l+6 and
@@ -243,6 +284,8 @@ and stops with an error when it is not met:
        bits differ
    * - ``top_q1024_zero_channel``
      - Every column step of every group is null
+   * - ``top_q1024_weak_channel``
+     - Every group is a weak matrix with g = 13
    * - ``top_q1024_rank_deficient``
      - Every group has at least one null column step and one that is not
    * - ``top_q1024_correlated``
@@ -743,9 +786,8 @@ The tests of the 1024-QAM build run the unit and top-level testbenches with
 ``top_cfg3``, which check CFG3, BUILD1 and the refusals in builds without
 it. The expected values come from the reference model with ``qam1024`` set
 in its build, from the floating-point and exhaustive checks in ``dv/model``
-and, for the sorters, from the sort in the testbench. Two tests of the build
-are known to fail, ``qr_q1024_zero`` and ``model_llr_1024`` (see Known failing
-tests below).
+and, for the sorters, from the sort in the testbench. One test of the build
+is known to fail, ``model_llr_1024`` (see Known failing tests below).
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -864,7 +906,13 @@ which drives the carried residual into its 23-bit saturation.
        PED unit, the ends of the noise-scale exponent, samples at -15 dBFS
        from 20 to 50 dB and rank-deficient channels
    * - ``qr_q1024_zero``
-     - Zero channels with noise rows below 256 in A24. Known failing
+     - Zero channels with noise rows below 256 in A24, weak matrices whose
+       only nonzero components are the noise rows
+   * - ``qr_q1024_weak``
+     - 96 groups, the weak matrices of ``qr_weak`` with 1024-QAM on a used
+       layer and every modulation, and noise values with NOISE_EXP from 1 to
+       15 that keep the noise rows below 256. Noise rows alone, down to the
+       smallest of 2, and every component 255 with noise rows
    * - ``qr_q1024_banks_gaps``
      - 40 groups in alternating banks whose descriptors change after beat 0,
        with input gaps in 30% of cycles and a reset at group 23
@@ -935,6 +983,13 @@ the two ``cfg3`` cases and the register tests cover.
        committed while the one before runs
    * - ``top_q1024_zero_channel``
      - A zero channel with noise 0 on four layers and on two
+   * - ``top_q1024_weak_channel``
+     - Six jobs under ``m_out`` ready in 40% of cycles: zero channels with
+       noise 1 at NOISE_EXP 15 and noise 300 at 12, and weak channels with
+       noise 5000, 20, 40 and 30 at NOISE_EXP 15, 14, 9 and 15, all of which
+       keep the noise rows below 256. 1024-QAM beside every other
+       modulation, 1 to 4 layers, K from 4 to 32, and samples 60 times the
+       channel's scale in the last job
    * - ``top_q1024_rank_deficient``
      - Rank-one channels with noise 0
    * - ``top_q1024_saturated_ped``
@@ -1014,7 +1069,7 @@ unit passes a unit there.
 Known failing tests
 ~~~~~~~~~~~~~~~~~~~
 
-Both tests stay in ``make test`` and are listed in ``dv/known_failing.txt``
+The test stays in ``make test`` and is listed in ``dv/known_failing.txt``
 and in the known issues.
 
 .. list-table::
@@ -1023,12 +1078,6 @@ and in the known issues.
 
    * - Test
      - Reason
-   * - ``qr_q1024_zero``
-     - With NOISE_EXP above 0 the noise rows of A24 can be below 256. With a
-       zero channel the exponent rule then gives ``P = 0`` and ``g = 0``, so
-       Q and R are zero and miss the accuracy bound of the interface
-       specification. The case generator stops on the bound, so the simulator
-       does not run
    * - ``model_llr_1024``
      - At 45 dB, 476, 616, 45 and 4,714 unclipped LLRs of the four cases lie
        outside the tolerance. The precision of the QR column steps causes most
@@ -1057,15 +1106,15 @@ The per-landing run covers the build as follows.
        configuration of a build without ``QAM1024``
    * - ``coverage``
      - Every test of the build runs in Verilator in its own parameter set, and
-       its counts join the same points as those of the other builds. The case
-       generators of the two known failing tests stop, so the report lists
-       both with a failed generator step and leaves them out of the merge. A
-       failing top-level case of the build fails the target
+       its counts join the same points as those of the other builds. The
+       generator of the known failing test stops, so the report lists it with
+       a failed generator step and leaves it out of the merge. A failing
+       top-level case of the build fails the target
    * - ``mutants``
      - Rows m34 to m56 lie on the lines of the build, and each unit's
        mutants also run against its tests of the build (Mutants below)
    * - ``test``
-     - Every test above, including the two known failing ones
+     - Every test above, including the known failing one
 
 Mutants
 -------
@@ -1076,7 +1125,8 @@ that must catch it, which the script takes from the unit's line in
 ``dv/mutants/units.tsv``. The line of every unit that the 1024-QAM build
 changes also lists the unit's tests of that build, because a mutant on a line
 that only the 1024-QAM build elaborates can be caught only there.
-``qr_q1024_zero`` is left out, since it is known to fail.
+The QR unit's line does not list ``qr_q1024_zero``, which failed until a weak
+matrix took exponent 13, or the weak-matrix tests, which came later.
 
 Rows m34 to m56 were drawn on the lines added since the release commit
 (b2eab92), one draw per unit with the script's default seed, for example
