@@ -64,8 +64,11 @@ module anp_level_pe
   localparam int SQUARE_HALVES_W = QAM1024 ? SCALED_W : HALVES_W;
   localparam int SQUARE_CROSS_W = QAM1024 ? SCALED_W : CROSS_W;
   localparam int SQUARE_BASE_W = QAM1024 ? SCALED_W : TOTAL_W;
+  localparam int CROSS_SHIFT = QAM1024 ? LOW_W + 1 : 0;
   localparam int MAGNITUDES = POINTS / 2;
   localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
+  // an 8-point grid biases a 256-QAM layer as 64-QAM
+  localparam int QAM256_SQUARE = QAM256 ? 225 : TOP_SQUARE;
   localparam int GRID = 2 * POINTS - 1;
   localparam int CAP = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
 
@@ -282,11 +285,12 @@ module anp_level_pe
   end
 
   // ped unit of the vector, scaled in at the select and square stages
+  logic [PU_W-1:0] select_unit;
+
   if (QAM1024) begin : g_unit
-    logic [PU_W-1:0] stage_unit  [AXIS_STAGE+1];
+    logic [PU_W-1:0] stage_unit[AXIS_STAGE+1];
     logic [PU_W-1:0] mul_unit;
     logic [PU_W-1:0] grid_unit;
-    logic [PU_W-1:0] select_unit;
 
     always_ff @(posedge clk) begin
       if (lane_pe_valid && lane_pe_first) begin
@@ -313,6 +317,8 @@ module anp_level_pe
         select_unit <= grid_unit;
       end
     end
+  end else begin : g_no_unit
+    assign select_unit = '0;
   end
 
   // axis value and carried imaginary residual
@@ -466,35 +472,20 @@ module anp_level_pe
 
   assign mul_layer_modulation = layer_modulation(mul_modulation);
 
-  if (QAM1024) begin : g_grid_bias_1024
-    always_ff @(posedge clk) begin
-      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
-        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-          case (mul_layer_modulation)
-            MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
-            MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
-            MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
-            MOD_QAM256: grid_bias[magnitude] <= mul_beta * BIAS_W'(225 - odd_square(magnitude));
-            default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
-          endcase
-        end
-      end
-    end
-  end else begin : g_grid_bias
-    always_ff @(posedge clk) begin
-      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
-        for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
-          case (mul_layer_modulation)
-            MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
-            MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
-            MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
-            default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
-          endcase
-        end
+  always_ff @(posedge clk) begin
+    if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+      for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
+        case (mul_layer_modulation)
+          MOD_QPSK: grid_bias[magnitude] <= mul_beta * BIAS_W'(1 - odd_square(magnitude));
+          MOD_QAM16: grid_bias[magnitude] <= mul_beta * BIAS_W'(9 - odd_square(magnitude));
+          MOD_QAM64: grid_bias[magnitude] <= mul_beta * BIAS_W'(49 - odd_square(magnitude));
+          MOD_QAM256:
+          grid_bias[magnitude] <= mul_beta * BIAS_W'(QAM256_SQUARE - odd_square(magnitude));
+          default: grid_bias[magnitude] <= mul_beta * BIAS_W'(TOP_SQUARE - odd_square(magnitude));
+        endcase
       end
     end
   end
-
 
   // nearest point, side and child order
   logic                            select_valid       [         2] [CHILDREN];
@@ -620,66 +611,35 @@ module anp_level_pe
     end
   end
 
-  if (QAM1024) begin : g_scaled_square
-    // with the PED unit p the parts are scaled by 2^p here, so the output stage keeps a fixed
-    // bit select. An error outside FIT_W - ceil(p/2) bits saturates by itself, which keeps every
-    // other sum below 2^35, so the parts are summed modulo 2^SCALED_W
-    always_ff @(posedge clk) begin
-      if (stage_valid[SELECT_STAGE]) begin
-        for (int side = 0; side < 2; side++) begin
-          for (int rank = 0; rank < CHILDREN; rank++) begin
-            logic        [ POINT_W-1:0] point;
-            logic        [ POINT_W-2:0] magnitude;
-            logic signed [     E_W-1:0] error;
-            logic signed [  HIGH_W-1:0] high;
-            logic        [   LOW_W-1:0] low;
-            logic        [2*HIGH_W-2:0] high_square;
-            logic        [ 2*LOW_W-1:0] low_square;
-            logic signed [ CROSS_W-1:0] product;
-            logic        [    PU_W-1:0] unit;
-            point = select_point[side][rank];
-            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
-            error = select_error[side][rank];
-            high = error[FIT_W-1:LOW_W];
-            low = error[LOW_W-1:0];
-            high_square = high * high;
-            low_square = low * low;
-            product = high * $signed({1'b0, low});
-            unit = g_unit.select_unit;
-            square_over[side][rank] <= error_over(error, unit);
-            square_halves[side][rank] <= SCALED_W'({high_square, low_square}) << unit;
-            square_cross[side][rank] <= SCALED_W'(product) <<< (LOW_W + 1 + int'(unit));
-            square_base[side][rank] <= SCALED_W'(select_bias[magnitude])
-                + (SCALED_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
-          end
-        end
-      end
-    end
-  end else begin : g_square
-    always_ff @(posedge clk) begin
-      if (stage_valid[SELECT_STAGE]) begin
-        for (int side = 0; side < 2; side++) begin
-          for (int rank = 0; rank < CHILDREN; rank++) begin
-            logic        [ POINT_W-1:0] point;
-            logic        [ POINT_W-2:0] magnitude;
-            logic signed [     E_W-1:0] error;
-            logic signed [  HIGH_W-1:0] high;
-            logic        [   LOW_W-1:0] low;
-            logic        [2*HIGH_W-2:0] high_square;
-            logic        [ 2*LOW_W-1:0] low_square;
-            point = select_point[side][rank];
-            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
-            error = select_error[side][rank];
-            high = error[FIT_W-1:LOW_W];
-            low = error[LOW_W-1:0];
-            high_square = high * high;
-            low_square = low * low;
-            square_over[side][rank] <= !(&error[E_W-1:FIT_W-1]) && (|error[E_W-1:FIT_W-1]);
-            square_halves[side][rank] <= {high_square, low_square};
-            square_cross[side][rank] <= high * $signed({1'b0, low});
-            square_base[side][rank]   <= TOTAL_W'(select_bias[magnitude])
-                + (TOTAL_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
-          end
+  // with the PED unit p the parts are scaled by 2^p here, so the output stage keeps a fixed
+  // bit select. An error outside FIT_W - ceil(p/2) bits saturates by itself, which keeps every
+  // other sum below 2^35, so the parts are summed modulo 2^SCALED_W. Without 1024-QAM p is zero
+  // and the cross part is shifted at the sum, which keeps its register at CROSS_W bits
+  always_ff @(posedge clk) begin
+    if (stage_valid[SELECT_STAGE]) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int rank = 0; rank < CHILDREN; rank++) begin
+          logic        [ POINT_W-1:0] point;
+          logic        [ POINT_W-2:0] magnitude;
+          logic signed [     E_W-1:0] error;
+          logic signed [  HIGH_W-1:0] high;
+          logic        [   LOW_W-1:0] low;
+          logic        [2*HIGH_W-2:0] high_square;
+          logic        [ 2*LOW_W-1:0] low_square;
+          logic signed [ CROSS_W-1:0] product;
+          point = select_point[side][rank];
+          magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+          error = select_error[side][rank];
+          high = error[FIT_W-1:LOW_W];
+          low = error[LOW_W-1:0];
+          high_square = high * high;
+          low_square = low * low;
+          product = high * $signed({1'b0, low});
+          square_over[side][rank] <= error_over(error, select_unit);
+          square_halves[side][rank] <= SQUARE_HALVES_W'({high_square, low_square}) << select_unit;
+          square_cross[side][rank] <= SQUARE_CROSS_W'(product) <<< (CROSS_SHIFT + int'(select_unit));
+          square_base[side][rank] <= SQUARE_BASE_W'(select_bias[magnitude])
+              + (SQUARE_BASE_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
         end
       end
     end

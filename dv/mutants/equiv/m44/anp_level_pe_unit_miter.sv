@@ -124,7 +124,7 @@ module anp_level_pe_unit_miter
 
   a_select_unit_read :
   assert property (@(posedge clk) !rst_n || !u_gold.stage_valid[SELECT_STAGE]
-      || u_gold.g_unit.select_unit == u_mutant.g_unit.select_unit);
+      || u_gold.select_unit == u_mutant.select_unit);
 
 endmodule
 
