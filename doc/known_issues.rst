@@ -58,5 +58,3 @@ not yet run, with its reason.
      - On the RTL with the 1024-QAM option the default lane keeps 3 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
    * - A zero channel with small noise misses the QR accuracy bound in the 1024-QAM build
      - With NOISE_EXP above 0 the noise rows of A24 can be below 256. When the channel is zero as well, ``T = A24 >> 8`` is zero in every column, so the exponent rule gives ``P = 0`` and ``g = 0``, the working matrix rounds to a null matrix and Q and R are zero, while ``A_n`` is not. ``qr_q1024_zero`` fails on the accuracy check of its generator for this reason. Its entries match the reference model bit for bit when the simulator is run on the generated files. The default build can reach the same case only with noise 0 and every scaled channel component in 0 to 255. Taking ``P`` from A24 itself would remove the case and needs a change of the interface specification
-   * - Mutant m50 of the search lane is open
-     - The mutant fills the bits of a level's record below the level's offset with ones instead of zeros. Of those bits a level reads only ``z`` and ``r_off`` of its own layer at an imaginary level, whose element does not use them, so the mutant is taken as equivalent, but it is not proved. The eqy run of the search lane at KMAX 32 had not finished reading the two designs after 23 minutes, and a read at KMAX 4 was stopped after 4 minutes. A yosys check outside the repository found no cell that reads ``z`` or ``r_off`` in the flattened 1024-QAM level element at levels 1, 3, 5 and 7, against four cells at level 2, but that is not an equivalence proof of the lane. The row has status ``open`` and is not run by ``make mutants``

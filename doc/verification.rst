@@ -1119,7 +1119,7 @@ row, because none of its changed lines holds an operator of the list.
    * - ``search_lane``
      - 2
      - m50
-     - Open
+     - Proved equivalent
    * - ``llr_gen``
      - 5
      - m51 to m55
@@ -1135,9 +1135,11 @@ rows. In the 1024-QAM build ``OUT_BITS`` equals ``NUM_BITS_MAX``, so the
 then runs against its range. The row is marked gone, as the table does for a
 row that does not build. The seven survivors were examined, and each was
 found to change the unit only under inputs that the design never gives it or
-in bits that nothing reads, so no test was changed. Six are proved, and
+in bits that nothing reads, so no test was changed. All seven are proved.
 ``python3 dv/mutants/mutants.py equiv m37 m43 m44 m45 m54 m55`` passed in 12
-minutes on two cores. m50 is open.
+minutes on two cores, and ``python3 dv/mutants/mutants.py equiv m50`` in 4
+minutes on a shared machine, whose 15 tasks ran side by side in 1.7 GB
+together.
 
 m55 casts ``-magnitude`` wider before it is assigned to the narrower
 ``folded``, and eqy proves it directly. m54 compares the folded 1024-QAM
@@ -1174,9 +1176,32 @@ every layer again from operands that are equal in both.
 m50 fills the bits of a level's record below its offset with ones instead of
 zeros. These bits hold the rows and cores of earlier layers, and of them a
 level reads only ``z`` and ``r_off`` of its own layer at an imaginary level,
-whose element does not use them. The eqy run of the search lane had not
-finished reading the two designs after 23 minutes, and a read of a KMAX 4
-lane was stopped after 4 minutes, so the row is open.
+whose element does not use them. The proof has two parts, and each is run in
+the default, the no-256-QAM and the 1024-QAM build.
+
+The first part is a miter of the original and the mutated lane at KMAX 32 in
+which the context FIFOs, the level elements and the sorters of both lanes are
+cut. Each cut block is the same RTL in both lanes and starts from the same
+state, so the miter assumes that their outputs agree and asserts that their
+inputs and the lane's ports agree, with ``z`` and ``r_off`` left out at the
+imaginary levels. Because the lane has no combinational loop, this carries
+over to the whole lane by induction over the cycles. KMAX sizes only the cut
+sorters, so the part holds for every KMAX. When the whole context of the
+imaginary levels is asserted instead, the miter fails, which shows that it
+sees the filled bits.
+
+The second part is a miter of two elements at each imaginary level (1, 3, 5
+and 7) whose inputs differ only in ``z`` and ``r_off``. Nothing in the element
+reads those fields at these levels, so the optimization before the proof
+merges the two copies and PDR closes at once. At level 6 the same script
+leaves both copies (3,145 cells against 37 at level 7, 1024-QAM build).
+
+The registers that the two parts model, those of the lane itself and of the
+imaginary elements, start from zero in both copies, because the merge and the
+signal correspondence that close the proofs need a common start value. A
+common start state other than zero is therefore covered only for the cut
+FIFOs, sorters and real elements. The proofs are unbounded (PDR after signal
+correspondence in ABC).
 
 ``make mutants`` runs the 41 rows with status ``ci``. Run one row at a time on
 one core, they took 13 minutes, 6 for the 26 release rows and 7 for the 15
