@@ -1184,10 +1184,11 @@ which the context FIFOs, the level elements and the sorters of both lanes are
 cut. Each cut block is the same RTL in both lanes and starts from the same
 state, so the miter assumes that their outputs agree and asserts that their
 inputs and the lane's ports agree, with ``z`` and ``r_off`` left out at the
-imaginary levels. Because the lane has no combinational loop, this carries
-over to the whole lane by induction over the cycles. KMAX sizes only the cut
-sorters, so the part holds for every KMAX. When the whole context of the
-imaginary levels is asserted instead, the miter fails, which shows that it
+imaginary levels. The flattened lane has no combinational loop (a check of
+the default lane at KMAX 4 found none), so this carries over to the whole lane
+by induction over the cycles. KMAX sizes only the cut sorters, so the part
+holds for every KMAX. When the whole context of the imaginary levels is
+asserted instead, the miter of the default build fails, which shows that it
 sees the filled bits.
 
 The second part is a miter of two elements at each imaginary level (1, 3, 5
