@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Proves one netlist equal to its RTL with eqcheck. Exits 0 only on a proof;
-# the verdict and time are also written to $EQUIV_DIR/result.
+# Proves one netlist equal to its RTL, or to another netlist, with eqcheck.
+# Exits 0 only on a proof; the verdict and time are also written to $EQUIV_DIR/result.
 set -u
 
 name=${EQUIV_NAME:?}
@@ -8,6 +8,8 @@ top=${EQUIV_TOP:?}
 netlist=${EQUIV_NETLIST:?}
 stages=${EQUIV_STAGES:-}
 reference=${EQUIV_REFERENCE:-}
+golden=${EQUIV_GOLDEN:-}
+mode=${EQUIV_MODE:-replace}
 dir=${EQUIV_DIR:?}
 design_list=${EQUIV_DESIGN_LIST:?}
 wall=${EQUIV_WALL_S:-3600}
@@ -39,13 +41,15 @@ dir=$(realpath -m "$dir")
 rm -rf "$dir"
 mkdir -p "$dir/in"
 
-for input in "$netlist" "$design_list" "${libs[@]}"; do
+for input in "$netlist" "$design_list" "${libs[@]}" ${golden:+"$golden"}; do
   [ -f "$input" ] || finish 1 "missing $input"
 done
 [ -z "$stages" ] || [ -d "$stages" ] || finish 1 "missing stages folder $stages"
 
-# reference, or one written beforehand with black boxes
-if [ -n "$reference" ]; then
+# reference: the RTL, one written beforehand with black boxes, or a netlist
+if [ -n "$golden" ]; then
+  touch "$dir/in/ref.findings"
+elif [ -n "$reference" ]; then
   for file in ref.v ref.v.boxes ref.findings; do
     cp "$reference/$file" "$dir/in/$file" || finish 1 "missing $reference/$file"
   done
@@ -64,16 +68,29 @@ else
 fi
 
 # fill, tap and decap cells have no pins and no logic, but no_guess refuses any cell it drops
-awk -v out="$dir/physical.txt" '
-  /^[[:space:]]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_[A-Z]+[[:space:]]+[^[:space:]]+[[:space:]]*\([[:space:]]*\)[[:space:]]*;[[:space:]]*$/ {
-    dropped[$1]++
-    next
-  }
-  { print }
-  END { for (cell in dropped) print cell, dropped[cell] > out }
-' "$netlist" > "$dir/in/netlist.v" || finish 1 "netlist not copied"
+copy_netlist() {
+  awk -v out="$3" '
+    /^[[:space:]]*(TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_[A-Z]+[[:space:]]+[^[:space:]]+[[:space:]]*\([[:space:]]*\)[[:space:]]*;[[:space:]]*$/ {
+      dropped[$1]++
+      next
+    }
+    { print }
+    END { for (cell in dropped) print cell, dropped[cell] > out }
+  ' "$1" > "$2"
+}
+copy_netlist "$netlist" "$dir/in/netlist.v" "$dir/physical.txt" || finish 1 "netlist not copied"
 touch "$dir/physical.txt"
 physical=$(awk '{ n += $2 } END { print n + 0 }' "$dir/physical.txt")
+
+inputs="  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/netlist.v', 'in/ref.v.boxes']"
+cell_form="coarse_cells: true"
+if [ -n "$golden" ]; then
+  copy_netlist "$golden" "$dir/in/golden.v" "$dir/golden_physical.txt" || finish 1 "reference netlist not copied"
+  inputs="  - ['in/golden.v']
+  - ['in/netlist.v']"
+  cell_form="coarse_cells: false"
+fi
 
 hints=""
 if [ -n "$stages" ]; then
@@ -111,14 +128,13 @@ reset_cycles: $reset_cycles"
 fi
 cat > "$dir/job.yaml" <<EOF
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/netlist.v', 'in/ref.v.boxes']
+$inputs
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: $(quote_list "${libs[@]}")
-mode: replace
+mode: $mode
 golden_x: $golden_x
-coarse_cells: true
+$cell_form
 no_guess: true
 clock: $(quote_list "${clock_list[@]}")
 $hints
@@ -139,12 +155,17 @@ status=$?
 cells=$(grep -cE '^[[:space:]]*([A-Za-z0-9_]+_ASAP7_75t_[A-Z]+|fake(ram|regfile)[0-9a-z_]+)[[:space:]]' "$dir/in/netlist.v")
 macros=$(grep -cE '^[[:space:]]*fake(ram|regfile)[0-9a-z_]+[[:space:]]' "$dir/in/netlist.v")
 note="$cells instances, $macros macros, $physical physical-only dropped, golden_x $golden_x"
+if [ -n "$golden" ]; then
+  note+=", mode $mode against the netlist $golden"
+fi
 if [ -n "$reset" ]; then
   note+=", reset $reset for $reset_cycles cycles"
 fi
 if [ -n "$extra_note" ]; then
   note+=", $extra_note"
 fi
+peak=$(grep -oE '"peak_rss_mb":[0-9.]+' "$dir/report.json" 2>/dev/null | cut -d: -f2)
+note+=", peak ${peak:-unknown} MB of $rss_gb GB"
 case $status in
   0) finish 0 "equivalent, $note" ;;
   1) finish 1 "not equivalent, $note" ;;

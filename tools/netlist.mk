@@ -52,6 +52,24 @@ equiv_units_run = EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)
 # $(8) build of the unread-input list
 equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6),$(8)),$(call equiv_run,$(1),$(2),$(3),$(4),$(5),$(6)))
 
+# the routed netlist against the layout's own synthesized netlist, gate to gate
+EQUIV_GATE_MODE ?= strict
+# $(1) name, $(2) top, $(3) reference netlist, $(4) netlist, $(5) work folder
+equiv_gate_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_GOLDEN='$(3)' EQUIV_NETLIST='$(4)' \
+  EQUIV_DIR='$(5)' EQUIV_MODE='$(EQUIV_GATE_MODE)' EQUIV_DESIGN_LIST='$(DESIGN_LIST)' \
+  EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+  EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
+
+# both steps run, also past a failure, and both have to pass
+# $(1) name, $(2) work folder
+equiv_two_step_result = { \
+  for step in routed synth; do \
+    echo "$$step $$(cat $(2)/$$step/result 2>/dev/null || echo 'exit=1 no result')"; \
+  done; } > $(2)/steps.txt; \
+  if [ $$status -eq 0 ]; then verdict="equivalent in two steps"; else verdict="not proved in two steps"; fi; \
+  { echo "exit=$$status seconds=$$((SECONDS - start)) verdict=$$verdict"; cat $(2)/steps.txt; } > $(2)/result; \
+  echo "equiv $(1) two steps: $$verdict, see $(2)/result"; exit $$status
+
 # routed netlist against the RTL, and the layout's synthesized netlist on its own
 define equiv_rules
 equiv_top.$(1) := $$(call equiv_field,$(1),print $$$$2)
@@ -61,12 +79,20 @@ equiv_synth.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/$$(equiv_top.$(1)).v
 equiv_stages.$(1) := $(EQUIV_PNR_DIR)/$(1)/synth/stages
 equiv_kept.$(1) := $$(call equiv_kept,$(1))
 
-.PHONY: equiv-$(1) equiv-synth-$(1)
+.PHONY: equiv-$(1) equiv-synth-$(1) equiv-two-step-$(1)
 equiv-$(1): $(DESIGN_LIST)
 	@$$(call equiv_any,$(1),$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_routed.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1),$$(equiv_kept.$(1)),$(1))
 
 equiv-synth-$(1): $(DESIGN_LIST)
 	@$$(call equiv_any,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-synth,$$(equiv_kept.$(1)),$(1))
+
+equiv-two-step-$(1): $(DESIGN_LIST)
+	@rm -rf $(BUILD)/equiv/$(1)-two-step
+	@mkdir -p $(BUILD)/equiv/$(1)-two-step
+	@start=$$$$SECONDS; status=0; \
+	$$(call equiv_gate_run,$(1)-routed,$$(equiv_top.$(1)),$$(equiv_synth.$(1)),$$(equiv_routed.$(1)),$(BUILD)/equiv/$(1)-two-step/routed) || status=1; \
+	$$(call equiv_any,$(1)-synth,$$(equiv_top.$(1)),$$(equiv_params.$(1)),$$(equiv_synth.$(1)),$$(equiv_stages.$(1)),$(BUILD)/equiv/$(1)-two-step/synth,$$(equiv_kept.$(1)),$(1)) || status=1; \
+	$$(call equiv_two_step_result,$(1),$(BUILD)/equiv/$(1)-two-step)
 endef
 
 $(foreach layout,$(equiv_layouts),$(eval $(call equiv_rules,$(layout))))
