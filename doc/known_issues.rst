@@ -14,12 +14,14 @@ not yet run, with its reason.
      - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails
      - At 45 dB, 131 of 28,557, 218 of 33,752, 31 of 22,972 and 3,195 of 15,535 unclipped LLRs are outside 1.5 natural units plus 1% of floating-point max-log (4x4 1024-QAM at K=16 and 32, 4x8 at K=16, 4x4 with two QPSK layers at K=16), in 25, 38, 20 and 1,116 of the 2,000 vectors of each case, and the largest errors are 4.2, 6.7, 7.9 and 18.5 natural units. Before t of the column steps had its two extra bits, the counts were 476, 616, 45 and 4,714. With ``--float-column-steps`` they are 2, 6, 27 and 2,779, and with the experiment ``--column-step-bits 2,2,2`` (two more bits in the working matrix and in q as well) 17, 43, 23 and 2,695, so on 4x4 channels the rest comes from the column steps' precision, mostly that of the working matrix and q. In the job with QPSK layers the exponent follows the QPSK columns, whose normalization constant is 18.5 times that of 1024-QAM, so q and R of the 1024-QAM columns keep about four bits fewer, and those deviations remain with floating-point column steps
-   * - The 1024-QAM build and the default build meet 2.5 ns with 1 to 3 ps to spare, and the QR unit of the 1024-QAM build alone misses it by 10 ps
-     - On the RTL with the 1024-QAM option ``make synth SYNTH_BUILD=QAM1024=1`` meets the clock with 1 ps to spare (a level element's grid bias), ``make synth`` with 2 ps (the sum stage of a QR column step), and the QR unit alone with 3 ps in the 1024-QAM build and 2 ps in the default build. Since the column steps pass the release's state in the default build, the QR unit alone keeps 44 ps in the default build and misses by 10 ps in the 1024-QAM build (``make synth TOP=anp_qr``, with ``SYNTH_BUILD=QAM1024=1``), on the sum stage of a column step, whose function is unchanged. The same RTL without that change of the steps kept 17 and 3 ps, and on the RTL before the weak-matrix exponent the change moved the 1024-QAM QR unit from 3 to 43 ps. None of these builds was synthesized whole again. The default build kept 39 ps on the release commit, where its latest path was the rotation unit's first multiplier stage. The estimate of these paths moves by tens of ps between commits (see the search lane row), so a later change anywhere in the block can tip a build past the clock. The unit layouts of the same logic meet setup with 71 ps or more at WC
-   * - The default build's area grew by 0.16% with the 1024-QAM option
-     - ``make synth`` gives 425,714 um2 against 425,046 um2 on the release commit. The register file decodes CFG3 and BUILD1 in every build, as the specification requires, and its layout grew by 7 um2. Synthesized alone in the default build, every other unit keeps the release's register count (the search lane has one bit fewer), and its cells, area and slack move with the layout of the package types that carry the 1024-QAM fields in every build (``cfg_t``, ``desc_t``, ``grp_entry_t``, ``vctx_t``, ``vec_t``, ``lvl_ctx_t``, ``sym_t``, ``spay_t``, ``result_t``). Those extra bits are zero or copies of a sign bit in the default build, and ``lint/unread_inputs.txt`` lists the ones that no unit reads. The QR column steps held the PED unit in the state handed from step to step. They now pass the release's state in the default build, and each step synthesizes alone to the release's netlist (``make synth TOP=anp_qr_step SYNTH_BUILD=STEP=n``). The full default build has not been synthesized again since that change. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit, at almost the same area (160,348 against 159,911 um2). Its synthesized netlist has the registers and macros of the release commit, and the 19,143 extra tap and end cells come from another placement of its macros, which cuts the rows into more segments (``README.rst``, Layouts). The count and the hold slack of that layout therefore move with any change of the store's netlist
+   * - The synthesis margins are a few tens of ps and move between commits
+     - On the current RTL ``make synth`` meets 2.5 ns with 28 ps to spare (39 ps on the release commit), ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps before the masked sum stage of the QR column steps (README.rst, Synthesis), the QR unit alone with 44 ps in the default build and 60 ps in the 1024-QAM build, and the search lane alone with 10 and 42 ps. Each latest path is a QR column step or the product of a level element. The estimate of such paths moves by tens of ps with changes elsewhere in the unit: on the same arithmetic the 1024-QAM QR unit alone went from +3 to -10 ps with changes of the state between the steps, before the sum stage took its keep flag as masks. The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps by the layout estimate before that change, at their ports' input delays, and were not synthesized alone since. Their layouts meet setup with 90.5 and 173.9 ps at WC
+   * - The default build's units differ from release 1.0 by the layout of their ports
+     - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are not proved equal to their RTL
      - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC, but ``make equiv-NAME`` gave no answer for them. A first run with a 4 GB and 3,600 s budget stopped at the memory budget for the top level and at the time budget for the cancelling level, and the imaginary level was not run to the end. A second run with ``EQUIV_RSS_GB=7 EQUIV_WALL_S=5400`` (6 GB and 4,200 s for the imaginary level), three threads on a loaded machine, ended with no relation found between the registers of the top level, and with 2,792 and 5,987 compare points undecided at the time budget for the cancelling and imaginary levels. Their netlists have 50,290 to 64,634 instances, against about 30,000 for the default elements, which are proved in 105 to 142 s. Every other layout of a unit that the 1024-QAM build changes is proved. Next steps: a run with the reset named, and more memory and time on a machine that runs nothing else
+   * - The proof of mutant m50 starts the lane's own registers from zero
+     - ``make mutants-equiv`` proves m50 equivalent in every build, but the registers that its two miters model (those of the search lane itself and of the imaginary level elements) start from zero in both copies, because the merge and the signal correspondence that close the proofs need a common start value. A common start state other than zero is covered only for the cut FIFOs, sorters and real level elements (``doc/verification.rst``, Mutants). A whole-lane proof at KMAX 4 did not finish partitioning in 13 minutes
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
    * - The build with 65,536 groups a bank is not synthesized
@@ -55,4 +57,4 @@ not yet run, with its reason.
    * - The rotation unit synthesized alone misses 2.5 ns by 5 ps
      - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
    * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
-     - On the RTL with the 1024-QAM option the default lane keeps 3 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
+     - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
