@@ -32,8 +32,6 @@ module anp_qr_step
   localparam int unsigned QPROD_W = A_W + Y_W + 1;
   localparam int unsigned PROD_W = QH_W + A_W;
   localparam int unsigned ACC_W = 40;
-  localparam int unsigned KEEP_SLICES = QAM1024 ? 4 : 1;
-  localparam int unsigned SLICE_W = ACC_W / KEEP_SLICES;
   localparam int unsigned EXTRA_T = t_extra_bits(QAM1024);
   localparam int unsigned T_W = R_W + EXTRA_T;
   localparam int unsigned T_SHIFT = 16 - EXTRA_T;
@@ -482,8 +480,8 @@ module anp_qr_step
   cplxa_t mul_operand[NUM_LAYERS];
   logic prod_valid_q;
   logic prod_pass2_q;
-  // keep flags by layer, part and slice of the sum, to split their fanout
-  logic [NUM_LAYERS-1:0][1:0][KEEP_SLICES-1:0] prod_keep_q;
+  // one keep flag a layer and part, to split its fanout over the sums
+  logic [NUM_LAYERS-1:0][1:0] prod_keep_q;
   acc_t prod_half_q;
   logic prod_last_q;
   logic [ROW_W-1:0] prod_row_q;
@@ -518,7 +516,7 @@ module anp_qr_step
     if (q_valid_q || p2_mul_active_q) begin
       prod_pass2_q <= p2_mul_active_q;
       prod_row_q   <= p2_mul_active_q ? p2_mul_row_q : q_row_q;
-      prod_keep_q  <= {(2 * NUM_LAYERS * KEEP_SLICES) {!p2_mul_active_q && (q_row_q != '0)}};
+      prod_keep_q  <= {(2 * NUM_LAYERS) {!p2_mul_active_q && (q_row_q != '0)}};
       prod_half_q  <= p2_mul_active_q ? PROJ_HALF : R_HALF;
       prod_last_q  <= !p2_mul_active_q && (q_row_q == ROW_W'(LAST_ROW));
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
@@ -549,39 +547,11 @@ module anp_qr_step
   always_ff @(posedge clk) begin
     if (prod_valid_q) begin
       sum_row_q <= prod_row_q;
-    end
-  end
-
-  if (KEEP_SLICES == 1) begin : g_sum_whole
-    always_ff @(posedge clk) begin
-      if (prod_valid_q) begin
-        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-          sum_re_q[layer] <= (prod_keep_q[layer][0] ? sum_re_q[layer] : prod_half_q)
-              + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
-          sum_im_q[layer] <= (prod_keep_q[layer][1] ? sum_im_q[layer] : prod_half_q)
-              + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
-        end
-      end
-    end
-  end else begin : g_sum_sliced
-    // The 1024-qam sums missed the clock by about 10 ps with the keep select and
-    // meet it with masks. Synthesis merges the slice copies of a flag again.
-    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
-      acc_t keep_re;
-      acc_t keep_im;
-
-      for (genvar slice = 0; slice < KEEP_SLICES; slice++) begin : g_slice
-        assign keep_re[slice*SLICE_W+:SLICE_W] = {SLICE_W{prod_keep_q[layer][0][slice]}};
-        assign keep_im[slice*SLICE_W+:SLICE_W] = {SLICE_W{prod_keep_q[layer][1][slice]}};
-      end
-
-      always_ff @(posedge clk) begin
-        if (prod_valid_q) begin
-          sum_re_q[layer] <= ((sum_re_q[layer] & keep_re) | (prod_half_q & ~keep_re))
-              + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
-          sum_im_q[layer] <= ((sum_im_q[layer] & keep_im) | (prod_half_q & ~keep_im))
-              + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
-        end
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        sum_re_q[layer] <= (prod_keep_q[layer][0] ? sum_re_q[layer] : prod_half_q)
+            + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
+        sum_im_q[layer] <= (prod_keep_q[layer][1] ? sum_im_q[layer] : prod_half_q)
+            + acc_t'(prod_ri_q[layer]) + acc_t'(prod_ir_q[layer]);
       end
     end
   end
