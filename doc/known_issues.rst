@@ -14,12 +14,14 @@ not yet run, with its reason.
      - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails
      - At 45 dB, 131 of 28,557, 218 of 33,752, 31 of 22,972 and 3,195 of 15,535 unclipped LLRs are outside 1.5 natural units plus 1% of floating-point max-log (4x4 1024-QAM at K=16 and 32, 4x8 at K=16, 4x4 with two QPSK layers at K=16), in 25, 38, 20 and 1,116 of the 2,000 vectors of each case, and the largest errors are 4.2, 6.7, 7.9 and 18.5 natural units. Before t of the column steps had its two extra bits, the counts were 476, 616, 45 and 4,714. With ``--float-column-steps`` they are 2, 6, 27 and 2,779, and with the experiment ``--column-step-bits 2,2,2`` (two more bits in the working matrix and in q as well) 17, 43, 23 and 2,695, so on 4x4 channels the rest comes from the column steps' precision, mostly that of the working matrix and q. In the job with QPSK layers the exponent follows the QPSK columns, whose normalization constant is 18.5 times that of 1024-QAM, so q and R of the 1024-QAM columns keep about four bits fewer, and those deviations remain with floating-point column steps
+   * - The QR unit of the 1024-QAM build synthesized alone misses 2.5 ns by 10 ps
+     - ``make synth TOP=anp_qr SYNTH_BUILD=QAM1024=1`` misses the clock by 10 ps by the layout estimate, on the sum stage of a column step (``prod_keep_q`` to ``sum_re_q``), whose logic the 1024-QAM option did not change. On the RTL before the default build's column steps took back the release's state it met the clock with 3 ps. Two attempts were made on the sum stage. A late select of the rounding constant missed by 14 ps. Masks of the keep flag in place of the select met the unit alone with 60 ps to spare, but the whole 1024-QAM build then missed by 38 ps, on a level element's path (``stage_params`` to ``mul_minus_rho_odd``) that the change does not touch, so it was taken out. The whole builds meet the clock (``make synth``, 28 ps, and ``make synth SYNTH_BUILD=QAM1024=1``, 40 ps), and the 1024-QAM column step layouts meet setup at WC (README.rst, Layouts)
    * - The synthesis margins are a few tens of ps and move between commits
-     - On the current RTL ``make synth`` meets 2.5 ns with 28 ps to spare (39 ps on the release commit), ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps before the masked sum stage of the QR column steps (README.rst, Synthesis), the QR unit alone with 44 ps in the default build and 60 ps in the 1024-QAM build, and the search lane alone with 10 and 42 ps. Each latest path is a QR column step or the product of a level element. The estimate of such paths moves by tens of ps with changes elsewhere in the unit: on the same arithmetic the 1024-QAM QR unit alone went from +3 to -10 ps with changes of the state between the steps, before the sum stage took its keep flag as masks. The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps by the layout estimate before that change, at their ports' input delays, and were not synthesized alone since. Their layouts meet setup with 90.5 and 173.9 ps at WC
+     - ``make synth`` meets 2.5 ns with 28 ps to spare (39 ps on the release commit) and ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element (row above). The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
    * - The default build's units differ from release 1.0 by the layout of their ports
      - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are not proved equal to their RTL
-     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC, but ``make equiv-NAME`` gave no answer for them. A first run with a 4 GB and 3,600 s budget stopped at the memory budget for the top level and at the time budget for the cancelling level, and the imaginary level was not run to the end. A second run with ``EQUIV_RSS_GB=7 EQUIV_WALL_S=5400`` (6 GB and 4,200 s for the imaginary level), three threads on a loaded machine, ended with no relation found between the registers of the top level, and with 2,792 and 5,987 compare points undecided at the time budget for the cancelling and imaginary levels. Their netlists have 50,290 to 64,634 instances, against about 30,000 for the default elements, which are proved in 105 to 142 s. Every other layout of a unit that the 1024-QAM build changes is proved. Next steps: a run with the reset named, and more memory and time on a machine that runs nothing else
+     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC. ``make equiv-NAME`` gave no answer for them in two runs each on the earlier RTL (4 GB and 3,600 s, then 7 GB and 5,400 s). On the current RTL they were checked in two steps (``make equiv-two-step-NAME``, ``tools/README.rst``). The first step proves each routed netlist equal to the layout's own synthesized netlist, register by register, in 7 to 10 s and under 400 MB. The second step, that synthesized netlist against the RTL with the synthesis stages as hints and the reset named, gave no answer: with 4 GB and 1,000 s a layout it found no relation between the registers and compared no point, on a machine with a load of 15 to 25. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved against the RTL by ``make equiv-NAME`` in about 140 s. Next steps: the second step with more time on a machine that runs nothing else, or hints that name the registers synthesis removed
    * - The proof of mutant m50 starts the lane's own registers from zero
      - ``make mutants-equiv`` proves m50 equivalent in every build, but the registers that its two miters model (those of the search lane itself and of the imaginary level elements) start from zero in both copies, because the merge and the signal correspondence that close the proofs need a common start value. A common start state other than zero is covered only for the cut FIFOs, sorters and real level elements (``doc/verification.rst``, Mutants). A whole-lane proof at KMAX 4 did not finish partitioning in 13 minutes
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
