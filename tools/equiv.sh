@@ -18,6 +18,7 @@ rss_gb=${EQUIV_RSS_GB:-8}
 clocks=${EQUIV_CLOCKS:-clk}
 reset=${EQUIV_RESET:-}
 reset_cycles=${EQUIV_RESET_CYCLES:-2}
+unset_registers=${EQUIV_UNSET_REGISTERS:-}
 extra_note=${EQUIV_NOTE:-}
 read -r -a libs <<< "${EQUIV_LIBS:?}"
 read -r -a params <<< "${EQUIV_PARAMS:-}"
@@ -147,6 +148,10 @@ EOF
 if [ -n "$reset_lines" ]; then
   echo "$reset_lines" >> "$dir/job.yaml"
 fi
+if [ -n "$unset_registers" ]; then
+  [ -n "$reset" ] || finish 1 "unset registers $unset_registers named without a reset"
+  echo "unset_registers: $unset_registers" >> "$dir/job.yaml"
+fi
 
 # the outer limit only catches a run that ignores its own budget
 (cd "$dir" && timeout $((wall + 300)) eqcheck --config job.yaml > run.log 2>&1)
@@ -160,6 +165,9 @@ if [ -n "$golden" ]; then
 fi
 if [ -n "$reset" ]; then
   note+=", reset $reset for $reset_cycles cycles"
+fi
+if [ -n "$unset_registers" ]; then
+  note+=", unset registers $unset_registers"
 fi
 if [ -n "$extra_note" ]; then
   note+=", $extra_note"

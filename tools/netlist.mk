@@ -11,6 +11,8 @@ EQUIV_CLOCKS ?= clk
 EQUIV_RESET_TOPS ?= anp_top
 EQUIV_RESET ?= rst_n=0
 EQUIV_RESET_CYCLES ?= 2
+# what a register that the reset leaves unset may hold, empty for the checker's default
+EQUIV_UNSET_REGISTERS ?=
 EQUIV_LIBS := $(ASAP7_LIBS) $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 
 EQUIV_HIERARCHY_FILE ?= syn/pnr/hierarchy.txt
@@ -32,7 +34,7 @@ equiv_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_PARAMS='$(3)' EQUIV_NETLIST
   EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
   EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' \
   EQUIV_RESET='$(if $(filter $(2),$(EQUIV_RESET_TOPS)),$(EQUIV_RESET))' \
-  EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' tools/equiv.sh
+  EQUIV_RESET_CYCLES='$(EQUIV_RESET_CYCLES)' EQUIV_UNSET_REGISTERS='$(EQUIV_UNSET_REGISTERS)' tools/equiv.sh
 
 # modules that a layout keeps, on any number of lines
 equiv_kept = $(strip $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $$1 = ""; print }' $(EQUIV_HIERARCHY_FILE)))
