@@ -57,7 +57,7 @@ equiv_any = $(if $(7),$(call equiv_units_run,$(1),$(2),$(3),$(4),$(7),$(6),$(8))
 # the routed netlist against the layout's own synthesized netlist, gate to gate
 EQUIV_GATE_MODE ?= strict
 # $(1) name, $(2) top, $(3) reference netlist, $(4) netlist, $(5) work folder
-equiv_gate_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_GOLDEN='$(3)' EQUIV_NETLIST='$(4)' \
+equiv_gate_run = EQUIV_NAME='$(1)' EQUIV_TOP='$(2)' EQUIV_GOLDEN='$(3)' EQUIV_NETLIST='$(4)' EQUIV_UNSET_REGISTERS= \
   EQUIV_DIR='$(5)' EQUIV_MODE='$(EQUIV_GATE_MODE)' EQUIV_DESIGN_LIST='$(DESIGN_LIST)' \
   EQUIV_LIBS='$(EQUIV_LIBS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_THREADS='$(EQUIV_THREADS)' \
   EQUIV_RSS_GB='$(EQUIV_RSS_GB)' EQUIV_CLOCKS='$(EQUIV_CLOCKS)' tools/equiv.sh
