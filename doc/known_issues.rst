@@ -21,7 +21,7 @@ not yet run, with its reason.
    * - The default build's units differ from release 1.0 by the layout of their ports
      - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are not proved equal to their RTL
-     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC. ``make equiv-NAME`` gave no answer for them in two runs each on the earlier RTL (4 GB and 3,600 s, then 7 GB and 5,400 s). On the current RTL they were checked in two steps (``make equiv-two-step-NAME``, ``tools/README.rst``). The first step proves each routed netlist equal to the layout's own synthesized netlist, register by register, in 7 to 10 s and under 400 MB. The second step, that synthesized netlist against the RTL with the synthesis stages as hints and the reset named, gave no answer in two runs: with 4 GB and 1,000 s a layout it found no relation between the registers and compared no point, and with 5 GB and 2,400 s (peaks of 2.2 to 3.1 GB) it ended the same way at the time budget, on a machine with a load of 12 to 25. The checker notes that the reset leaves registers unset. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved against the RTL by ``make equiv-NAME`` in about 140 s. Next steps: the second step with more time on a machine that runs nothing else, or hints that name the registers synthesis removed
+     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC. ``make equiv-NAME`` gave no answer for them in two runs each on the earlier RTL (4 GB and 3,600 s, then 7 GB and 5,400 s). On the current RTL they were checked in two steps (``make equiv-two-step-NAME``, ``tools/README.rst``). The first step proves each routed netlist equal to the layout's own synthesized netlist, register by register, in 7 to 10 s and under 400 MB. The second step, that synthesized netlist against the RTL with the synthesis stages as hints and the reset named, gave no answer in two runs: with 4 GB and 1,000 s a layout it found no relation between the registers and compared no point, and with 5 GB and 2,400 s (peaks of 2.2 to 3.1 GB) it ended the same way at the time budget, on a machine with a load of 12 to 25. The checker notes that the reset leaves registers unset. With the reset named and ``EQUIV_UNSET_REGISTERS=chosen_after_reset`` (a register that the reset leaves unset may hold a value chosen after the reset, a weaker claim than a start in any state, ``tools/README.rst``) the second step of the top level proved equivalent in about 13 minutes, in a run of the same job with that setting added by hand; a run of make equiv-two-step-NAME with that setting for all three, 5 GB and 2,100 s each side by side, had ended none of the second steps after 28 minutes and was stopped. The rows stay unproved. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved against the RTL by ``make equiv-NAME`` in about 140 s. Next steps: the second step with more time on a machine that runs nothing else, or hints that name the registers synthesis removed
    * - The proof of mutant m50 starts the lane's own registers from zero
      - ``make mutants-equiv`` proves m50 equivalent in every build, but the registers that its two miters model (those of the search lane itself and of the imaginary level elements) start from zero in both copies, because the merge and the signal correspondence that close the proofs need a common start value. A common start state other than zero is covered only for the cut FIFOs, sorters and real level elements (``doc/verification.rst``, Mutants). A whole-lane proof at KMAX 4 did not finish partitioning in 13 minutes
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
