@@ -152,6 +152,13 @@ def build(config, out, threads):
     if status == 0 and config.binary.exists():
         config.built = True
         config.verdict = 'built'
+        # objects dropped, binary kept
+        for item in (folder / 'obj').iterdir():
+            if item != config.binary:
+                if item.is_dir():
+                    shutil.rmtree(item, ignore_errors=True)
+                else:
+                    item.unlink()
     else:
         config.verdict = f'build failed ({status}): {first_error(log)}'
 
