@@ -180,6 +180,10 @@ Build parameters
      - 0
      - 0, 1
      - 1 adds 1024-QAM per layer (see 1024-QAM build). Needs ``QAM256`` = 1; elaboration stops with a message otherwise
+   * - ``LAYERS_MAX``
+     - 4
+     - 4, 8
+     - 8 allows jobs of up to 8 layers (see 8-layer build)
    * - ``KMAX``
      - 32
      - 2 to 32, a power of two
@@ -338,7 +342,7 @@ and acts as an access made in that cycle.
    * - 0x020
      - ``CFG0``
      - RW
-     - Shadow. ``[2:0]`` LAYERS, ``[7:4]`` ANTENNAS, ``[9:8]`` MOD0, ``[11:10]`` MOD1, ``[13:12]`` MOD2, ``[15:14]`` MOD3, ``[21:16]`` K, ``[27:24]`` GROUP_SIZE, ``[28]`` BIT_ORDER
+     - Shadow. ``[3:0]`` LAYERS, ``[7:4]`` ANTENNAS, ``[9:8]`` MOD0, ``[11:10]`` MOD1, ``[13:12]`` MOD2, ``[15:14]`` MOD3, ``[21:16]`` K, ``[27:24]`` GROUP_SIZE, ``[28]`` BIT_ORDER
    * - 0x024
      - ``CFG1``
      - RW
@@ -350,11 +354,15 @@ and acts as an access made in that cycle.
    * - 0x02C
      - ``CFG3``
      - RW
-     - Shadow. ``[3:0]`` Q1024, bit n selects 1024-QAM for layer n. ``[11:8]`` NOISE_EXP
+     - Shadow. ``[7:0]`` Q1024, bit n selects 1024-QAM for layer n. ``[11:8]`` NOISE_EXP
    * - 0x030
      - ``BUILD1``
      - RO
-     - ``[0]`` QAM1024. Other bits read zero
+     - ``[0]`` QAM1024, ``[1]`` LAYERS8 (LAYERS_MAX is 8). Other bits read zero
+   * - 0x034
+     - ``CFG4``
+     - RW
+     - Shadow. ``[1:0]`` MOD4, ``[3:2]`` MOD5, ``[5:4]`` MOD6, ``[7:6]`` MOD7
    * - 0x040
      - ``STAT_JOB``
      - RO
@@ -373,7 +381,9 @@ and acts as an access made in that cycle.
      - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
 
 Shadow fields reset to zero. Bits not named in the table are not stored and
-read zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
+read zero. CFG0 bit 3, CFG3 bits 4 to 7 and CFG4 are stored and decoded in
+every build. Release 1.0 did not store them, so a release 1.0 part reads them
+as zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
 CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
 bit 0 at its intended value when it sets COMMIT. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
 FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM
@@ -396,7 +406,7 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
    * - 1
      - ``JOB_DONE``
      - A job's last RE left ``m_out`` and its statistics entry was offered to the FIFO
-     - LAYERS is 0 or above 4, or ANTENNAS is 0 or above 8
+     - LAYERS is 0 or above LAYERS_MAX, or ANTENNAS is 0 or above 8
    * - 2
      - ``COMMIT_ERR``
      - A commit was refused
@@ -548,9 +558,9 @@ the stream realigns without software action.
      - Behaviour
    * - Refused commit
      - ``COMMIT_ERR`` set. Pending set and arm unchanged
-   * - ``s_chan`` tlast before beat 31
+   * - ``s_chan`` tlast before beat 31 (63 in the 8-layer build)
      - ``CHAN_FRAME``. The group ends at that beat and its missing entries are zero
-   * - ``s_chan`` beat 31 without tlast
+   * - ``s_chan`` beat 31 (63) without tlast
      - ``CHAN_FRAME``. The group is complete. Later beats up to and including the next tlast are dropped
    * - ``s_chan`` last-group flag before group G-1
      - ``CHAN_FRAME``. The job closes with the groups received. Its later groups read as zero
@@ -954,6 +964,67 @@ at any SNR from 20 to 50 dB for samples at -15 dBFS rms: NOISE_EXP 0 suits
 LSB per complex sample where the clamp of ``p`` allows, and the exponent of the
 noise scale takes it out again, so the LLR rule is unchanged.
 
+8-layer build
+~~~~~~~~~~~~~
+
+A build with ``LAYERS_MAX`` = 8 follows every rule above, and those of the
+1024-QAM build when ``QAM1024`` is also 1, with the changes listed here. A
+build with ``LAYERS_MAX`` = 4 follows the rules above exactly. A job of 1 to 4
+layers gives the same ``m_out`` beats and statistics in both builds, and only
+its latency differs.
+
+.. list-table:: Differences of the 8-layer build
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Rule in the build with ``LAYERS_MAX`` = 8
+   * - Layers
+     - LAYERS is 1 to 8. MODn, and Q1024 bit n in a build with 1024-QAM, select
+       the modulation of layer n for n from 0 to 7 (MOD4 to MOD7 in CFG4)
+   * - ``s_chan``
+     - A group is 64 beats. Beat ``b`` holds H[a][l] with ``l = b / 8`` and
+       ``a = b % 8``, and ``tlast`` marks beat 63. Every framing rule applies
+       at that count
+   * - QR rows
+     - The noise-augmented matrix has 16 rows: antenna rows 0 to 7 and noise
+       rows ``8+l`` for layers ``l`` from 0 to 7. Sums over a column (``P_l``,
+       ``nu_l``, ``n``, the R entries) run over its 32 real components
+   * - Column steps
+     - Steps k from 0 to 7. Steps at or above N give zero rows and
+       ``perm[k] = k``. Q holds all 16 rows in the accuracy bound
+   * - PED coarsening
+     - ``c = 1`` for a job of 5 to 8 layers, else 0
+   * - Noise scale
+     - The exponent is ``E - c``, with E as given for the build. It is in 0
+       to 49
+   * - Group entry
+     - ``qh[k][a]`` for steps 0 to 7, eight diagonal entries, 28 off-diagonal
+       entries ``(k, j)`` for ``k < j`` ordered by k then j, and perm, beta and
+       rho for 8 steps
+   * - Rotation
+     - ``z[k]`` for k from 0 to N-1 saturates to 23 bits per component (24 with
+       1024-QAM)
+   * - Search
+     - Levels 0 to 15. Levels ``2N`` to 15 pass their list on unchanged. A
+       parent carries ``x[0..7]``. The residual saturates to 23 bits per
+       component (24 with 1024-QAM)
+   * - PED increment
+     - ``PED = min(0xFFFF, PED_parent + min(0xFFFF, delta >> (17 - p + c)))``,
+       with ``p = 0`` in a build without 1024-QAM
+   * - ``m_out``
+     - 64 LLR slots and 64 hard bits (80 and 80 with 1024-QAM). Bit ``b`` of
+       layer ``l`` is slot ``s = 8l + b`` (``10l + b``): LLR in
+       ``tdata[s*LLR_W +: LLR_W]``, hard bit in ``tdata[NB*LLR_W + s]`` with NB
+       the number of slots (``tdata[s]`` in the hard-only build)
+   * - Statistics
+     - STAT_CLIP holds 27 bits and counts over the 64 (80) LLRs of an RE.
+       STAT_SAT is unchanged
+
+The coarser PED unit of a job of 5 to 8 layers keeps the sum of twice as many
+dimensions inside the 16-bit PED, and the exponent of the noise scale takes it
+out again, so the LLR rule is unchanged.
+
 Statistics
 ~~~~~~~~~~
 
@@ -973,3 +1044,10 @@ its output beat is at most 200 cycles at K=16.
 In the 1024-QAM build the same figures hold: one vector every 4 cycles at K=16
 with 4 layers, 8 antennas and 1024-QAM, and at most 200 cycles from a vector's
 last sample to its output beat.
+
+In the 8-layer build the QR unit takes one group every 64 cycles for every
+layer count, so a job with fewer than 16 REs a group is limited by the QR
+unit. The block issues one vector every 4 cycles at K=16 with 8 layers, 8
+antennas and 256-QAM. The target latency is at most 380 cycles at K=16 for
+every job of that build. A job of 1 to 4 layers passes through levels 8 to 15
+with their timing, so its latency there is longer than in the default build.

@@ -5,6 +5,7 @@ package anp_pkg;
   localparam bit SOFT_OUTPUT_DEF = 1'b1;
   localparam bit QAM256_DEF = 1'b1;
   localparam bit QAM1024_DEF = 1'b0;
+  localparam int unsigned LAYERS_MAX_DEF = 4;
   localparam int unsigned KMAX_DEF = 32;
   localparam int unsigned LLR_W_DEF = 8;
   localparam int unsigned GROUPS_PER_BANK_DEF = 1024;
@@ -17,8 +18,14 @@ package anp_pkg;
   localparam int unsigned BEATS_PER_GROUP = NUM_ANT * NUM_LAYERS;
   localparam int unsigned NUM_BITS = 32;
   localparam int unsigned BITS_PER_LAYER = 8;
-  localparam int unsigned NUM_BITS_MAX = 40;
   localparam int unsigned BITS_PER_LAYER_MAX = 10;
+
+  // sizes of the 8-layer build, which the shared types carry in every build
+  localparam int unsigned NUM_LAYERS_MAX = 8;
+  localparam int unsigned NUM_LEVELS_MAX = 2 * NUM_LAYERS_MAX;
+  localparam int unsigned NUM_OFFDIAG_MAX = NUM_LAYERS_MAX * (NUM_LAYERS_MAX - 1) / 2;
+  localparam int unsigned NUM_ROWS_MAX = NUM_ANT + NUM_LAYERS_MAX;
+  localparam int unsigned NUM_BITS_MAX = NUM_LAYERS_MAX * BITS_PER_LAYER_MAX;
   localparam int unsigned NUM_BANKS = 2;
 
   // port widths
@@ -36,7 +43,7 @@ package anp_pkg;
   localparam int unsigned OUT_USER_W = 16;
 
   // configuration fields
-  localparam int unsigned LAYERS_W = 3;
+  localparam int unsigned LAYERS_W = 4;
   localparam int unsigned ANT_W = 4;
   localparam int unsigned MOD_W = 2;
   localparam int unsigned MOD_CODE_W = 3;
@@ -55,8 +62,8 @@ package anp_pkg;
   localparam int unsigned R_W = 16;
   localparam int unsigned Z_W = 22;
   localparam int unsigned U_W = 22;
-  localparam int unsigned Z_W_MAX = 23;
-  localparam int unsigned U_W_MAX = 23;
+  localparam int unsigned Z_W_MAX = 24;
+  localparam int unsigned U_W_MAX = 24;
   localparam int unsigned BETA_W = 30;
   localparam int unsigned RHO_W = 30;
   localparam int unsigned EXP_W = 5;
@@ -68,7 +75,7 @@ package anp_pkg;
   localparam int unsigned SYM_W_MAX = 6;
   localparam int unsigned SLOT_IDX_W = 5;
   localparam int unsigned RANK_W = 3;
-  localparam int unsigned PERM_W = 2;
+  localparam int unsigned PERM_W = 3;
   localparam int unsigned PED_SHIFT = 17;
   localparam int unsigned PU_W = 4;
   localparam int unsigned PED_UNIT_MAX = 15;
@@ -84,8 +91,10 @@ package anp_pkg;
   localparam int unsigned GCOUNT_W = GROUP_W + 1;
   localparam int unsigned RE_W = SUBC_W + SYMB_W;
   localparam int unsigned STAT_CNT_W = 24;
+  localparam int unsigned STAT_CNT_W_MAX = 27;
   localparam int unsigned STATS_DEPTH = 8;
   localparam int unsigned RESULT_DEPTH = 32;
+  localparam int unsigned RESULT_DEPTH_MAX = 64;
 
   typedef enum logic [MOD_CODE_W-1:0] {
     MOD_QPSK    = 3'd0,
@@ -129,7 +138,7 @@ package anp_pkg;
   typedef struct packed {
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
-    mod_e [NUM_LAYERS-1:0] modulation;
+    mod_e [NUM_LAYERS_MAX-1:0] modulation;
     logic [K_W-1:0] k;
     logic [GSIZE_W-1:0] group_size;
     logic [SUBC_W-1:0] subcarriers;
@@ -164,12 +173,12 @@ package anp_pkg;
 
   // group entry, rows and columns in qr step order
   typedef struct packed {
-    cplx16_t [NUM_LAYERS-1:0][NUM_ANT-1:0] qh;
-    logic [NUM_LAYERS-1:0][R_W-1:0] r_diag;
-    cplx16_t [NUM_OFFDIAG-1:0] r_off;
-    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
-    logic [NUM_LAYERS-1:0][BETA_W-1:0] beta;
-    logic [NUM_LAYERS-1:0][RHO_W-1:0] rho;
+    cplx16_t [NUM_LAYERS_MAX-1:0][NUM_ANT-1:0] qh;
+    logic [NUM_LAYERS_MAX-1:0][R_W-1:0] r_diag;
+    cplx16_t [NUM_OFFDIAG_MAX-1:0] r_off;
+    logic [NUM_LAYERS_MAX-1:0][PERM_W-1:0] perm;
+    logic [NUM_LAYERS_MAX-1:0][BETA_W-1:0] beta;
+    logic [NUM_LAYERS_MAX-1:0][RHO_W-1:0] rho;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
     logic signed [EXP_W-1:0] exponent;
@@ -178,22 +187,18 @@ package anp_pkg;
 
   localparam int unsigned GRP_ENTRY_W = $bits(grp_entry_t);
 
-  // group entry bits a build stores, ped_unit only with 1024-QAM
-  function automatic int unsigned grp_entry_width(input bit qam1024);
-    return qam1024 ? GRP_ENTRY_W : GRP_ENTRY_W - PU_W;
-  endfunction
 
   // vector context, level fields in detection order
   typedef struct packed {
     logic [K_W-1:0] k;
     logic [LAYERS_W-1:0] layers;
-    mod_e [NUM_LAYERS-1:0] modulation;
-    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    mod_e [NUM_LAYERS_MAX-1:0] modulation;
+    logic [NUM_LAYERS_MAX-1:0][PERM_W-1:0] perm;
     logic narrow;
-    logic [NUM_LAYERS-1:0][R_W-1:0] r_diag;
-    cplx16_t [NUM_OFFDIAG-1:0] r_off;
-    logic [NUM_LAYERS-1:0][BETA_W-1:0] beta;
-    logic [NUM_LAYERS-1:0][RHO_W-1:0] rho;
+    logic [NUM_LAYERS_MAX-1:0][R_W-1:0] r_diag;
+    cplx16_t [NUM_OFFDIAG_MAX-1:0] r_off;
+    logic [NUM_LAYERS_MAX-1:0][BETA_W-1:0] beta;
+    logic [NUM_LAYERS_MAX-1:0][RHO_W-1:0] rho;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
     logic bit_order;
@@ -207,7 +212,7 @@ package anp_pkg;
 
   // rotated observation of one RE
   typedef struct packed {
-    cplxz_t [NUM_LAYERS-1:0] z;
+    cplxz_t [NUM_LAYERS_MAX-1:0] z;
     vctx_t ctx;
   } vec_t;
 
@@ -217,18 +222,19 @@ package anp_pkg;
     mod_e modulation;
     logic narrow;
     logic [R_W-1:0] r_diag;
-    cplx16_t [NUM_LAYERS-2:0] r_off;
+    cplx16_t [NUM_LAYERS_MAX-2:0] r_off;
     logic [BETA_W-1:0] beta;
     logic [RHO_W-1:0] rho;
     logic [PU_W-1:0] ped_unit;
+    logic coarse;
     cplxz_t z;
   } lvl_ctx_t;
 
   // fields the llr generator needs
   typedef struct packed {
     logic [LAYERS_W-1:0] layers;
-    mod_e [NUM_LAYERS-1:0] modulation;
-    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    mod_e [NUM_LAYERS_MAX-1:0] modulation;
+    logic [NUM_LAYERS_MAX-1:0][PERM_W-1:0] perm;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
     logic bit_order;
@@ -250,7 +256,7 @@ package anp_pkg;
   localparam int unsigned SKEY_W = $bits(skey_t);
 
   typedef struct packed {
-    sym_t [NUM_LAYERS-1:0] x;
+    sym_t [NUM_LAYERS_MAX-1:0] x;
     logic signed [U_W_MAX-1:0] u_im;
   } spay_t;
 
@@ -273,7 +279,7 @@ package anp_pkg;
   typedef struct packed {
     logic invalid;
     logic [PED_W-1:0] ped;
-    sym_t [NUM_LAYERS-1:0] x;
+    sym_t [NUM_LAYERS_MAX-1:0] x;
   } final_t;
 
   // bits an axis symbol needs, odd -31..31, -15..15 or -7..7
@@ -281,13 +287,48 @@ package anp_pkg;
     return qam1024 ? SYM_W_MAX : (qam256 ? SYM_W : SYM_W_NO256);
   endfunction
 
-  // rotated observation and residual bits of a build
-  function automatic int unsigned z_width(input bit qam1024);
-    return qam1024 ? Z_W_MAX : Z_W;
+  // rotated observation and residual bits of a build, one more for 1024-QAM and for 8 layers
+  function automatic int unsigned z_width(input bit qam1024, input int unsigned layers_max = 4);
+    return Z_W + (qam1024 ? 1 : 0) + (layers_max > NUM_LAYERS ? 1 : 0);
   endfunction
 
-  function automatic int unsigned u_width(input bit qam1024);
-    return qam1024 ? U_W_MAX : U_W;
+  function automatic int unsigned u_width(input bit qam1024, input int unsigned layers_max = 4);
+    return U_W + (qam1024 ? 1 : 0) + (layers_max > NUM_LAYERS ? 1 : 0);
+  endfunction
+
+  // layer-count dependent sizes of a build
+  function automatic int unsigned levels(input int unsigned layers_max);
+    return 2 * layers_max;
+  endfunction
+
+  function automatic int unsigned offdiag_count(input int unsigned layers_max);
+    return layers_max * (layers_max - 1) / 2;
+  endfunction
+
+  function automatic int unsigned perm_width(input int unsigned layers_max);
+    return (layers_max > NUM_LAYERS) ? PERM_W : PERM_W - 1;
+  endfunction
+
+  function automatic int unsigned beats_per_group(input int unsigned layers_max);
+    return NUM_ANT * layers_max;
+  endfunction
+
+  function automatic int unsigned qr_rows(input int unsigned layers_max);
+    return NUM_ANT + layers_max;
+  endfunction
+
+  // position of r(k, j), k < j, in the off-diagonal list, row by row
+  function automatic int unsigned offdiag_index(input int unsigned k, input int unsigned j,
+                                                input int unsigned layers_max = 4);
+    return k * layers_max - k * (k + 1) / 2 + (j - k - 1);
+  endfunction
+
+  // group entry bits a build stores: its layers, ped_unit only with 1024-QAM
+  function automatic int unsigned grp_entry_width(input bit qam1024, input int unsigned layers_max = 4);
+    return layers_max * NUM_ANT * CPLX_W + layers_max * R_W
+        + offdiag_count(layers_max) * CPLX_W
+        + layers_max * (perm_width(layers_max) + BETA_W + RHO_W)
+        + NSM_W + NSE_W + EXP_W + (qam1024 ? PU_W : 0);
   endfunction
 
   // label bits of a build, per layer and per re
@@ -295,17 +336,31 @@ package anp_pkg;
     return qam1024 ? BITS_PER_LAYER_MAX : BITS_PER_LAYER;
   endfunction
 
-  function automatic int unsigned out_bits(input bit qam1024);
-    return NUM_LAYERS * layer_bits(qam1024);
+  function automatic int unsigned out_bits(input bit qam1024, input int unsigned layers_max = 4);
+    return layers_max * layer_bits(qam1024);
   endfunction
 
   // survivor entry as the levels store it, the surv_t fields with narrowed symbols
-  function automatic int unsigned stored_surv_width(input bit qam256, input bit qam1024 = 1'b0);
-    return SKEY_W + 2 * NUM_LAYERS * sym_width(qam256, qam1024) + u_width(qam1024);
+  function automatic int unsigned stored_surv_width(input bit qam256, input bit qam1024 = 1'b0,
+                                                    input int unsigned layers_max = 4);
+    return SKEY_W + 2 * layers_max * sym_width(qam256, qam1024) + u_width(qam1024, layers_max);
+  endfunction
+
+  // result buffering and statistics of a build
+  function automatic int unsigned result_depth(input int unsigned layers_max);
+    return (layers_max > NUM_LAYERS) ? RESULT_DEPTH_MAX : RESULT_DEPTH;
+  endfunction
+
+  function automatic int unsigned stat_cnt_width(input int unsigned layers_max);
+    return (layers_max > NUM_LAYERS) ? STAT_CNT_W_MAX : STAT_CNT_W;
   endfunction
 
   // detection result of one RE, whose llrs travel beside it at the build's LLR_W
-  localparam int unsigned CLIP_COUNT_W = 6;
+  localparam int unsigned CLIP_COUNT_W = 7;
+
+  function automatic int unsigned clip_count_width(input int unsigned layers_max);
+    return (layers_max > NUM_LAYERS) ? CLIP_COUNT_W : CLIP_COUNT_W - 1;
+  endfunction
 
   typedef struct packed {
     logic [NUM_BITS_MAX-1:0] hard;
@@ -318,17 +373,19 @@ package anp_pkg;
 
   localparam int unsigned RESULT_W = $bits(result_t);
 
-  // result bits a build keeps, hard bits above out_bits dropped
-  function automatic int unsigned result_width(input bit qam1024);
-    return RESULT_W - NUM_BITS_MAX + out_bits(qam1024);
+  // result bits a build keeps, hard bits above out_bits and the clip count's top bit dropped
+  function automatic int unsigned result_width(input bit qam1024, input int unsigned layers_max = 4);
+    return RESULT_W - NUM_BITS_MAX + out_bits(qam1024, layers_max)
+        - CLIP_COUNT_W + clip_count_width(layers_max);
   endfunction
 
   // slots a build fills, a build without 256-QAM leaves 8l+6 and 8l+7 at zero
   localparam int unsigned LAYER_SLOTS_NO256 = BITS_PER_LAYER - 2;
 
-  function automatic logic [NUM_BITS_MAX-1:0] slot_mask(input bit qam256, input bit qam1024 = 1'b0);
+  function automatic logic [NUM_BITS_MAX-1:0] slot_mask(input bit qam256, input bit qam1024 = 1'b0,
+                                                         input int unsigned layers_max = 4);
     for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
-      slot_mask[slot] = (slot < out_bits(qam1024))
+      slot_mask[slot] = (slot < out_bits(qam1024, layers_max))
           && (qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256));
     end
   endfunction
