@@ -4,7 +4,8 @@ NPROC := $(shell nproc)
 TOP ?= anp_top
 DESIGN_LIST ?= $(BUILD)/anp.f
 CHECKER_LIST ?= $(BUILD)/anp_chk.f
-LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 LLR_W=4 GROUPS_PER_BANK=65536 QAM1024=1
+LINT_BUILDS ?= default NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0 LLR_W=4 GROUPS_PER_BANK=65536 QAM1024=1 \
+  LAYERS_MAX=8 LAYERS_MAX=8,QAM1024=1 LAYERS_MAX=8,NUM_LANES=1,SOFT_OUTPUT=0,QAM256=0,KMAX=8
 
 # simulation of one test, see tools/run_test.sh
 run_test = TEST_NAME='$(1)' TEST_DIR='$(BUILD)/test/$(1)' TEST_LIST='$($(1).f)' \
@@ -18,8 +19,9 @@ need_top = if ! grep -qsw "module $(TOP)" $$(cat $(DESIGN_LIST)); then \
 # lint, one target per build so that builds run in parallel
 LINT_TARGETS := $(addprefix lint-,$(LINT_BUILDS))
 ELAB_TARGETS := $(addprefix elab-,$(LINT_BUILDS))
-build_params = $(if $(filter default,$(1)),,-G$(2)$(1))
 param_space := $(subst x, ,x)
+param_comma := ,
+build_params = $(if $(filter default,$(1)),,-G$(2)$(subst $(param_comma), -G$(2),$(1)))
 
 .PHONY: lint $(LINT_TARGETS)
 lint: $(LINT_TARGETS)
