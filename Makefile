@@ -41,6 +41,13 @@ elab-refuse: $(BUILD)/anp.f
 	elif grep -q "QAM1024 needs QAM256" $$log; then \
 	  echo "elab-refuse: QAM1024=1 QAM256=0 stopped with its message"; \
 	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
+	@log=$(BUILD)/elab/refuse_layers.log; \
+	if verilator --lint-only --timing --top-module anp_top -GLAYERS_MAX=6 \
+	    $(LINT_WAIVERS) -f $(BUILD)/anp.f > $$log 2>&1; then \
+	  echo "elab-refuse: FAILED, LAYERS_MAX=6 elaborated"; exit 1; \
+	elif grep -q "LAYERS_MAX must be 4 or 8" $$log; then \
+	  echo "elab-refuse: LAYERS_MAX=6 stopped with its message"; \
+	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
 elab: elab-refuse
 
 # flattened file lists

@@ -8,7 +8,8 @@ module anp_top
     parameter int unsigned KMAX = KMAX_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX),
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input logic clk,
@@ -52,6 +53,10 @@ module anp_top
     $error("QAM1024 needs QAM256");
   end
 
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
   // input stages
   typedef struct packed {
     chan_mark_t mark;
@@ -93,7 +98,7 @@ module anp_top
   logic rot_regs_job_skip;
   logic pack_regs_stat_valid;
   logic [JOB_ID_W-1:0] pack_regs_stat_job_id;
-  logic [STAT_CNT_W-1:0] pack_regs_stat_clip;
+  logic [STAT_CNT_W_MAX-1:0] pack_regs_stat_clip;
   logic [STAT_CNT_W-1:0] pack_regs_stat_sat;
 
   // bank hand-over
@@ -111,7 +116,7 @@ module anp_top
   logic ingest_qr_valid;
   logic qr_ingest_ready;
   cplx16_t ingest_qr_data;
-  logic [4:0] ingest_qr_beat;
+  logic [$clog2(NUM_ANT * NUM_LAYERS_MAX)-1:0] ingest_qr_beat;
   logic [NOISE_W-1:0] ingest_qr_noise;
   mtag_t ingest_qr_tag;
 
@@ -169,7 +174,8 @@ module anp_top
       .QAM1024        (QAM1024),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+      .GROUPS_PER_BANK(GROUPS_PER_BANK),
+      .LAYERS_MAX     (LAYERS_MAX)
   ) u_regs (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -203,7 +209,9 @@ module anp_top
   // configuration and job id that a job start takes, wait beside the beat in the stage
   assign chan_frame_valid = s_chan_tvalid && s_chan_tready;
 
-  anp_chan_ingest_frame u_chan_ingest_frame (
+  anp_chan_ingest_frame #(
+      .LAYERS_MAX(LAYERS_MAX)
+  ) u_chan_ingest_frame (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .port_frame_valid      (chan_frame_valid),
@@ -244,7 +252,9 @@ module anp_top
       .out_data (chan_ingest_beat)
   );
 
-  anp_chan_ingest u_chan_ingest (
+  anp_chan_ingest #(
+      .LAYERS_MAX(LAYERS_MAX)
+  ) u_chan_ingest (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .s_chan_tdata           (chan_ingest_beat.data),
@@ -274,7 +284,8 @@ module anp_top
   );
 
   anp_qr #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_qr (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -293,7 +304,8 @@ module anp_top
 
   anp_matrix_store #(
       .QAM1024        (QAM1024),
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+      .GROUPS_PER_BANK(GROUPS_PER_BANK),
+      .LAYERS_MAX     (LAYERS_MAX)
   ) u_matrix_store (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -340,7 +352,8 @@ module anp_top
   );
 
   anp_rotate #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_rotate (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -374,7 +387,8 @@ module anp_top
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
-      .LLR_W      (LLR_W)
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_dispatch (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -396,9 +410,10 @@ module anp_top
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     anp_search_lane #(
-        .KMAX  (KMAX),
-        .QAM256 (QAM256),
-        .QAM1024(QAM1024)
+        .KMAX      (KMAX),
+        .QAM256    (QAM256),
+        .QAM1024   (QAM1024),
+        .LAYERS_MAX(LAYERS_MAX)
     ) u_search_lane (
         .clk            (clk),
         .rst_n          (rst_sync_n),
@@ -417,7 +432,8 @@ module anp_top
         .SOFT_OUTPUT(SOFT_OUTPUT),
         .QAM256     (QAM256),
         .QAM1024    (QAM1024),
-        .LLR_W      (LLR_W)
+        .LLR_W      (LLR_W),
+        .LAYERS_MAX (LAYERS_MAX)
     ) u_llr_gen (
         .clk           (clk),
         .rst_n         (rst_sync_n),
@@ -436,7 +452,8 @@ module anp_top
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
-      .LLR_W      (LLR_W)
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_out_pack (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
