@@ -997,7 +997,8 @@ its latency differs.
      - ``c = 1`` for a job of 5 to 8 layers, else 0
    * - Noise scale
      - The exponent is ``E - c``, with E as given for the build. It is in 0
-       to 49
+       to 49. For noise 0 the mantissa is 0xFFFF and the exponent 0, as in
+       every build
    * - Group entry
      - ``qh[k][a]`` for steps 0 to 7, eight diagonal entries, 28 off-diagonal
        entries ``(k, j)`` for ``k < j`` ordered by k then j, and perm, beta and
