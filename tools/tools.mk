@@ -70,6 +70,8 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_BUILD ?= default
 SYNTH_THREADS ?= $(NPROC)
 SYNTH_EFFORT ?= medium
+# modules built once with the ports of the text, for a build too large to flatten
+SYNTH_KEEP ?=
 synth_space := $(subst ,, )
 SYNTH_NAME := $(if $(filter anp_top,$(TOP)),,$(TOP)-)$(subst =,_,$(subst $(synth_space),-,$(strip $(SYNTH_BUILD))))
 SYNTH_PARAMS := $(if $(filter default,$(SYNTH_BUILD)),,$(addprefix -G ,$(SYNTH_BUILD)))
@@ -85,6 +87,7 @@ synth: $(DESIGN_LIST)
 	  $(foreach macro,$(ASAP7_MACROS),--lib $(ASAP7_DIR)/lib/NLDM/$(macro).lib) \
 	  $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)') \
 	  --sdc syn/anp.sdc --same-polarity --threads $(SYNTH_THREADS) --effort $(SYNTH_EFFORT) \
+	  $(foreach module,$(SYNTH_KEEP),--keep $(module)) $(if $(SYNTH_KEEP),--keep-ports) \
   -D ANP_SYNTH_MACROS \
 	  --stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/cells.txt \
 	  -o $(SYNTH_DIR)/$(TOP).v -f $(DESIGN_LIST) > $(SYNTH_DIR)/synth.log 2>&1 \
