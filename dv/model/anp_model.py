@@ -3,6 +3,8 @@ import math
 NUM_ANT = 8
 NUM_LAYERS = 4
 NUM_LEVELS = 8
+NUM_LAYERS_MAX = 8
+LAYERS_MAX_DEF = 4
 PED_MAX = 0xFFFF
 PED_SHIFT = 17
 NULL_NORM = 1 << 10
@@ -35,22 +37,71 @@ def bitlen(x):
     return x.bit_length()
 
 
-# widths that differ in the 1024-qam build
+# widths that differ in the 1024-qam and 8-layer builds
 
-def z_width(qam1024):
-    return 23 if qam1024 else 22
+def z_width(qam1024, layers_max=LAYERS_MAX_DEF):
+    return 22 + int(bool(qam1024)) + int(layers_max > NUM_LAYERS)
 
 
-def u_width(qam1024):
-    return 23 if qam1024 else 22
+def u_width(qam1024, layers_max=LAYERS_MAX_DEF):
+    return 22 + int(bool(qam1024)) + int(layers_max > NUM_LAYERS)
 
 
 def bits_per_layer(qam1024):
     return 10 if qam1024 else 8
 
 
-def out_bits(qam1024):
-    return NUM_LAYERS * bits_per_layer(qam1024)
+def out_bits(qam1024, layers_max=LAYERS_MAX_DEF):
+    return layers_max * bits_per_layer(qam1024)
+
+
+# default-build calls pass one argument, so a one-argument stand-in for z_width or u_width still works there
+def width_args(qam1024, layers_max):
+    return (qam1024,) if layers_max == LAYERS_MAX_DEF else (qam1024, layers_max)
+
+
+# sizes of the 8-layer build
+
+def check_layers_max(layers_max):
+    if layers_max not in (4, 8):
+        raise ValueError('layers_max %r is not 4 or 8' % (layers_max,))
+    return layers_max
+
+
+def levels(layers_max=LAYERS_MAX_DEF):
+    return 2 * layers_max
+
+
+def qr_rows(layers_max=LAYERS_MAX_DEF):
+    return NUM_ANT + layers_max
+
+
+def beats_per_group(layers_max=LAYERS_MAX_DEF):
+    return NUM_ANT * layers_max
+
+
+def off_pairs(layers_max=LAYERS_MAX_DEF):
+    return [(k, j) for k in range(layers_max) for j in range(k + 1, layers_max)]
+
+
+def off_index(k, j, layers_max=LAYERS_MAX_DEF):
+    return k * layers_max - k * (k + 1) // 2 + (j - k - 1)
+
+
+def coarse_of(layers):
+    return int(layers > NUM_LAYERS)
+
+
+def stat_clip_max(layers_max=LAYERS_MAX_DEF):
+    return (1 << (27 if layers_max > NUM_LAYERS else 24)) - 1
+
+
+def layers_max_of(cfg):
+    return check_layers_max(cfg.get('layers_max', LAYERS_MAX_DEF))
+
+
+def padded(values, size, fill=0):
+    return list(values)[:size] + [fill] * (size - len(values))
 
 
 # extra fraction bits of t, the r that the projection of the column steps takes
@@ -90,22 +141,23 @@ def rsqrt(x):
 
 def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
              subcarriers=12, symbols=1, llr_scale=16, llr_clip=127, bit_order=0, noise_exp=0,
-             qam1024=0):
-    return dict(layers=layers, antennas=antennas, modulation=list(modulation), k=k,
+             qam1024=0, layers_max=LAYERS_MAX_DEF):
+    check_layers_max(layers_max)
+    return dict(layers=layers, antennas=antennas, modulation=padded(modulation, layers_max), k=k,
                 group_size=group_size, subcarriers=subcarriers, symbols=symbols,
                 llr_scale=llr_scale, llr_clip=llr_clip, bit_order=bit_order,
-                noise_exp=noise_exp, qam1024=qam1024)
+                noise_exp=noise_exp, qam1024=qam1024, layers_max=layers_max)
 
 
 # qr unit
 
-def zero_entry():
-    return dict(qh=[[(0, 0)] * NUM_ANT for _ in range(NUM_LAYERS)],
-                r_diag=[0] * 4, r_off=[(0, 0)] * 6, perm=[0, 1, 2, 3],
-                beta=[0] * 4, rho=[0] * 4, ns_mant=0, ns_exp=0, exponent=0, ped_unit=0)
+def zero_entry(size=LAYERS_MAX_DEF):
+    return dict(qh=[[(0, 0)] * NUM_ANT for _ in range(size)],
+                r_diag=[0] * size, r_off=[(0, 0)] * (size * (size - 1) // 2), perm=list(range(size)),
+                beta=[0] * size, rho=[0] * size, ns_mant=0, ns_exp=0, exponent=0, ped_unit=0)
 
 
-OFF_PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+OFF_PAIRS = tuple(off_pairs(NUM_LAYERS))
 OFF_INDEX = {pair: n for n, pair in enumerate(OFF_PAIRS)}
 
 
@@ -115,9 +167,11 @@ def qr_group(h, noise, cfg):
     mods = cfg['modulation']
     qam1024 = cfg.get('qam1024', 0)
     noise_exp = cfg.get('noise_exp', 0) if qam1024 else 0
+    size = layers_max_of(cfg)
+    rows = qr_rows(size)
 
     # scaling
-    a24 = [[(0, 0)] * NUM_LAYERS for _ in range(12)]
+    a24 = [[(0, 0)] * size for _ in range(rows)]
     sigma = isqrt(noise << (26 - noise_exp))
     for l in range(n_lay):
         c = NORM_CONST[mods[l]]
@@ -129,7 +183,7 @@ def qr_group(h, noise, cfg):
     # exponent
     power = 0
     for l in range(n_lay):
-        col = sum((v[0] >> 8) ** 2 + (v[1] >> 8) ** 2 for v in (a24[i][l] for i in range(12)))
+        col = sum((v[0] >> 8) ** 2 + (v[1] >> 8) ** 2 for v in (a24[i][l] for i in range(rows)))
         power = max(power, col)
     weak = any(v != (0, 0) for row in a24 for v in row[:n_lay])
     if power > 0:
@@ -144,41 +198,41 @@ def qr_group(h, noise, cfg):
             return sat(v << (g - 6), 18)
         return sat(rnd(v, 6 - g), 18)
 
-    a = [[(norm(a24[i][l][0]), norm(a24[i][l][1])) for l in range(NUM_LAYERS)] for i in range(12)]
+    a = [[(norm(a24[i][l][0]), norm(a24[i][l][1])) for l in range(size)] for i in range(rows)]
     a_norm = [row[:] for row in a]
-    nu = [sum(a[i][l][0] ** 2 + a[i][l][1] ** 2 for i in range(12)) for l in range(NUM_LAYERS)]
-    bias = [(a[8 + l][l][0] ** 2) >> 4 for l in range(NUM_LAYERS)]
+    nu = [sum(a[i][l][0] ** 2 + a[i][l][1] ** 2 for i in range(rows)) for l in range(size)]
+    bias = [(a[8 + l][l][0] ** 2) >> 4 for l in range(size)]
 
     # column steps
     extra = t_extra_bits(qam1024)
-    q_full = [[(0, 0)] * 12 for _ in range(NUM_LAYERS)]
-    r_row = [dict() for _ in range(NUM_LAYERS)]
-    r_diag = [0] * 4
-    perm = [0, 1, 2, 3]
-    beta = [0] * 4
-    rho = [0] * 4
+    q_full = [[(0, 0)] * rows for _ in range(size)]
+    r_row = [dict() for _ in range(size)]
+    r_diag = [0] * size
+    perm = list(range(size))
+    beta = [0] * size
+    rho = [0] * size
     remaining = list(range(n_lay))
     for k in range(n_lay):
         p = min(remaining, key=lambda l: (nu[l], l))
         perm[k] = p
         remaining.remove(p)
-        n = sum(a[i][p][0] ** 2 + a[i][p][1] ** 2 for i in range(12))
+        n = sum(a[i][p][0] ** 2 + a[i][p][1] ** 2 for i in range(rows))
         if n < NULL_NORM:
             for l in remaining:
                 r_row[k][l] = (0, 0)
             continue
         y, s = rsqrt(n)
         q = [(sat(rnd(a[i][p][0] * y, 18 - s), 16), sat(rnd(a[i][p][1] * y, 18 - s), 16))
-             for i in range(12)]
+             for i in range(rows)]
         q_full[k] = q
-        diag = sum(q[i][0] * a[i][p][0] + q[i][1] * a[i][p][1] for i in range(12))
+        diag = sum(q[i][0] * a[i][p][0] + q[i][1] * a[i][p][1] for i in range(rows))
         r_diag[k] = usat(rnd(diag, 16), 15)
         for l in remaining:
-            re = sum(q[i][0] * a[i][l][0] + q[i][1] * a[i][l][1] for i in range(12))
-            im = sum(q[i][0] * a[i][l][1] - q[i][1] * a[i][l][0] for i in range(12))
+            re = sum(q[i][0] * a[i][l][0] + q[i][1] * a[i][l][1] for i in range(rows))
+            im = sum(q[i][0] * a[i][l][1] - q[i][1] * a[i][l][0] for i in range(rows))
             r_row[k][l] = (sat(rnd(re, 16), 16), sat(rnd(im, 16), 16))
             t = (sat(rnd(re, 16 - extra), 16 + extra), sat(rnd(im, 16 - extra), 16 + extra))
-            for i in range(12):
+            for i in range(rows):
                 pr = q[i][0] * t[0] - q[i][1] * t[1]
                 pi = q[i][0] * t[1] + q[i][1] * t[0]
                 a[i][l] = (sat(a[i][l][0] - rnd(pr, 12 + extra), 18), sat(a[i][l][1] - rnd(pi, 12 + extra), 18))
@@ -186,12 +240,12 @@ def qr_group(h, noise, cfg):
         beta[k] = min(bias[p], r_diag[k] ** 2)
         rho[k] = r_diag[k] ** 2 - beta[k]
 
-    r_full = [[(0, 0)] * 4 for _ in range(4)]
+    r_full = [[(0, 0)] * size for _ in range(size)]
     for k in range(n_lay):
         r_full[k][k] = (r_diag[k], 0)
         for j in range(k + 1, n_lay):
             r_full[k][j] = r_row[k][perm[j]]
-    r_off = [r_full[k][j] for k, j in OFF_PAIRS]
+    r_off = [r_full[k][j] for k, j in off_pairs(size)]
 
     # ped unit and noise scale
     ped_unit = 0
@@ -202,9 +256,9 @@ def qr_group(h, noise, cfg):
     else:
         y, s = rsqrt(noise)
         ns_mant = usat((y * y) >> 16, 16)
-        ns_exp = 41 + 2 * g - 2 * s - noise_exp + ped_unit
+        ns_exp = 41 + 2 * g - 2 * s - noise_exp + ped_unit - coarse_of(n_lay)
 
-    return dict(qh=[q_full[k][:NUM_ANT] for k in range(NUM_LAYERS)], r_diag=r_diag, r_off=r_off,
+    return dict(qh=[q_full[k][:NUM_ANT] for k in range(size)], r_diag=r_diag, r_off=r_off,
                 perm=perm, beta=beta, rho=rho, ns_mant=ns_mant, ns_exp=ns_exp, exponent=g,
                 ped_unit=ped_unit,
                 q_full=q_full, r_full=r_full, a24=a24, a_norm=a_norm, a_final=a, bias=bias)
@@ -216,8 +270,9 @@ def rotate(entry, y, cfg):
     n_lay = cfg['layers']
     n_ant = cfg['antennas']
     shift = 14 - entry['exponent']
-    width = z_width(cfg.get('qam1024', 0))
-    z = [(0, 0)] * NUM_LAYERS
+    size = layers_max_of(cfg)
+    width = z_width(*width_args(cfg.get('qam1024', 0), size))
+    z = [(0, 0)] * size
     for k in range(n_lay):
         re = im = 0
         for a in range(n_ant):
@@ -237,12 +292,15 @@ def narrow_flag(n_lay, k, mod_top):
 
 def context(entry, cfg, job_id, last, pad):
     n_lay = cfg['layers']
-    ctx = dict(k=cfg['k'], layers=n_lay, modulation=[0] * 4, perm=[0] * 4, narrow=0,
-               r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
-               llr_scale=cfg['llr_scale'], llr_clip=cfg['llr_clip'], bit_order=cfg['bit_order'],
-               ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'],
+    size = layers_max_of(cfg)
+    ctx = dict(k=cfg['k'], layers=n_lay, modulation=[0] * size, perm=[0] * size, narrow=0,
+               r_diag=[0] * size, r_off=[(0, 0)] * (size * (size - 1) // 2), beta=[0] * size,
+               rho=[0] * size, llr_scale=cfg['llr_scale'], llr_clip=cfg['llr_clip'],
+               bit_order=cfg['bit_order'], ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'],
                ped_unit=entry.get('ped_unit', 0), qam1024=cfg.get('qam1024', 0), job_id=job_id,
                last=int(last), pad=int(pad))
+    if size != LAYERS_MAX_DEF:
+        ctx.update(layers_max=size, coarse=coarse_of(n_lay))
     for j in range(n_lay):
         k = n_lay - 1 - j
         layer = entry['perm'][k]
@@ -252,7 +310,7 @@ def context(entry, cfg, job_id, last, pad):
         ctx['beta'][j] = entry['beta'][k]
         ctx['rho'][j] = entry['rho'][k]
         for jj in range(j):
-            ctx['r_off'][det_off(j, jj)] = entry['r_off'][OFF_INDEX[(k, n_lay - 1 - jj)]]
+            ctx['r_off'][det_off(j, jj)] = entry['r_off'][off_index(k, n_lay - 1 - jj, size)]
     if n_lay >= 1:
         ctx['narrow'] = narrow_flag(n_lay, cfg['k'], ctx['modulation'][0])
     return ctx
@@ -264,19 +322,19 @@ def det_off(j, jj):
 
 
 def det_order(z, layers):
-    return [z[layers - 1 - j] if j < layers else (0, 0) for j in range(NUM_LAYERS)]
+    return [z[layers - 1 - j] if j < layers else (0, 0) for j in range(len(z))]
 
 
 # search
 
-def invalid_entry(slot=0, rank=0):
+def invalid_entry(slot=0, rank=0, layers_max=LAYERS_MAX_DEF):
     return dict(invalid=1, ped=PED_MAX, parent_slot=slot, child_rank=rank,
-                x=[(0, 0)] * 4, u_im=0)
+                x=[(0, 0)] * layers_max, u_im=0)
 
 
-def root_list(k):
-    root = dict(invalid=0, ped=0, parent_slot=0, child_rank=0, x=[(0, 0)] * 4, u_im=0)
-    return [root] + [invalid_entry(i) for i in range(1, k)]
+def root_list(k, layers_max=LAYERS_MAX_DEF):
+    root = dict(invalid=0, ped=0, parent_slot=0, child_rank=0, x=[(0, 0)] * layers_max, u_im=0)
+    return [root] + [invalid_entry(i, 0, layers_max) for i in range(1, k)]
 
 
 def axis_order(w, rho, s_max):
@@ -310,19 +368,20 @@ def residual(ctx, z_det, j, x):
         xr, xi = x[jj]
         re -= rr * xr - ri * xi
         im -= rr * xi + ri * xr
-    width = u_width(ctx.get('qam1024', 0))
+    width = u_width(*width_args(ctx.get('qam1024', 0), ctx.get('layers_max', LAYERS_MAX_DEF)))
     return sat(re, width), sat(im, width)
 
 
 def children(ctx, z_det, level, parent, slot):
     width = level_width(level)
+    size = ctx.get('layers_max', LAYERS_MAX_DEF)
     j = level // 2
     imag = level % 2
     if parent['invalid']:
-        return [invalid_entry(slot, rank) for rank in range(width)]
+        return [invalid_entry(slot, rank, size) for rank in range(width)]
     if j >= ctx['layers']:
         child = dict(parent, parent_slot=slot, child_rank=0, x=list(parent['x']))
-        return [child] + [invalid_entry(slot, rank) for rank in range(1, width)]
+        return [child] + [invalid_entry(slot, rank, size) for rank in range(1, width)]
 
     if imag:
         v0 = parent['u_im']
@@ -336,12 +395,12 @@ def children(ctx, z_det, level, parent, slot):
     s_max = p_axis - 1
     order = axis_order(v0 * r, rho, s_max)
     count = min(level_cap(ctx, level), p_axis)
-    shift = PED_SHIFT - ctx.get('ped_unit', 0)
+    shift = PED_SHIFT - ctx.get('ped_unit', 0) + ctx.get('coarse', 0)
 
     out = []
     for rank in range(width):
         if rank >= count:
-            out.append(invalid_entry(slot, rank))
+            out.append(invalid_entry(slot, rank, size))
             continue
         s = order[rank]
         e = v0 - r * s
@@ -366,8 +425,9 @@ def search_level(ctx, z_det, level, parents):
 
 
 def search(ctx, z_det):
-    survivors = root_list(ctx['k'])
-    for level in range(NUM_LEVELS):
+    size = ctx.get('layers_max', LAYERS_MAX_DEF)
+    survivors = root_list(ctx['k'], size)
+    for level in range(levels(size)):
         survivors = search_level(ctx, z_det, level, survivors)
     return survivors
 
@@ -400,7 +460,7 @@ def symbol_bits(ctx, x):
     # label bits per llr slot, none for unused slots
     qam1024 = ctx.get('qam1024', 0)
     per_layer = bits_per_layer(qam1024)
-    bits = [None] * out_bits(qam1024)
+    bits = [None] * out_bits(qam1024, ctx.get('layers_max', LAYERS_MAX_DEF))
     for j in range(ctx['layers']):
         layer = ctx['perm'][j]
         for n, bit in enumerate(layer_bits(x[j], ctx['modulation'][j], ctx['bit_order'])):
@@ -457,13 +517,16 @@ REG_CFG1 = 0x024
 REG_CFG2 = 0x028
 REG_CFG3 = 0x02C
 REG_BUILD1 = 0x030
+REG_CFG4 = 0x034
 REG_STAT_JOB = 0x040
 REG_STAT_CLIP = 0x044
 REG_STAT_SAT = 0x048
 REG_STAT_POP = 0x04C
 
 ID_VALUE = 0x414E5001
-CFG_MASK = {REG_CFG0: 0x1F3FFFF7, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF, REG_CFG3: 0x00000F0F}
+CFG_MASK = {REG_CFG0: 0x1F3FFFFF, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF, REG_CFG3: 0x00000FFF,
+            REG_CFG4: 0x000000FF}
+CFG_REGS = (REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3, REG_CFG4)
 
 IRQ_CFG_TAKEN = 1 << 0
 IRQ_JOB_DONE = 1 << 1
@@ -478,7 +541,8 @@ BANK_FREE, BANK_FILL, BANK_READY, BANK_READ = range(4)
 STATS_DEPTH = 8
 STAT_MAX = (1 << 24) - 1
 
-DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024, qam1024=0)
+DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024, qam1024=0,
+                     layers_max=LAYERS_MAX_DEF)
 
 
 class ScenarioError(Exception):
@@ -490,29 +554,41 @@ def sext(v, n):
     return v - (1 << n) if v >> (n - 1) else v
 
 
-def unpack_cfg(cfg0, cfg1, cfg2, cfg3=0, qam1024=0):
+def unpack_cfg(cfg0, cfg1, cfg2, cfg3=0, qam1024=0, cfg4=0, layers_max=LAYERS_MAX_DEF):
     # modulation is the effective code, MODn or 1024-qam where the build has it and Q1024 asks
-    mod_field = [(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)]
-    q1024 = cfg3 & 0xF
+    mod_field = [(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)] + [(cfg4 >> (2 * n)) & 0x3 for n in range(4)]
+    q1024 = cfg3 & 0xFF
     modulation = [MOD_QAM1024 if qam1024 and q1024 >> n & 1 else mod for n, mod in enumerate(mod_field)]
-    return dict(layers=cfg0 & 0x7, antennas=(cfg0 >> 4) & 0xF, modulation=modulation,
+    return dict(layers=cfg0 & 0xF, antennas=(cfg0 >> 4) & 0xF, modulation=modulation,
                 k=(cfg0 >> 16) & 0x3F, group_size=(cfg0 >> 24) & 0xF, bit_order=(cfg0 >> 28) & 1,
                 subcarriers=cfg1 & 0xFFF, symbols=(cfg1 >> 16) & 0xFF,
                 llr_scale=cfg2 & 0xFF, llr_clip=(cfg2 >> 8) & 0x7F,
-                noise_exp=(cfg3 >> 8) & 0xF, qam1024=qam1024, q1024=q1024, mod_field=mod_field)
+                noise_exp=(cfg3 >> 8) & 0xF, qam1024=qam1024, q1024=q1024, mod_field=mod_field,
+                layers_max=layers_max)
+
+
+def mod_fields(cfg):
+    # a 1024-qam layer writes mod_field (0 when absent) to MODn and sets its Q1024 bit in CFG3
+    fields = []
+    for n, mod in enumerate(cfg['modulation'][:NUM_LAYERS_MAX]):
+        if mod == MOD_QAM1024:
+            mod = padded(cfg.get('mod_field', []), NUM_LAYERS_MAX)[n]
+        fields.append(mod)
+    return padded(fields, NUM_LAYERS_MAX)
 
 
 def pack_cfg(cfg):
-    # a 1024-qam layer writes mod_field (0 when absent) to MODn and sets its Q1024 bit in CFG3
     cfg0 = (cfg['layers'] | cfg['antennas'] << 4 | cfg['k'] << 16 | cfg['group_size'] << 24
             | cfg['bit_order'] << 28)
-    for n, mod in enumerate(cfg['modulation']):
-        if mod == MOD_QAM1024:
-            mod = cfg.get('mod_field', [0] * 4)[n]
+    for n, mod in enumerate(mod_fields(cfg)[:4]):
         cfg0 |= mod << (8 + 2 * n)
     cfg1 = cfg['subcarriers'] | cfg['symbols'] << 16
     cfg2 = cfg['llr_scale'] | cfg['llr_clip'] << 8
     return cfg0, cfg1, cfg2
+
+
+def pack_cfg4(cfg):
+    return sum(mod << (2 * n) for n, mod in enumerate(mod_fields(cfg)[4:]))
 
 
 def pack_cfg3(cfg):
@@ -525,13 +601,14 @@ def pack_cfg3(cfg):
 def commit_errors(cfg, build):
     reasons = 0
     n_lay = cfg['layers']
+    used = min(n_lay, NUM_LAYERS_MAX)
     if cfg['k'] == 0 or cfg['k'] > build['kmax']:
         reasons |= 1 << 0
-    if not 1 <= n_lay <= 4 or not 1 <= cfg['antennas'] <= 8:
+    if not 1 <= n_lay <= build.get('layers_max', LAYERS_MAX_DEF) or not 1 <= cfg['antennas'] <= 8:
         reasons |= 1 << 1
     if n_lay > cfg['antennas']:
         reasons |= 1 << 2
-    if not build['qam256'] and any(mod == 3 for mod in cfg['modulation'][:min(n_lay, 4)]):
+    if not build['qam256'] and any(mod == 3 for mod in cfg['modulation'][:used]):
         reasons |= 1 << 3
     if not 1 <= cfg['group_size'] <= 12:
         reasons |= 1 << 4
@@ -542,7 +619,7 @@ def commit_errors(cfg, build):
     if build['soft'] and not 1 <= cfg['llr_clip'] <= (1 << (build['llr_w'] - 1)) - 1:
         reasons |= 1 << 7
     if not build.get('qam1024', 0):
-        if cfg.get('q1024', 0) & ((1 << min(n_lay, 4)) - 1):
+        if cfg.get('q1024', 0) & ((1 << used) - 1):
             reasons |= 1 << 8
         if cfg.get('noise_exp', 0):
             reasons |= 1 << 9
@@ -564,7 +641,7 @@ def pack_out(beat, build):
     if build['soft']:
         for s, v in enumerate(beat['llr']):
             data |= (v & ((1 << width) - 1)) << (s * width)
-        hard_base = out_bits(build.get('qam1024', 0)) * width
+        hard_base = out_bits(build.get('qam1024', 0), build.get('layers_max', LAYERS_MAX_DEF)) * width
     for s, b in enumerate(beat['hard']):
         data |= b << (hard_base + s)
     user = beat['job_id'] | beat['ped_sat'] << 8 | beat['clipped'] << 9 | beat['pad'] << 10
@@ -574,6 +651,7 @@ def pack_out(beat, build):
 class Block:
     def __init__(self, build=None):
         self.build = dict(DEFAULT_BUILD, **(build or {}))
+        check_layers_max(self.build['layers_max'])
         self.out = []
         self.reset()
 
@@ -581,7 +659,7 @@ class Block:
         self.enable = 0
         self.configured = 0
         self.armed = 0
-        self.shadow = {REG_CFG0: 0, REG_CFG1: 0, REG_CFG2: 0, REG_CFG3: 0}
+        self.shadow = {addr: 0 for addr in CFG_REGS}
         self.pending = self.shadow_cfg()
         self.active = self.shadow_cfg()
         self.irq_status = 0
@@ -603,7 +681,8 @@ class Block:
 
     def shadow_cfg(self):
         return unpack_cfg(*(self.shadow[addr] for addr in (REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3)),
-                          qam1024=self.build['qam1024'])
+                          qam1024=self.build['qam1024'], cfg4=self.shadow[REG_CFG4],
+                          layers_max=self.build['layers_max'])
 
     def build_word(self):
         b = self.build
@@ -630,7 +709,8 @@ class Block:
             REG_CFG1: self.shadow[REG_CFG1],
             REG_CFG2: self.shadow[REG_CFG2],
             REG_CFG3: self.shadow[REG_CFG3],
-            REG_BUILD1: self.build['qam1024'],
+            REG_CFG4: self.shadow[REG_CFG4],
+            REG_BUILD1: self.build['qam1024'] | int(self.build['layers_max'] > NUM_LAYERS) << 1,
             REG_STAT_JOB: (head[0] | 1 << 8) if head else 0,
             REG_STAT_CLIP: head[1] if head else 0,
             REG_STAT_SAT: head[2] if head else 0,
@@ -733,22 +813,22 @@ class Block:
                                h=self.empty_group(), noise=0, last_group=0)
         self.ingest_bank ^= 1
 
-    @staticmethod
-    def empty_group():
-        return [[(0, 0)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    def empty_group(self):
+        return [[(0, 0)] * self.build['layers_max'] for _ in range(NUM_ANT)]
 
     def add_beat(self, data, noise, last_group, last):
         job = self.ingest_job
         b = job['beat']
+        final = beats_per_group(self.build['layers_max']) - 1
         if b == 0:
             job['noise'] = noise
             job['last_group'] = last_group
         job['h'][b % 8][b // 8] = (sext(data, 16), sext(data >> 16, 16))
         job['beat'] = b + 1
-        if b < 31 and last:
+        if b < final and last:
             self.irq_status |= IRQ_CHAN_FRAME
             self.end_group()
-        elif b == 31:
+        elif b == final:
             if not last:
                 self.irq_status |= IRQ_CHAN_FRAME
                 self.dropping = True
@@ -817,7 +897,7 @@ class Block:
         index = job['count']
         job['count'] = index + 1
         group = (index % cfg['subcarriers']) // cfg['group_size']
-        entry = bank['entries'][group] if group < bank['count'] else zero_entry()
+        entry = bank['entries'][group] if group < bank['count'] else zero_entry(self.build['layers_max'])
         by_count = job['count'] == job['total']
         end = last or by_count
         if last != by_count:
@@ -831,14 +911,14 @@ class Block:
                     clipped=int(res['clip_count'] > 0), pad=0, last=int(end),
                     clip_count=res['clip_count'])
         self.out.append(beat)
-        job['clip'] = min(STAT_MAX, job['clip'] + res['clip_count'])
+        job['clip'] = min(stat_clip_max(self.build['layers_max']), job['clip'] + res['clip_count'])
         job['sat'] = min(STAT_MAX, job['sat'] + res['ped_sat'])
         if end:
             self.finish_samp_job()
 
     def emit_pad(self):
         job = self.samp_job
-        slots = out_bits(self.build['qam1024'])
+        slots = out_bits(self.build['qam1024'], self.build['layers_max'])
         self.out.append(dict(llr=[0] * slots, hard=[0] * slots, job_id=job['job_id'], ped_sat=0, clipped=0,
                              pad=1, last=1, clip_count=0))
         self.finish_samp_job()
@@ -970,13 +1050,15 @@ def run_block(scenario, build=None):
 
 # stimulus helpers
 
-def chan_beats(h, noise, slot, last_group):
+def chan_beats(h, noise, slot, last_group, layers_max=LAYERS_MAX_DEF):
+    # columns that h lacks are sent as zero
+    count = beats_per_group(layers_max)
     beats = []
-    for b in range(32):
-        re, im = h[b % 8][b // 8]
+    for b in range(count):
+        re, im = h[b % 8][b // 8] if b // 8 < len(h[b % 8]) else (0, 0)
         data = (re & 0xFFFF) | (im & 0xFFFF) << 16
         user = noise | (last_group << 16) | (slot << 17)
-        beats.append(('chan', data, user, int(b == 31)))
+        beats.append(('chan', data, user, int(b == count - 1)))
     return beats
 
 

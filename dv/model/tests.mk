@@ -24,3 +24,11 @@ model_llr_1024.f      := dv/model/model_independent.f
 model_llr_1024.top    := tb_pass_file
 model_llr_1024.seed   := 1
 model_llr_1024.gen    := python3 dv/model/check_llr.py --out $(TEST_DIR)
+
+# 8-layer build of the model: registers, qr over 16 rows, 8x8 decisions, and jobs of 1 to 4 layers
+# that must give the same outputs with LAYERS_MAX 4 and 8
+TESTS += model_layers8
+model_layers8.f      := dv/model/model_independent.f
+model_layers8.top    := tb_pass_file
+model_layers8.seed   := 1
+model_layers8.gen    := python3 dv/model/check_layers8.py --out $(TEST_DIR)
