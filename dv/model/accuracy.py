@@ -27,13 +27,13 @@ def q16(x):
     return np.clip(np.round(x * 32768), -32768, 32767).astype(np.int64)
 
 
-def layer_mods(mod):
-    return [mod] * 4 if np.ndim(mod) == 0 else list(mod)
+def layer_mods(mod, size=4):
+    return [mod] * size if np.ndim(mod) == 0 else list(mod) + [0] * (size - len(mod))
 
 
-def draw(rng, batch, mod, snr_db, layers=LAYERS, antennas=ANTENNAS):
-    mods = layer_mods(mod)
-    h = np.zeros((batch, 8, 4), complex)
+def draw(rng, batch, mod, snr_db, layers=LAYERS, antennas=ANTENNAS, size=4):
+    mods = layer_mods(mod, size)
+    h = np.zeros((batch, 8, size), complex)
     h[:, :antennas, :layers] = np.sqrt(RX_POWER / layers / 2) * (
         rng.standard_normal((batch, antennas, layers)) + 1j * rng.standard_normal((batch, antennas, layers)))
     points = np.array([v.AXIS_POINTS[mod] for mod in mods[:layers]])
@@ -42,7 +42,7 @@ def draw(rng, batch, mod, snr_db, layers=LAYERS, antennas=ANTENNAS):
     else:
         sym = np.stack([rng.integers(0, p, (batch, 2)) * 2 - (p - 1) for p in points], axis=1)
     energy = np.array([v.ENERGY[mod] for mod in mods[:layers]])
-    x = np.zeros((batch, 4), complex)
+    x = np.zeros((batch, size), complex)
     x[:, :layers] = (sym[..., 0] + 1j * sym[..., 1]) / np.sqrt(energy)
     sigma2 = RX_POWER / 10 ** (snr_db / 10)
     y = np.einsum('bal,bl->ba', h, x)
@@ -65,11 +65,11 @@ def quantize(h, y):
 
 
 def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS, float_steps=False,
-               step_bits=None):
-    mods = layer_mods(mod)
+               step_bits=None, layers_max=4):
+    mods = layer_mods(mod, layers_max)
     value, exp = noise_field(sigma2, qam1024)
     noise = np.full(hq.shape[0], value, np.int64)
-    entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024, step_bits)
+    entry = v.qr(hq, noise, layers, antennas, mods, exp, qam1024, step_bits, layers_max)
     if float_steps:
         entry = v.float_column_steps(entry, layers)
     z = v.rotate(entry, yq, layers, antennas, qam1024)
@@ -78,19 +78,22 @@ def fixed_list(hq, yq, sigma2, mod, k, qam1024, layers=LAYERS, antennas=ANTENNAS
     return dict(entry=entry, z=z, view=view, ped=ped, invalid=invalid, x=x, noise=value, noise_exp=exp)
 
 
-def detect_fixed(h, y, sigma2, mod, k, qam1024=False, float_steps=False, step_bits=None):
+def detect_fixed(h, y, sigma2, mod, k, qam1024=False, float_steps=False, step_bits=None, layers=LAYERS,
+                 antennas=ANTENNAS, layers_max=4):
+    """ML symbols, clipped port values and the vectors whose final list holds a valid PED 0xFFFF."""
     hq, yq = quantize(h, y)
-    out = fixed_list(hq, yq, sigma2, mod, k, qam1024, float_steps=float_steps, step_bits=step_bits)
+    out = fixed_list(hq, yq, sigma2, mod, k, qam1024, layers, antennas, float_steps, step_bits, layers_max)
     clipped = np.count_nonzero(np.abs(yq) >= 32767) + np.count_nonzero(np.abs(hq) >= 32767)
-    return v.layer_symbols(out['view'], out['x'], LAYERS), clipped
+    saturated = np.count_nonzero(((out['ped'] == 0xFFFF) & ~out['invalid']).any(axis=1))
+    return v.layer_symbols(out['view'], out['x'], layers), clipped, saturated
 
 
-def detect_float(h, y, sigma2, mod, k):
-    mods = layer_mods(mod)
-    fq = v.float_qr(h[:, :ANTENNAS, :LAYERS], np.full(h.shape[0], sigma2), mods[:LAYERS])
-    view = v.float_view(fq, y[:, :ANTENNAS])
-    _, _, x = v.search(view, LAYERS, k, mods, exact=False)
-    return v.layer_symbols(view, x, LAYERS)
+def detect_float(h, y, sigma2, mod, k, layers=LAYERS, antennas=ANTENNAS):
+    mods = layer_mods(mod, h.shape[2])
+    fq = v.float_qr(h[:, :antennas, :layers], np.full(h.shape[0], sigma2), mods[:layers])
+    view = v.float_view(fq, y[:, :antennas])
+    _, _, x = v.search(view, layers, k, mods, exact=False)
+    return v.layer_symbols(view, x, layers)
 
 
 # vectorized model against the scalar model
@@ -99,6 +102,12 @@ DEFAULT_CHECKS = ((1, 8, 16, 4, 4), (1, 16, 22, 4, 4), (2, 8, 24, 4, 4), (2, 16,
 QAM1024_CHECKS = (((4, 4, 4, 4), 16, 42, 4, 4), ((4, 4, 4, 4), 32, 48, 4, 8),
                   ((4, 4, 0, 0), 16, 36, 4, 4), ((4, 0, 3, 1), 8, 30, 4, 8),
                   ((4, 4, 4, 4), 32, 25, 2, 2), ((2, 4, 4, 4), 4, 20, 3, 5))
+# rows of the 8-layer build, each run without and with 1024-QAM
+LAYERS8_CHECKS = ((2, 16, 30, 8, 8), (3, 32, 38, 8, 8), ((3, 2, 1, 0, 3, 2, 1, 0), 8, 30, 8, 8),
+                  (2, 4, 26, 6, 7), ((1, 3, 0, 2, 2, 1), 1, 24, 6, 6), (1, 16, 16, 5, 8),
+                  (2, 32, 28, 7, 8), (2, 16, 24, 4, 8), ((0, 1, 2, 3), 3, 20, 3, 4), (1, 8, 14, 2, 2))
+LAYERS8_QAM1024_CHECKS = (((4, 4, 4, 4, 4, 4, 4, 4), 16, 48, 8, 8), ((4, 0, 3, 1, 4, 2, 4, 4), 8, 42, 8, 8),
+                          ((4, 4, 4, 4, 4, 4), 32, 45, 6, 8), ((4, 4, 4, 4), 16, 42, 4, 4))
 ENTRY_KEYS = ('perm', 'r_diag', 'beta', 'rho', 'ns_mant', 'ns_exp', 'exponent', 'ped_unit')
 
 
@@ -109,25 +118,26 @@ def same_list(final, ped, invalid, x):
             same = False
         elif not cand['invalid']:
             same &= cand['ped'] == ped[n]
-            same &= all(tuple(cand['x'][j]) == tuple(x[n, j]) for j in range(4))
+            same &= all(tuple(cand['x'][j]) == tuple(x[n, j]) for j in range(x.shape[1]))
     return same
 
 
-def compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024):
-    entry = v.qr(hq, noise, layers, antennas, mods, noise_exp, qam1024)
+def compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024, layers_max=4):
+    entry = v.qr(hq, noise, layers, antennas, mods, noise_exp, qam1024, layers_max=layers_max)
     z = v.rotate(entry, yq, layers, antennas, qam1024)
     view = v.detection_view(entry, z, layers)
     ped, invalid, x = v.search(view, layers, k, mods, qam1024=qam1024)
     mags, has, _, _ = v.llr_magnitudes(view, ped, invalid, x, layers, mods, 16)
     cfg = m.make_cfg(layers=layers, antennas=antennas, modulation=mods, k=k, llr_scale=16, llr_clip=127,
-                     bit_order=1, noise_exp=noise_exp, qam1024=int(qam1024))
+                     bit_order=1, noise_exp=noise_exp, qam1024=int(qam1024), layers_max=layers_max)
     for b in range(hq.shape[0]):
-        hs = [[tuple(int(c) for c in hq[b, a, l]) for l in range(4)] for a in range(8)]
+        hs = [[tuple(int(c) for c in hq[b, a, l]) for l in range(layers_max)] for a in range(8)]
         ys = [tuple(int(c) for c in yq[b, a]) for a in range(8)]
         ref = m.qr_group(hs, int(noise[b]), cfg)
         z_ref = m.rotate(ref, ys, cfg)
         same = all(np.array_equal(np.asarray(ref.get(key, 0)), entry[key][b]) for key in ENTRY_KEYS)
-        same &= all(tuple(z_ref[n]) == tuple(z[b, n]) for n in range(4))
+        same &= len(z_ref) == z.shape[1] == layers_max
+        same &= all(tuple(z_ref[n]) == tuple(z[b, n]) for n in range(layers_max))
         bad['entry'] += not same
         ctx = m.context(ref, cfg, 0, 0, 0)
         final = m.search(ctx, m.det_order(z_ref, layers))
@@ -140,9 +150,9 @@ def compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam
             bad['llr'] += 1
 
 
-def weak_draw(rng, batch, mods, layers, antennas, qam1024):
+def weak_draw(rng, batch, mods, layers, antennas, qam1024, size=4):
     """Weak matrices, every used A24 component in 0 to 255, and noise that keeps the noise rows there."""
-    hq = np.zeros((batch, 8, 4, 2), np.int64)
+    hq = np.zeros((batch, 8, size, 2), np.int64)
     for l in range(layers):
         scaled = v.rnd(np.arange(40) * v.NORM[mods[l]], 8)
         top = int(np.flatnonzero(scaled <= 255).max())
@@ -163,33 +173,49 @@ def weak_draw(rng, batch, mods, layers, antennas, qam1024):
     return hq, yq, noise, noise_exp
 
 
-def cross_check(rng, vectors, qam1024=False):
+def check_rows(qam1024, layers_max):
+    if layers_max == 8:
+        return LAYERS8_QAM1024_CHECKS if qam1024 else LAYERS8_CHECKS
+    return QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
+
+
+def cross_check(rng, vectors, qam1024=False, layers_max=4):
     """Vectors whose entry and z, final list or LLRs differ from the scalar model."""
-    checks = QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
+    checks = check_rows(qam1024, layers_max)
     per_case = vectors // len(checks)
     bad = dict(entry=0, search=0, llr=0)
     for mod, k, snr, layers, antennas in checks:
-        mods = layer_mods(mod)
-        h, y, sigma2, _ = draw(rng, per_case, mods, snr, layers, antennas)
+        mods = layer_mods(mod, layers_max)
+        h, y, sigma2, _ = draw(rng, per_case, mods, snr, layers, antennas, layers_max)
         hq, yq = quantize(h, y)
         value, noise_exp = noise_field(sigma2, qam1024)
         compare_models(bad, hq, yq, np.full(per_case, value, np.int64), noise_exp, mods, k, layers, antennas,
-                       qam1024)
+                       qam1024, layers_max)
     return bad, per_case * len(checks)
 
 
-def cross_check_weak(rng, vectors, qam1024=False):
-    """The same on weak matrices, each check's modulations over 1 to 4 layers and 1 to 8 antennas."""
-    checks = QAM1024_CHECKS if qam1024 else DEFAULT_CHECKS
-    shapes = [(layers, antennas) for layers in range(1, 5) for antennas in range(1, 9)]
+def cross_check_weak(rng, vectors, qam1024=False, layers_max=4):
+    """The same on weak matrices, each check's modulations over 1 to LAYERS_MAX layers and 1 to 8 antennas."""
+    checks = check_rows(qam1024, layers_max)
+    shapes = [(layers, antennas) for layers in range(1, layers_max + 1) for antennas in range(1, 9)]
     per_shape = max(1, vectors // (len(checks) * len(shapes)))
     bad = dict(entry=0, search=0, llr=0)
     for mod, k, _, _, _ in checks:
-        mods = layer_mods(mod)
+        mods = layer_mods(mod, layers_max)
         for layers, antennas in shapes:
-            hq, yq, noise, noise_exp = weak_draw(rng, per_shape, mods, layers, antennas, qam1024)
-            compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024)
+            hq, yq, noise, noise_exp = weak_draw(rng, per_shape, mods, layers, antennas, qam1024, layers_max)
+            compare_models(bad, hq, yq, noise, noise_exp, mods, k, layers, antennas, qam1024, layers_max)
     return bad, per_shape * len(checks) * len(shapes)
+
+
+def near_target(points):
+    """Vectors with a saturated PED and vectors in all, over the two points around BER 1e-3 of the model."""
+    for n in range(len(points) - 1):
+        a, b = (points[i]['errors_fixed'] / points[i]['bits'] for i in (n, n + 1))
+        if a >= TARGET_BER > b:
+            pair = points[n:n + 2]
+            return sum(p['saturated'] for p in pair), sum(p['vectors'] for p in pair)
+    return 0, 0
 
 
 def snr_at(snrs, bers, target):
@@ -216,22 +242,27 @@ def run_point(rng, curve, snr, min_errors, max_vectors, batch):
     mods, k, measured, qam1024 = curve['mods'], curve['k'], curve['measured'], curve['qam1024']
     float_steps = curve.get('float_steps', False)
     step_bits = curve.get('step_bits')
-    errors_fixed = errors_float = vectors = clipped = 0
+    layers, size = curve['layers'], curve['layers_max']
+    errors_fixed = errors_float = vectors = clipped = saturated = 0
     while vectors < max_vectors and min(errors_fixed, errors_float) < min_errors:
-        h, y, sigma2, sym = draw(rng, batch, mods, snr)
-        fixed, clip = detect_fixed(h, y, sigma2, mods, k, qam1024, float_steps, step_bits)
-        floating = detect_float(h, y, sigma2, mods, k)
+        h, y, sigma2, sym = draw(rng, batch, mods, snr, layers, layers, size)
+        fixed, clip, sat = detect_fixed(h, y, sigma2, mods, k, qam1024, float_steps, step_bits, layers, layers,
+                                        size)
+        floating = detect_float(h, y, sigma2, mods, k, layers, layers)
         errors_fixed += count_errors(fixed, sym, mods, measured)
         errors_float += count_errors(floating, sym, mods, measured)
         clipped += clip
+        saturated += sat
         vectors += batch
     return dict(snr=snr, vectors=vectors, bits=vectors * label_bits(mods, measured), errors_fixed=errors_fixed,
-                errors_float=errors_float, clipped=clipped, noise_exp=noise_field(RX_POWER / 10 ** (snr / 10),
-                                                                                  qam1024)[1])
+                errors_float=errors_float, clipped=clipped, saturated=saturated,
+                noise_exp=noise_field(RX_POWER / 10 ** (snr / 10), qam1024)[1])
 
 
-def curve(name, mods, k, measured, sweep, qam1024):
-    return dict(name=name, mods=layer_mods(mods), k=k, measured=measured, sweep=sweep, qam1024=qam1024)
+def curve(name, mods, k, measured, sweep, qam1024, layers=LAYERS, layers_max=4, target=True):
+    """A sweep over layers x layers Rayleigh channels. A curve without target is shown beside the others."""
+    return dict(name=name, mods=layer_mods(mods, layers_max), k=k, measured=measured, sweep=sweep, qam1024=qam1024,
+                layers=layers, layers_max=layers_max, target=target)
 
 
 SETS = {
@@ -245,6 +276,16 @@ SETS = {
                 curve('1024-QAM', 4, 32, range(4), np.arange(38.0, 48.0), True),
                 curve('1024-QAM with QPSK', (4, 4, 0, 0), 16, (0, 1), np.arange(32.0, 44.0), True)],
         min_errors=2000, max_vectors=200000, check_vectors=600, out='build/model/accuracy_1024.txt'),
+    # 8x8 in the 8-layer build, and 4x4 in the default build for its saturated-PED counts
+    '8layer': dict(
+        curves=[curve('8x8 64-QAM', 2, 16, range(8), np.arange(24.0, 42.0), False, 8, 8),
+                curve('8x8 64-QAM', 2, 32, range(8), np.arange(24.0, 42.0), False, 8, 8),
+                curve('8x8 256-QAM', 3, 32, range(8), np.arange(30.0, 50.0), False, 8, 8),
+                curve('4x4 64-QAM', 2, 16, range(4), np.arange(22.0, 37.0), False, target=False),
+                curve('4x4 64-QAM', 2, 32, range(4), np.arange(22.0, 37.0), False, target=False),
+                curve('4x4 256-QAM', 3, 32, range(4), np.arange(28.0, 44.0), False, target=False)],
+        min_errors=1000, max_vectors=200000, check_vectors=1000, layers_max=8,
+        out='build/model/accuracy_8layer.txt'),
 }
 
 
@@ -293,6 +334,7 @@ def main():
     min_errors = args.min_errors or spec['min_errors']
     max_vectors = args.max_vectors or spec['max_vectors']
     qam1024 = args.set == '1024'
+    layers_max = spec.get('layers_max', 4)
     rng = np.random.default_rng(args.seed)
     start = time.time()
     lines = []
@@ -301,16 +343,32 @@ def main():
         print(text, flush=True)
         lines.append(text)
 
-    bad, total = cross_check(rng, args.check_vectors or spec['check_vectors'], qam1024)
+    check_vectors = args.check_vectors or spec['check_vectors']
+    bad, total = cross_check(rng, check_vectors, qam1024)
     say('vectorized against scalar model, %d vectors: %d differ in entry or z, %d in the final list, %d in LLRs'
         % (total, bad['entry'], bad['search'], bad['llr']))
     # a stream of its own, so the sweep below draws as before
     weak_rng = np.random.default_rng([args.seed, 1])
-    weak, total = cross_check_weak(weak_rng, args.check_vectors or spec['check_vectors'], qam1024)
+    weak, total = cross_check_weak(weak_rng, check_vectors, qam1024)
     say('the same on weak matrices, %d vectors: %d differ in entry or z, %d in the final list, %d in LLRs'
         % (total, weak['entry'], weak['search'], weak['llr']))
-    say('channel: 4x4 Rayleigh, mean received power %.4f of full scale squared per antenna (I and Q at '
-        '-15 dBFS rms), SNR = received signal power / noise variance per antenna' % RX_POWER)
+    if layers_max == 8:
+        # the 8-layer build, alone and with 1024-QAM, on streams of their own
+        for build_qam1024 in (False, True):
+            name = '8-layer build%s' % (' with 1024-QAM' if build_qam1024 else '')
+            wide_rng = np.random.default_rng([args.seed, 2, int(build_qam1024)])
+            wide, total = cross_check(wide_rng, check_vectors, build_qam1024, 8)
+            say('%s, vectorized against scalar model, %d vectors: %d differ in entry or z, %d in the final '
+                'list, %d in LLRs' % (name, total, wide['entry'], wide['search'], wide['llr']))
+            weak8, total = cross_check_weak(wide_rng, check_vectors, build_qam1024, 8)
+            say('%s, the same on weak matrices, %d vectors: %d differ in entry or z, %d in the final list, '
+                '%d in LLRs' % (name, total, weak8['entry'], weak8['search'], weak8['llr']))
+            for key in bad:
+                bad[key] += wide[key] + weak8[key]
+    shapes = sorted({'%dx%d' % (c['layers'], c['layers']) for c in spec['curves']})
+    say('channel: %s Rayleigh, mean received power %.4f of full scale squared per antenna (I and Q at '
+        '-15 dBFS rms), SNR = received signal power / noise variance per antenna'
+        % (' and '.join(shapes), RX_POWER))
     if qam1024:
         say('NOISE_EXP: the largest value that keeps the 16-bit noise value below 2^15')
     if args.float_column_steps:
@@ -321,7 +379,7 @@ def main():
             % args.column_step_bits)
     say('')
 
-    if qam1024:
+    if qam1024 or layers_max == 8:
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
             futures = [pool.submit(run_seeded, args.seed, n, c, min_errors, max_vectors)
                        for n, c in enumerate(spec['curves'])]
@@ -329,28 +387,32 @@ def main():
     else:
         results = [run_curve(rng, c, min_errors, max_vectors) for c in spec['curves']]
 
-    say('%-20s %3s %5s %3s %10s %10s %8s %9s %11s %7s %7s'
+    say('%-20s %3s %5s %3s %10s %10s %8s %9s %11s %7s %7s %9s'
         % ('layers measured', 'K', 'SNR', 'NE', 'BER fixed', 'BER float', 'vectors', 'bits', 'errors fixed',
-           'float', 'clipped'))
+           'float', 'clipped', 'sat PED'))
     summary = []
     for c, points in zip(spec['curves'], results):
         for p in points:
-            say('%-20s %3d %5.1f %3d %10.3e %10.3e %8d %9d %11d %7d %7d'
+            say('%-20s %3d %5.1f %3d %10.3e %10.3e %8d %9d %11d %7d %7d %9d'
                 % (c['name'], c['k'], p['snr'], p['noise_exp'], p['errors_fixed'] / p['bits'],
                    p['errors_float'] / p['bits'], p['vectors'], p['bits'], p['errors_fixed'], p['errors_float'],
-                   p['clipped']))
+                   p['clipped'], p['saturated']))
         sweep = [p['snr'] for p in points]
         snr_fixed = snr_at(sweep, [p['errors_fixed'] / p['bits'] for p in points], TARGET_BER)
         snr_float = snr_at(sweep, [p['errors_float'] / p['bits'] for p in points], TARGET_BER)
-        summary.append((c, snr_fixed, snr_float))
+        summary.append((c, snr_fixed, snr_float, near_target(points)))
 
     say('')
-    say('%-20s %3s %16s %16s %8s' % ('layers measured', 'K', 'SNR fixed (dB)', 'SNR float (dB)', 'loss'))
+    say('%-20s %3s %16s %16s %8s %22s' % ('layers measured', 'K', 'SNR fixed (dB)', 'SNR float (dB)', 'loss',
+                                         'sat PED near 1e-3'))
     worst = 0.0
-    for c, snr_fixed, snr_float in summary:
+    for c, snr_fixed, snr_float, (sat, vectors) in summary:
         loss = snr_fixed - snr_float
-        worst = max(worst, loss) if not np.isnan(loss) else float('nan')
-        say('%-20s %3d %16.2f %16.2f %8.2f' % (c['name'], c['k'], snr_fixed, snr_float, loss))
+        if c.get('target', True):
+            worst = max(worst, loss) if not np.isnan(loss) else float('nan')
+        say('%-20s %3d %16.2f %16.2f %8.2f %22s' % (c['name'] + ('' if c.get('target', True) else ' (ref)'),
+                                                    c['k'], snr_fixed, snr_float, loss,
+                                                    '%d of %d' % (sat, vectors)))
     say('')
     say('worst loss at BER 1e-3: %.2f dB (target 0.3 dB), %.0f s' % (worst, time.time() - start))
     out = Path(args.out or spec['out'])

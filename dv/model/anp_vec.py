@@ -11,8 +11,8 @@ ENERGY = (2, 10, 42, 170, 682)
 PED_UNIT_MAX = 15
 
 
-def z_width(qam1024):
-    return 23 if qam1024 else 22
+def z_width(qam1024, layers_max=4):
+    return 22 + int(bool(qam1024)) + int(layers_max > 4)
 
 
 # fixed-point helpers on int64 arrays
@@ -52,8 +52,9 @@ def rsqrt(x):
 
 # qr unit, one configuration for the whole batch
 
-def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=None):
-    """h is (B, 8, 4, 2) int64, noise (B,) int64, noise_exp a scalar or (B,).
+def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=None, layers_max=4):
+    """h is (B, 8, L, 2) int64 with L at least the job's layers, noise (B,)
+    int64, noise_exp a scalar or (B,). layers_max sizes the entry as the build does.
 
     step_bits (A, Q, R) replaces the build's column-step arithmetic for
     experiments: A more fraction bits in the working matrix, Q more in q'
@@ -64,9 +65,10 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=N
         step_bits = (0, 0, m.t_extra_bits(qam1024))
     extra_a, extra_q, extra_r = step_bits
     assert extra_r <= extra_a + 2
+    size = m.check_layers_max(layers_max)
     batch = h.shape[0]
     rows = np.arange(batch)
-    a24 = np.zeros((batch, 12, 4, 2), I64)
+    a24 = np.zeros((batch, m.qr_rows(size), size, 2), I64)
     noise_exp = np.broadcast_to(np.asarray(noise_exp, I64), (batch,))
     assert qam1024 or not noise_exp.any()
     sigma = isqrt(np.left_shift(noise, 26 - noise_exp))
@@ -86,20 +88,20 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=N
     a = sat(np.where(shift >= 0, up, down), work_w)
     a_norm = a.copy()
     nu = (a * a).sum(axis=(1, 3))
-    bias = np.stack([a[:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(4)], axis=1)
+    bias = np.stack([a[:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(size)], axis=1)
 
     null_norm = m.NULL_NORM << (2 * extra_a)
     dot_shift = 16 + extra_a + extra_q - extra_r
     store_shift = 16 + extra_a + extra_q
     project_shift = 12 + extra_q + extra_r - extra_a
-    remaining = np.zeros((batch, 4), bool)
+    remaining = np.zeros((batch, size), bool)
     remaining[:, :layers] = True
-    perm = np.tile(np.arange(4, dtype=I64), (batch, 1))
-    q_all = np.zeros((batch, 4, 12, 2), I64)
-    r_row = np.zeros((batch, 4, 4, 2), I64)
-    r_diag = np.zeros((batch, 4), I64)
-    beta = np.zeros((batch, 4), I64)
-    rho = np.zeros((batch, 4), I64)
+    perm = np.tile(np.arange(size, dtype=I64), (batch, 1))
+    q_all = np.zeros((batch, size, m.qr_rows(size), 2), I64)
+    r_row = np.zeros((batch, size, size, 2), I64)
+    r_diag = np.zeros((batch, size), I64)
+    beta = np.zeros((batch, size), I64)
+    rho = np.zeros((batch, size), I64)
     big = np.iinfo(I64).max
     for k in range(layers):
         p = np.argmin(np.where(remaining, nu, big), axis=1)
@@ -136,7 +138,7 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=N
         beta[:, k] = np.minimum(bias[rows, p], diag * diag)
         rho[:, k] = diag * diag - beta[:, k]
 
-    r_full = np.zeros((batch, 4, 4, 2), I64)
+    r_full = np.zeros((batch, size, size, 2), I64)
     for k in range(layers):
         for j in range(k + 1, layers):
             r_full[:, k, j] = r_row[rows, k, perm[:, j]]
@@ -149,22 +151,26 @@ def qr(h, noise, layers, antennas, mods, noise_exp=0, qam1024=False, step_bits=N
     ns_exp = np.zeros(batch, I64)
     y, s = rsqrt(np.maximum(noise, 1))
     ns_mant = np.where(noise == 0, ns_mant, np.minimum((y * y) >> 16, 0xFFFF))
-    ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s - noise_exp + ped_unit)
+    ns_exp = np.where(noise == 0, ns_exp, 41 + 2 * g - 2 * s - noise_exp + ped_unit - m.coarse_of(layers))
     return dict(q=q_all, r_diag=r_diag, r_full=r_full, perm=perm, beta=beta, rho=rho,
                 ns_mant=ns_mant, ns_exp=ns_exp, exponent=g, ped_unit=ped_unit, a_norm=a_norm,
                 work_bits=extra_a)
 
 
-def rotate(entry, y, layers, antennas, qam1024=False):
-    """y is (B, 8, 2); returns z (B, 4, 2) in step order."""
+def rotate(entry, y, layers, antennas, qam1024=False, width=None):
+    """y is (B, 8, 2); returns z (B, 4, 2) in step order, (B, 8, 2) in the 8-layer build.
+
+    width, when given, replaces the build's z width for experiments.
+    """
+    size = entry['q'].shape[1]
     q = entry['q'][:, :, :antennas, :]
     yr = y[:, None, :antennas, 0]
     yi = y[:, None, :antennas, 1]
     re = (q[..., 0] * yr + q[..., 1] * yi).sum(axis=2)
     im = (q[..., 0] * yi - q[..., 1] * yr).sum(axis=2)
     shift = (14 - entry['exponent'])[:, None]
-    z = np.zeros((y.shape[0], 4, 2), I64)
-    width = z_width(qam1024)
+    z = np.zeros((y.shape[0], size, 2), I64)
+    width = width or z_width(qam1024, size)
     z[:, :layers, 0] = sat(rnd(re, shift), width)[:, :layers]
     z[:, :layers, 1] = sat(rnd(im, shift), width)[:, :layers]
     return z
@@ -175,7 +181,8 @@ def detection_view(entry, z, layers):
     steps = [layers - 1 - j for j in range(layers)]
     view = dict(r_diag=entry['r_diag'][:, steps], beta=entry['beta'][:, steps],
                 rho=entry['rho'][:, steps], perm=entry['perm'][:, steps], z=z[:, steps],
-                ped_unit=entry['ped_unit'], ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'])
+                ped_unit=entry['ped_unit'], ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'],
+                layers_max=entry['q'].shape[1])
     r_off = {}
     for j in range(layers):
         for jj in range(j):
@@ -240,14 +247,17 @@ def detection_mods(view, mod):
     return np.asarray(mod, I64)[perm]
 
 
-def search(view, layers, k, mod, exact=True, caps=None, qam1024=False):
+def search(view, layers, k, mod, exact=True, caps=None, qam1024=False, width=None):
     """K-best over the detection-order view.
 
     mod is one modulation code for every layer or a list of codes in layer
-    order. caps, when given, replaces the child caps of every level. Returns
-    ped (B, K), invalid (B, K) and x (B, K, 4, 2) of the final list.
+    order. caps, when given, replaces the child caps of every level, and
+    width the build's u width. Returns
+    ped (B, K), invalid (B, K) and x (B, K, L, 2) of the final list, L being
+    the build's layers (at least 4 for a floating-point view).
     """
     batch = view['z'].shape[0]
+    size = view.get('layers_max', max(m.LAYERS_MAX_DEF, layers))
     mods = detection_mods(view, mod)
     points_all = np.asarray(AXIS_POINTS, I64)[mods]
     if caps is None:
@@ -263,13 +273,13 @@ def search(view, layers, k, mod, exact=True, caps=None, qam1024=False):
             cap_levels.append(cap)
     else:
         cap_levels = [np.full(batch, c, I64) for c in caps]
-    shift = m.PED_SHIFT - view.get('ped_unit', np.zeros(batch, I64))[:, None, None]
-    width_sat = z_width(qam1024)
+    shift = m.PED_SHIFT - view.get('ped_unit', np.zeros(batch, I64))[:, None, None] + m.coarse_of(layers)
+    width_sat = width or z_width(qam1024, size)
     dtype = I64 if exact else np.float64
     ped = np.zeros((batch, k), dtype)
     invalid = np.ones((batch, k), bool)
     invalid[:, 0] = False
-    x = np.zeros((batch, k, 4, 2), I64)
+    x = np.zeros((batch, k, size, 2), I64)
     u_im = np.zeros((batch, k), dtype)
     t_values = np.arange(-30, 31, 2)
     rows = np.arange(batch)[:, None]
@@ -466,7 +476,7 @@ def llr_magnitudes(view, ped, invalid, x, layers, mod, scale):
 def llr_values(view, mag, has, x, layers, mod, b, qam1024, clip):
     """Signed LLRs of vector b in m_out slot order with BIT_ORDER 1, clipped to clip."""
     stride = 10 if qam1024 else 8
-    out = [0] * (4 * stride)
+    out = [0] * (x.shape[2] * stride)
     mods = detection_mods(view, mod)
     for j in range(layers):
         layer = int(view['perm'][b, j])
@@ -503,8 +513,9 @@ def float_column_steps(entry, layers):
     out['r_full'][:, :layers, :layers] = r_int
     out['r_diag'] = np.zeros_like(entry['r_diag'])
     out['r_diag'][:, :layers] = np.clip(r_int[:, steps, steps, 0], 0, (1 << 15) - 1)
-    bias = np.stack([entry['a_norm'][:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(4)], axis=1)
+    size = perm.shape[1]
+    bias = np.stack([entry['a_norm'][:, 8 + l, l, 0] ** 2 >> (4 + 2 * extra_a) for l in range(size)], axis=1)
     square = out['r_diag'] ** 2
-    out['beta'] = np.where(np.arange(4) < layers, np.minimum(np.take_along_axis(bias, perm, axis=1), square), 0)
+    out['beta'] = np.where(np.arange(size) < layers, np.minimum(np.take_along_axis(bias, perm, axis=1), square), 0)
     out['rho'] = square - out['beta']
     return out

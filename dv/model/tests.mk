@@ -11,6 +11,12 @@ accuracy-1024:
 	@mkdir -p $(BUILD)/model
 	python3 dv/model/accuracy.py --set 1024 --jobs 3 --out $(BUILD)/model/accuracy_1024.txt
 
+# accuracy of the 8-layer build on 8x8 channels, with the default build's 4x4 curves beside it
+.PHONY: accuracy-8layer
+accuracy-8layer:
+	@mkdir -p $(BUILD)/model
+	python3 dv/model/accuracy.py --set 8layer --jobs 3 --out $(BUILD)/model/accuracy_8layer.txt
+
 # noise-free correlated 4x4 1024-qam channel whose first rotated sample needs 23 bits
 TESTS += model_correlated_1024
 model_correlated_1024.f      := dv/model/model_independent.f
@@ -32,3 +38,10 @@ model_layers8.f      := dv/model/model_independent.f
 model_layers8.top    := tb_pass_file
 model_layers8.seed   := 1
 model_layers8.gen    := python3 dv/model/check_layers8.py --out $(TEST_DIR)
+
+# noise-free correlated 8x8 channels whose first rotated sample needs 23 bits (24 with 1024-qam)
+TESTS += model_correlated_8layer
+model_correlated_8layer.f      := dv/model/model_independent.f
+model_correlated_8layer.top    := tb_pass_file
+model_correlated_8layer.seed   := 1
+model_correlated_8layer.gen    := python3 dv/model/check_correlated8.py --out $(TEST_DIR)
