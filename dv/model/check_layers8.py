@@ -76,7 +76,7 @@ def noise_field(rng, cfg, sigma2, qam1024):
 
 
 def random_job(rng, cfg, snr_db, gain, qam1024):
-    """Channels and samples of one job, h as 8 x 4 port integers per group."""
+    """Channels and samples of one job, h as port integers per group, 8 antennas by the build's layers."""
     layers, antennas = cfg['layers'], cfg['antennas']
     groups = -(-cfg['subcarriers'] // cfg['group_size'])
     std = np.sqrt(RX_POWER / layers / 2)
@@ -86,7 +86,7 @@ def random_job(rng, cfg, snr_db, gain, qam1024):
     noise = noise_field(rng, cfg, sigma2, qam1024)
     hq = []
     for h in channels:
-        rows = [[(0, 0)] * 4 for _ in range(8)]
+        rows = [[(0, 0)] * m.layers_max_of(cfg) for _ in range(8)]
         for a in range(antennas):
             for l in range(layers):
                 rows[a][l] = (q16(h[a, l].real), q16(h[a, l].imag))
@@ -293,6 +293,36 @@ def check_block8(report):
                       'and 8 over layers 0 to 7 in both builds')
 
 
+def check_k1_clip(report, rng):
+    """K=1 with 8 layers leaves every bit without a counter-hypothesis, so every LLR is clipped."""
+    ok = True
+    figures = []
+    for qam1024 in (0, 1):
+        mod = m.MOD_QAM1024 if qam1024 else m.MOD_QAM256
+        slots = m.out_bits(qam1024, 8)
+        build = dict(m.DEFAULT_BUILD, qam1024=qam1024, layers_max=8)
+        cfg = m.make_cfg(layers=8, antennas=8, modulation=[mod] * 8, k=1, group_size=4, subcarriers=4,
+                         llr_scale=16, llr_clip=100, layers_max=8)
+        job = (cfg,) + random_job(rng, cfg, 40.0, 1.0, qam1024)
+        events = scenario([job], 8)
+        split = max(n for n, event in enumerate(events) if event[0] == 'samp')
+        run = m.Runner(build)
+        for event in events[:split]:
+            run.do(event)
+        for beat in run.block.out:
+            ok &= beat['clipped'] == 1 and beat['clip_count'] == slots
+            ok &= all(abs(value) == 100 for value in beat['llr'])
+        ok &= run.block.samp_job['clip'] == 3 * slots
+        # the counter starts near its limit, so the last RE saturates STAT_CLIP
+        run.block.samp_job['clip'] = m.stat_clip_max(8) - slots // 2
+        for event in events[split:]:
+            run.do(event)
+        reads = [result for event, result in run.log if event[0] == 'read']
+        ok &= reads[1] == (m.stat_clip_max(8), 0) == ((1 << 27) - 1, 0)
+        figures.append('%d clipped LLRs a RE with %s' % (slots, '1024-QAM' if qam1024 else '256-QAM'))
+    report.expect(ok, 'K=1, 8 layers: %s, clipped flag set, STAT_CLIP saturates at 2^27 - 1' % ', '.join(figures))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', help='folder for result.txt')
@@ -305,6 +335,7 @@ def main():
     check_block8(report)
     check_qr8(report, rng, 300)
     check_decisions8(report, rng, 60)
+    check_k1_clip(report, rng)
     check_same_outputs(report, rng, args.jobs)
     verdict = 'FAIL' if report.failed else 'PASS'
     report.say('%s in %.0f s' % (verdict, time.time() - start))
