@@ -6,6 +6,7 @@ module tb_regs
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
+    parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -14,9 +15,9 @@ module tb_regs
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int CLIP_MAX = (2 ** (LLR_W - 1)) - 1;
   localparam bit DEFAULT_BUILD = (NUM_LANES == 2) && SOFT_OUTPUT && QAM256 && (KMAX == 32)
-      && (LLR_W == 8) && (GROUPS_PER_BANK == 1024);
+      && (LLR_W == 8) && (GROUPS_PER_BANK == 1024) && (LAYERS_MAX == 4);
   localparam bit SMALL_BUILD = (NUM_LANES == 1) && !SOFT_OUTPUT && !QAM256 && (KMAX == 8)
-      && (LLR_W == 5) && (GROUPS_PER_BANK == 256);
+      && (LLR_W == 5) && (GROUPS_PER_BANK == 256) && (LAYERS_MAX == 4);
 
   logic                        clk;
   logic                        rst_n;
@@ -43,6 +44,7 @@ module tb_regs
   string                       test_name;
   logic                        enable_bit;
   logic        [         31:0] cfg3_written;
+  logic        [         31:0] cfg4_written;
   desc_t                       started_jobs       [$];
 
   anp_regs #(
@@ -50,6 +52,7 @@ module tb_regs
       .SOFT_OUTPUT    (SOFT_OUTPUT),
       .QAM256         (QAM256),
       .QAM1024        (QAM1024),
+      .LAYERS_MAX     (LAYERS_MAX),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -87,6 +90,7 @@ module tb_regs
       .SOFT_OUTPUT    (SOFT_OUTPUT),
       .QAM256         (QAM256),
       .QAM1024        (QAM1024),
+      .LAYERS_MAX     (LAYERS_MAX),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -229,7 +233,7 @@ module tb_regs
     return event_pulses;
   endfunction
 
-  function automatic pulses_t push_pulse(logic [7:0] job_id, logic [23:0] clip, logic [23:0] sat);
+  function automatic pulses_t push_pulse(logic [7:0] job_id, clip_count_t clip, logic [23:0] sat);
     pulses_t event_pulses;
     event_pulses = '0;
     event_pulses.stat_valid = 1'b1;
@@ -260,6 +264,7 @@ module tb_regs
     rst_n <= 1'b1;
     enable_bit   = 1'b0;
     cfg3_written = '0;
+    cfg4_written = '0;
     started_jobs.delete();
     idle(2);
   endtask
@@ -275,6 +280,7 @@ module tb_regs
     words.cfg1 = make_cfg1(subcarriers, 14);
     words.cfg2 = make_cfg2(16, (CLIP_MAX > 63) ? 63 : CLIP_MAX);
     words.cfg3 = '0;
+    words.cfg4 = '0;
     return words;
   endfunction
 
@@ -288,12 +294,19 @@ module tb_regs
     cfg3_written = word & CFG3_BITS;
   endtask
 
-  // CFG3 is written only when it changes, so a sequence of CFG3 zero is that of release 1.0
+  task automatic write_cfg4(logic [31:0] word);
+    write_reg(ADDR_CFG4, word);
+    cfg4_written = word & CFG4_BITS;
+  endtask
+
+  // CFG3 and CFG4 are written only when they change, so a sequence with both at zero is that of
+  // release 1.0
   task automatic write_shadow(cfg_words_t words);
     write_reg(ADDR_CFG0, words.cfg0);
     write_reg(ADDR_CFG1, words.cfg1);
     write_reg(ADDR_CFG2, words.cfg2);
     if (words.cfg3 !== cfg3_written) write_cfg3(words.cfg3);
+    if (words.cfg4 !== cfg4_written) write_cfg4(words.cfg4);
   endtask
 
   task automatic set_enable(logic value);
@@ -311,13 +324,13 @@ module tb_regs
 
   task automatic expect_cfg(string what, cfg_words_t words);
     @(negedge clk);
-    if (regs_ingest_cfg !== words_to_cfg(words, QAM1024)) begin
+    if (regs_ingest_cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX)) begin
       fail($sformatf(
            "%s: regs_ingest_cfg %0h, expected %0h",
            what,
            regs_ingest_cfg,
            words_to_cfg(
-               words, QAM1024
+               words, QAM1024, LAYERS_MAX
            )
            ));
     end
@@ -331,9 +344,9 @@ module tb_regs
       return;
     end
     record = started_jobs[count-1];
-    if (record.cfg !== words_to_cfg(words, QAM1024)) begin
+    if (record.cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX)) begin
       fail($sformatf(
-           "%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words, QAM1024)));
+           "%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words, QAM1024, LAYERS_MAX)));
     end
     expect_value({what, " job id"}, 64'(record.job_id), 64'(job_id));
     expect_value({what, " slot"}, 64'(record.slot), 64'(slot));
@@ -354,7 +367,8 @@ module tb_regs
     read_expect(ADDR_CFG1, 32'h0);
     read_expect(ADDR_CFG2, 32'h0);
     read_expect(ADDR_CFG3, 32'h0);
-    read_expect(ADDR_BUILD1, build1_word(QAM1024));
+    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX));
+    read_expect(ADDR_CFG4, 32'h0);
     read_expect(ADDR_STAT_JOB, 32'h0, 32'h100);
     read_expect(ADDR_STAT_POP, 32'h0);
     expect_value("regs_ingest_enable", 64'(regs_ingest_enable), 64'(0));
@@ -363,16 +377,17 @@ module tb_regs
     expect_value("irq", 64'(irq), 64'(0));
   endtask
 
+  function automatic reasons_t rule_reasons(cfg_words_t words);
+    return commit_reasons(words, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK,
+                          LAYERS_MAX);
+  endfunction
+
   // refused and accepted commits
-  task automatic commit_case(string name, cfg_words_t words, reasons_t expected_default,
-                             reasons_t expected_small, inout cfg_words_t pending, inout logic armed,
-                             inout reasons_t last_refused);
-    reasons_t expected;
+  task automatic commit_expect(string name, cfg_words_t words, reasons_t expected,
+                               inout cfg_words_t pending, inout logic armed,
+                               inout reasons_t last_refused);
     reasons_t reasons;
-    reasons  = commit_reasons(words, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK);
-    expected = reasons;
-    if (DEFAULT_BUILD) expected = expected_default;
-    if (SMALL_BUILD) expected = expected_small;
+    reasons = rule_reasons(words);
     if (reasons !== expected)
       fail($sformatf("%s: table %03h against rule %03h", name, expected, reasons));
 
@@ -389,6 +404,16 @@ module tb_regs
     read_expect(ADDR_IRQ_STATUS, (expected != '0) ? 32'(IRQ_COMMIT_ERR) : 32'h0);
     read_expect(ADDR_STATUS, {30'b0, armed ? 2'b11 : 2'b10}, 32'h3);
     if (armed) expect_cfg(name, pending);
+  endtask
+
+  task automatic commit_case(string name, cfg_words_t words, reasons_t expected_default,
+                             reasons_t expected_small, inout cfg_words_t pending, inout logic armed,
+                             inout reasons_t last_refused);
+    reasons_t expected;
+    expected = rule_reasons(words);
+    if (DEFAULT_BUILD) expected = expected_default;
+    if (SMALL_BUILD) expected = expected_small;
+    commit_expect(name, words, expected, pending, armed, last_refused);
   endtask
 
   task automatic test_commit();
@@ -854,15 +879,15 @@ module tb_regs
   endtask
 
   // statistics fifo
-  task automatic pop_expect(logic [7:0] job_id, logic [23:0] clip, logic [23:0] sat);
+  task automatic pop_expect(logic [7:0] job_id, clip_count_t clip, logic [23:0] sat);
     read_expect(ADDR_STAT_JOB, {23'b0, 1'b1, job_id});
-    read_expect(ADDR_STAT_CLIP, {8'b0, clip});
+    read_expect(ADDR_STAT_CLIP, 32'(clip));
     read_expect(ADDR_STAT_SAT, {8'b0, sat});
     write_reg(ADDR_STAT_POP, 32'h0);
   endtask
 
-  function automatic logic [23:0] clip_of(int index);
-    return 24'(32'h00A0_0000 + index * 3);
+  function automatic clip_count_t clip_of(int index);
+    return clip_count_t'(32'h00A0_0000 + index * 3);
   endfunction
 
   function automatic logic [23:0] sat_of(int index);
@@ -890,7 +915,7 @@ module tb_regs
     read_expect(ADDR_IRQ_STATUS, 32'(IRQ_CFG_TAKEN | IRQ_JOB_DONE | IRQ_STATS_OVF));
     read_expect(ADDR_STATUS, 32'(STATUS_STATS_VALID), 32'(STATUS_STATS_VALID));
     read_expect(ADDR_STAT_JOB, 32'h100);
-    read_expect(ADDR_STAT_CLIP, {8'b0, clip_of(0)});
+    read_expect(ADDR_STAT_CLIP, 32'(clip_of(0)));
     read_expect(ADDR_STAT_SAT, {8'b0, sat_of(0)});
     clear_irq(IRQ_JOB_DONE | IRQ_STATS_OVF);
 
@@ -946,7 +971,7 @@ module tb_regs
     logic error;
     int waits;
     unmapped = '{
-        12'h034,
+        12'h058,
         12'h038,
         12'h03C,
         12'h050,
@@ -998,13 +1023,13 @@ module tb_regs
     write_reg(ADDR_CFG1, 32'h0);
     write_reg(ADDR_CFG2, 32'h0);
     write_with(ADDR_CFG0, 32'hFFFF_FFFF, 4'b0001, '0);
-    read_expect(ADDR_CFG0, 32'h0000_00F7);
+    read_expect(ADDR_CFG0, 32'h0000_00FF);
     write_with(ADDR_CFG0, 32'hFFFF_FFFF, 4'b0100, '0);
-    read_expect(ADDR_CFG0, 32'h003F_00F7);
+    read_expect(ADDR_CFG0, 32'h003F_00FF);
     write_with(ADDR_CFG0, 32'h1234_5600, 4'b1010, '0);
-    read_expect(ADDR_CFG0, 32'h123F_56F7);
+    read_expect(ADDR_CFG0, 32'h123F_56FF);
     write_with(ADDR_CFG0, 32'h0, 4'b0000, '0);
-    read_expect(ADDR_CFG0, 32'h123F_56F7);
+    read_expect(ADDR_CFG0, 32'h123F_56FF);
     write_with(ADDR_CFG1, 32'hFFFF_FFFF, 4'b0010, '0);
     read_expect(ADDR_CFG1, 32'h0000_0F00);
     write_with(ADDR_CFG1, 32'hFFFF_FFAB, 4'b0101, '0);
@@ -1096,6 +1121,7 @@ module tb_regs
     rst_n <= 1'b1;
     enable_bit   = 1'b0;
     cfg3_written = '0;
+    cfg4_written = '0;
     started_jobs.delete();
     if (mode == 2) begin
       @(negedge clk);
@@ -1205,7 +1231,7 @@ module tb_regs
     noise_refused = QAM1024 ? '0 : ERR_NOISE_EXP;
     base_codes = QAM256 ? 12'b011_010_001_000 : 12'b010_010_001_000;
 
-    read_expect(ADDR_BUILD1, QAM1024 ? 32'h1 : 32'h0);
+    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX));
     read_expect(ADDR_CFG3, 32'h0);
 
     // an armed set first, so that a refusal is seen to keep it
@@ -1287,6 +1313,167 @@ module tb_regs
       expect_started("job after refusal", 2, pending, 1, 8'd41);
     end
     read_expect(ADDR_COMMIT_ERR, {22'b0, last_refused});
+  endtask
+
+  // layer counts 5 to 8, CFG4 and the bits the 8-layer option adds
+  function automatic logic [2:0] layer_code(cfg_words_t words, int layer);
+    if (layer >= LAYERS_MAX) return 3'd0;
+    if (QAM1024 && words.cfg3[layer]) return CODE_QAM1024;
+    return {1'b0, mod_field(words, layer)};
+  endfunction
+
+  task automatic expect_layers(string what, cfg_words_t words);
+    @(negedge clk);
+    expect_value({what, " layers"}, 64'(regs_ingest_cfg.layers), 64'(words.cfg0[3:0]));
+    for (int layer = 0; layer < 8; layer++) begin
+      expect_value($sformatf("%s modulation %0d", what, layer),
+                   64'(regs_ingest_cfg.modulation[layer]), 64'(layer_code(words, layer)));
+    end
+  endtask
+
+  task automatic test_layers();
+    localparam bit WIDE = (LAYERS_MAX == 8);
+    cfg_words_t base;
+    cfg_words_t words;
+    cfg_words_t pending;
+    logic armed;
+    reasons_t last_refused;
+    reasons_t expected;
+    reasons_t dimensions;
+    reasons_t q1024_refused;
+    reasons_t qam256_refused;
+
+    pending = '0;
+    armed = 1'b0;
+    last_refused = '0;
+    dimensions = WIDE ? '0 : ERR_DIMENSIONS;
+    q1024_refused = QAM1024 ? '0 : ERR_Q1024;
+    qam256_refused = QAM256 ? '0 : ERR_QAM256;
+
+    // the new bits are stored and read back in every build
+    read_expect(ADDR_BUILD1, {30'b0, WIDE, QAM1024});
+    read_expect(ADDR_CFG4, 32'h0);
+    write_cfg4(32'hFFFF_FFFF);
+    read_expect(ADDR_CFG4, 32'h0000_00FF);
+    write_with(ADDR_CFG4, 32'h0, 4'b1110, '0);
+    read_expect(ADDR_CFG4, 32'h0000_00FF);
+    write_with(ADDR_CFG4, 32'hFFFF_FF5A, 4'b0001, '0);
+    read_expect(ADDR_CFG4, 32'h0000_005A);
+    write_cfg4(32'h0);
+    read_expect(ADDR_CFG4, 32'h0);
+    write_reg(ADDR_CFG0, 32'h0000_000F);
+    read_expect(ADDR_CFG0, 32'h0000_000F);
+    write_cfg3(32'h0000_00F0);
+    read_expect(ADDR_CFG3, 32'h0000_00F0);
+    write_cfg3(32'h0);
+
+    // MOD4 is 256-QAM only where the build has it, so the base set passes every build
+    base = good_cfg();
+    base.cfg4 = make_cfg4(QAM256 ? 8'b00_01_10_11 : 8'b00_01_10_10);
+    commit_expect("base", base, '0, pending, armed, last_refused);
+    expect_layers("base", base);
+
+    // every layer count over 8 antennas
+    for (int layers = 1; layers < 16; layers++) begin
+      words = base;
+      words.cfg0[3:0] = 4'(layers);
+      expected = '0;
+      if (layers > LAYERS_MAX) expected |= ERR_DIMENSIONS;
+      if (layers > 8) expected |= ERR_LAYERS_ANTENNAS;
+      commit_expect($sformatf("%0d layers", layers), words, expected, pending, armed,
+                    last_refused);
+      expect_layers($sformatf("after %0d layers", layers), pending);
+    end
+
+    // layers against antennas
+    words = base;
+    words.cfg0 = make_cfg0(5, 5, base.cfg0[15:8], 4, 4, 0);
+    commit_expect("5 layers over 5 antennas", words, dimensions, pending, armed, last_refused);
+    words.cfg0 = make_cfg0(6, 5, base.cfg0[15:8], 4, 4, 0);
+    commit_expect("6 layers over 5 antennas", words, dimensions | ERR_LAYERS_ANTENNAS, pending,
+                  armed, last_refused);
+    words.cfg0 = make_cfg0(8, 0, base.cfg0[15:8], 4, 4, 0);
+    commit_expect("8 layers over no antenna", words, ERR_DIMENSIONS | ERR_LAYERS_ANTENNAS,
+                  pending, armed, last_refused);
+
+    // 256-QAM on layers 4 to 7, checked on used layers only
+    words = base;
+    words.cfg0[3:0] = 4'd4;
+    words.cfg4 = make_cfg4(8'hFF);
+    commit_expect("256-qam on unused layers 4 to 7", words, '0, pending, armed, last_refused);
+    expect_layers("256-qam on unused layers 4 to 7", pending);
+    words.cfg0[3:0] = 4'd5;
+    words.cfg4 = make_cfg4(8'b11_11_11_10);
+    commit_expect("256-qam on unused layers 5 to 7", words, dimensions, pending, armed,
+                  last_refused);
+    words.cfg0[3:0] = 4'd6;
+    commit_expect("256-qam on layer 5", words, dimensions | qam256_refused, pending, armed,
+                  last_refused);
+    words.cfg0[3:0] = 4'd8;
+    words.cfg4 = make_cfg4(8'b11_00_00_00);
+    commit_expect("256-qam on layer 7", words, dimensions | qam256_refused, pending, armed,
+                  last_refused);
+
+    // 1024-QAM on layers 4 to 7
+    words = base;
+    words.cfg0[3:0] = 4'd4;
+    words.cfg3 = make_cfg3(8'hF0, 0);
+    commit_expect("1024-qam on unused layers 4 to 7", words, '0, pending, armed, last_refused);
+    expect_layers("1024-qam on unused layers 4 to 7", pending);
+    words.cfg0[3:0] = 4'd6;
+    words.cfg3 = make_cfg3(8'hC0, 0);
+    commit_expect("1024-qam on unused layers 6 and 7", words, dimensions, pending, armed,
+                  last_refused);
+    expect_layers("1024-qam on unused layers 6 and 7", pending);
+    words.cfg0[3:0] = 4'd7;
+    commit_expect("1024-qam on layer 6", words, dimensions | q1024_refused, pending, armed,
+                  last_refused);
+    words.cfg0[3:0] = 4'd8;
+    words.cfg3 = make_cfg3(8'hF0, 0);
+    commit_expect("1024-qam on layers 4 to 7", words, dimensions | q1024_refused, pending, armed,
+                  last_refused);
+    expect_layers("1024-qam on layers 4 to 7", pending);
+    words.cfg3 = make_cfg3(8'hA5, 0);
+    words.cfg4 = make_cfg4(8'hFF);
+    commit_expect("1024-qam over 256-qam, 8 layers", words,
+                  dimensions | q1024_refused | (QAM1024 ? '0 : qam256_refused), pending, armed,
+                  last_refused);
+    expect_layers("1024-qam over 256-qam, 8 layers", pending);
+
+    // the widest set the build takes goes to a job
+    words = base;
+    words.cfg0[3:0] = 4'(LAYERS_MAX);
+    words.cfg3 = make_cfg3(QAM1024 ? 8'h90 : 8'h00, 0);
+    words.cfg4 = make_cfg4(QAM256 ? 8'b11_10_01_00 : 8'b10_10_01_00);
+    commit_expect("widest", words, '0, pending, armed, last_refused);
+    set_enable(1'b1);
+    pulse(start_pulse(8'd60));
+    expect_started("widest job", 1, words, 0, 8'd60);
+    expect_layers("widest job", words);
+    read_expect(ADDR_STATUS, 32'h2, 32'h3);
+    read_expect(ADDR_IRQ_STATUS, 32'(IRQ_CFG_TAKEN));
+    clear_irq(IRQ_CFG_TAKEN);
+    armed = 1'b0;
+
+    // a refusal keeps the active set
+    words.cfg0[3:0] = 4'(LAYERS_MAX + 1);
+    commit_expect("one layer past the build", words,
+                  ERR_DIMENSIONS | (WIDE ? ERR_LAYERS_ANTENNAS : '0), pending, armed, last_refused);
+    expect_layers("active after refusal", pending);
+
+    // STAT_CLIP keeps 27 bits in the 8-layer build and 24 in the default build
+    if (WIDE) begin
+      pulse(push_pulse(8'd1, 27'h100_0000, 24'd3));
+      pulse(push_pulse(8'd2, 27'h7FF_FFFF, 24'hFF_FFFF));
+      pulse(push_pulse(8'd3, 27'h555_5555, 24'd0));
+      pop_expect(8'd1, 27'h100_0000, 24'd3);
+      pop_expect(8'd2, 27'h7FF_FFFF, 24'hFF_FFFF);
+      pop_expect(8'd3, 27'h555_5555, 24'd0);
+    end else begin
+      pulse(push_pulse(8'd1, 27'h0FF_FFFF, 24'd3));
+      pop_expect(8'd1, 27'h0FF_FFFF, 24'd3);
+    end
+    read_expect(ADDR_STAT_JOB, 32'h0, 32'h100);
   endtask
 
   // a release 1.0 sequence writes CFG0 to CFG2 only
@@ -1385,7 +1572,7 @@ module tb_regs
   function automatic logic [31:0] random_cfg0();
     int layers;
     if ($urandom_range(3, 0) == 0) return $urandom();
-    layers = $urandom_range(4, 1);
+    layers = $urandom_range(LAYERS_MAX, 1);
     return make_cfg0(
         layers,
         $urandom_range(
@@ -1420,9 +1607,20 @@ module tb_regs
     int pick;
     pick = $urandom_range(7, 0);
     if (pick == 0) return $urandom();
-    if (pick == 1) return make_cfg3(4'($urandom()), $urandom_range(15, 0));
-    if (pick == 2) return make_cfg3(4'($urandom()), 0);
-    return QAM1024 ? make_cfg3(4'($urandom()), $urandom_range(15, 0)) : 32'h0;
+    if (pick == 1) return make_cfg3(8'($urandom()), $urandom_range(15, 0));
+    if (pick == 2) return make_cfg3(8'($urandom()), 0);
+    return QAM1024 ? make_cfg3(8'($urandom()), $urandom_range(15, 0)) : 32'h0;
+  endfunction
+
+  // without QAM256 mostly codes the build takes, so that 8-layer commits still pass
+  function automatic logic [31:0] random_cfg4();
+    logic [7:0] codes;
+    if ($urandom_range(3, 0) == 0) return $urandom();
+    codes = 8'($urandom());
+    if (!QAM256) begin
+      for (int layer = 0; layer < 4; layer++) codes[2*layer+:2] = 2'($urandom_range(2, 0));
+    end
+    return make_cfg4(codes);
   endfunction
 
   task automatic run_random(int cycles, int resets);
@@ -1481,8 +1679,8 @@ module tb_regs
         if (open_jobs.size() > 0 && $urandom_range(5, 0) == 0) begin
           next_pulses.stat_valid = 1'b1;
           next_pulses.stat_job_id = open_jobs.pop_front();
-          next_pulses.stat_clip = ($urandom_range(15, 0) == 0) ? 24'hFF_FFFF :
-              24'($urandom_range(300, 0));
+          next_pulses.stat_clip = ($urandom_range(15, 0) == 0) ? clip_mask(LAYERS_MAX) :
+              clip_count_t'($urandom_range(300, 0));
           next_pulses.stat_sat = 24'($urandom_range(20, 0));
         end
         next_pulses.chan_frame = ($urandom_range(60, 0) == 0);
@@ -1520,6 +1718,7 @@ module tb_regs
             ADDR_CFG1: data = random_cfg1();
             ADDR_CFG2: data = random_cfg2();
             ADDR_CFG3: data = random_cfg3();
+            ADDR_CFG4: data = random_cfg4();
             ADDR_CTRL:
             data = {
               $urandom_range(1, 0) == 0 ? 30'h0 : 30'($urandom()),
@@ -1554,6 +1753,7 @@ module tb_regs
     idle(2);
     enable_bit   = regs_rot_enable;
     cfg3_written = 'x;
+    cfg4_written = 'x;
     if (resets > 0) begin
       $display("%0d resets in random traffic", resets_done);
       if (resets_done == 0) fail("no reset in random traffic");
@@ -1571,6 +1771,7 @@ module tb_regs
              u_model.push_pop_full);
     $display("lost clears %0d reads checked %0d writes %0d commits with CFG3 set %0d",
              u_model.w1c_lost, u_model.reads_checked, u_model.writes_done, u_model.commits_q1024);
+    $display("commits of 5 to 8 layers accepted %0d", u_model.commits_wide);
     if (u_model.commits_accepted < 20) fail("too few accepted commits");
     if (u_model.commits_refused < 20) fail("too few refused commits");
     if (u_model.commits_at_start < 1) fail("no commit met a job start");
@@ -1580,6 +1781,7 @@ module tb_regs
     if (u_model.w1c_lost < 1) fail("no clear met a set");
     if (u_model.reads_checked < 1000) fail("too few reads");
     if (u_model.commits_q1024 < 10) fail("too few commits with CFG3 set");
+    if (LAYERS_MAX > 4 && u_model.commits_wide < 10) fail("too few commits of 5 to 8 layers");
   endtask
 
   // test selection
@@ -1597,6 +1799,7 @@ module tb_regs
     errors = 0;
     enable_bit = 1'b0;
     cfg3_written = '0;
+    cfg4_written = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs_random";
 
     // the first reset comes before any clock edge, so a random start state is never sampled
@@ -1619,6 +1822,7 @@ module tb_regs
       "regs_random": test_random();
       "regs_q1024": test_q1024();
       "regs_release": test_release();
+      "regs_layers": test_layers();
       default: fail("unknown test");
     endcase
 

@@ -6,6 +6,7 @@ module tb_regs_model
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
+    parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -60,6 +61,7 @@ module tb_regs_model
   int                push_pop_full;
   int                w1c_lost;
   int                commits_q1024;
+  int                commits_wide;
   int                reads_checked;
   int                writes_done;
   int                errors_signalled;
@@ -92,14 +94,15 @@ module tb_regs_model
       ADDR_CFG1: value = shadow.cfg1;
       ADDR_CFG2: value = shadow.cfg2;
       ADDR_CFG3: value = shadow.cfg3;
-      ADDR_BUILD1: value = build1_word(QAM1024);
+      ADDR_CFG4: value = shadow.cfg4;
+      ADDR_BUILD1: value = build1_word(QAM1024, LAYERS_MAX);
       ADDR_STAT_JOB: begin
         if (fifo.size() > 0) begin
           value[7:0] = fifo[0].job_id;
           value[8]   = 1'b1;
         end
       end
-      ADDR_STAT_CLIP: if (fifo.size() > 0) value[23:0] = fifo[0].clip;
+      ADDR_STAT_CLIP: if (fifo.size() > 0) value = 32'(fifo[0].clip & clip_mask(LAYERS_MAX));
       ADDR_STAT_SAT: if (fifo.size() > 0) value[23:0] = fifo[0].sat;
       default: value = '0;
     endcase
@@ -176,9 +179,9 @@ module tb_regs_model
         end
         if (regs_rot_enable !== enable)
           mismatch("regs_rot_enable", 64'(regs_rot_enable), 64'(enable));
-        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active, QAM1024)) begin
+        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX)) begin
           $error("%0t model: regs_ingest_cfg is %0h, expected %0h", $time, regs_ingest_cfg,
-                 words_to_cfg(armed ? pending : active, QAM1024));
+                 words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX));
           errors++;
         end
         if (regs_ingest_job_id !== job_id)
@@ -210,9 +213,10 @@ module tb_regs_model
               if (pwdata[1]) begin
                 automatic reasons_t reasons;
                 reasons = commit_reasons(shadow, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W,
-                                         GROUPS_PER_BANK);
+                                         GROUPS_PER_BANK, LAYERS_MAX);
                 if (pulses.job_start) commits_at_start++;
                 if (shadow.cfg3 != '0) commits_q1024++;
+                if (shadow.cfg0[3:0] > 4'd4 && reasons == '0) commits_wide++;
                 if (reasons != '0) begin
                   commits_refused++;
                   commit_err <= reasons;
@@ -232,6 +236,7 @@ module tb_regs_model
           ADDR_CFG1: next_shadow.cfg1 = ((shadow.cfg1 & ~mask) | (pwdata & mask)) & CFG1_BITS;
           ADDR_CFG2: next_shadow.cfg2 = ((shadow.cfg2 & ~mask) | (pwdata & mask)) & CFG2_BITS;
           ADDR_CFG3: next_shadow.cfg3 = ((shadow.cfg3 & ~mask) | (pwdata & mask)) & CFG3_BITS;
+          ADDR_CFG4: next_shadow.cfg4 = ((shadow.cfg4 & ~mask) | (pwdata & mask)) & CFG4_BITS;
           default: ;
         endcase
       end

@@ -16,12 +16,13 @@ package tb_regs_pkg;
   localparam logic [11:0] ADDR_CFG2 = 12'h028;
   localparam logic [11:0] ADDR_CFG3 = 12'h02C;
   localparam logic [11:0] ADDR_BUILD1 = 12'h030;
+  localparam logic [11:0] ADDR_CFG4 = 12'h034;
   localparam logic [11:0] ADDR_STAT_JOB = 12'h040;
   localparam logic [11:0] ADDR_STAT_CLIP = 12'h044;
   localparam logic [11:0] ADDR_STAT_SAT = 12'h048;
   localparam logic [11:0] ADDR_STAT_POP = 12'h04C;
 
-  localparam int NUM_MAPPED = 17;
+  localparam int NUM_MAPPED = 18;
   localparam logic [11:0] MAPPED[NUM_MAPPED] = '{
       ADDR_ID,
       ADDR_BUILD,
@@ -36,6 +37,7 @@ package tb_regs_pkg;
       ADDR_CFG2,
       ADDR_CFG3,
       ADDR_BUILD1,
+      ADDR_CFG4,
       ADDR_STAT_JOB,
       ADDR_STAT_CLIP,
       ADDR_STAT_SAT,
@@ -45,10 +47,11 @@ package tb_regs_pkg;
   localparam logic [31:0] ID_VALUE = 32'h414E_5001;
 
   // writable bits
-  localparam logic [31:0] CFG0_BITS = 32'h1F3F_FFF7;
+  localparam logic [31:0] CFG0_BITS = 32'h1F3F_FFFF;
   localparam logic [31:0] CFG1_BITS = 32'h00FF_0FFF;
   localparam logic [31:0] CFG2_BITS = 32'h0000_7FFF;
-  localparam logic [31:0] CFG3_BITS = 32'h0000_0F0F;
+  localparam logic [31:0] CFG3_BITS = 32'h0000_0FFF;
+  localparam logic [31:0] CFG4_BITS = 32'h0000_00FF;
   localparam logic [31:0] IRQ_BITS = 32'h0000_007F;
 
   // control bits
@@ -91,7 +94,12 @@ package tb_regs_pkg;
     logic [31:0] cfg1;
     logic [31:0] cfg2;
     logic [31:0] cfg3;
+    logic [31:0] cfg4;
   } cfg_words_t;
+
+  // the packer's per-job clip count, 27 bits wide in every build
+  localparam int CLIP_PORT_W = 27;
+  typedef logic [CLIP_PORT_W-1:0] clip_count_t;
 
   // one cycle of the ingest, rotation and packer outputs
   typedef struct packed {
@@ -102,21 +110,26 @@ package tb_regs_pkg;
     logic job_skip;
     logic stat_valid;
     logic [7:0] stat_job_id;
-    logic [23:0] stat_clip;
+    clip_count_t stat_clip;
     logic [23:0] stat_sat;
   } pulses_t;
 
   typedef struct packed {
     logic [7:0]  job_id;
-    logic [23:0] clip;
+    clip_count_t clip;
     logic [23:0] sat;
   } stat_entry_t;
+
+  // STAT_CLIP bits, 27 in the 8-layer build
+  function automatic clip_count_t clip_mask(int layers_max);
+    return (layers_max > 4) ? clip_count_t'('1) : clip_count_t'(24'hFF_FFFF);
+  endfunction
 
   function automatic logic [31:0] make_cfg0(int layers, int antennas, logic [7:0] modulation, int k,
                                             int group_size, int bit_order);
     logic [31:0] word;
     word = '0;
-    word[2:0] = 3'(layers);
+    word[3:0] = 4'(layers);
     word[7:4] = 4'(antennas);
     word[15:8] = modulation;
     word[21:16] = 6'(k);
@@ -141,24 +154,36 @@ package tb_regs_pkg;
     return word;
   endfunction
 
-  function automatic logic [31:0] make_cfg3(logic [3:0] q1024, int noise_exp);
+  function automatic logic [31:0] make_cfg3(logic [7:0] q1024, int noise_exp);
     logic [31:0] word;
     word = '0;
-    word[3:0] = q1024;
+    word[7:0] = q1024;
     word[11:8] = 4'(noise_exp);
     return word;
   endfunction
 
-  // the configuration carried by the shadow words
-  function automatic cfg_t words_to_cfg(cfg_words_t words, bit qam1024);
+  // MOD4 to MOD7
+  function automatic logic [31:0] make_cfg4(logic [7:0] modulation);
+    return {24'b0, modulation};
+  endfunction
+
+  // MODn of layer n, from CFG0 or CFG4
+  function automatic logic [1:0] mod_field(cfg_words_t words, int layer);
+    return (layer < 4) ? words.cfg0[8+2*layer+:2] : words.cfg4[2*(layer-4)+:2];
+  endfunction
+
+  // the configuration carried by the shadow words, layers beyond the build zero
+  function automatic cfg_t words_to_cfg(cfg_words_t words, bit qam1024, int layers_max);
     cfg_t cfg;
-    cfg.layers   = words.cfg0[2:0];
+    cfg.layers   = words.cfg0[3:0];
     cfg.antennas = words.cfg0[7:4];
-    for (int layer = 0; layer < 4; layer++) begin
-      if (qam1024 && words.cfg3[layer]) begin
+    for (int layer = 0; layer < 8; layer++) begin
+      if (layer >= layers_max) begin
+        cfg.modulation[layer] = MOD_QPSK;
+      end else if (qam1024 && words.cfg3[layer]) begin
         cfg.modulation[layer] = mod_e'(CODE_QAM1024);
       end else begin
-        cfg.modulation[layer] = mod_e'({1'b0, words.cfg0[8+2*layer+:2]});
+        cfg.modulation[layer] = mod_e'({1'b0, mod_field(words, layer)});
       end
     end
     cfg.noise_exp = qam1024 ? words.cfg3[11:8] : 4'd0;
@@ -174,7 +199,8 @@ package tb_regs_pkg;
 
   // reasons for refusing a commit, integer arithmetic
   function automatic reasons_t commit_reasons(cfg_words_t words, int kmax, bit qam256, bit qam1024,
-                                              bit soft_output, int llr_w, int groups_per_bank);
+                                              bit soft_output, int llr_w, int groups_per_bank,
+                                              int layers_max);
     int layers;
     int antennas;
     int k;
@@ -184,7 +210,7 @@ package tb_regs_pkg;
     int llr_clip;
     int noise_exp;
     reasons_t reasons;
-    layers = int'(words.cfg0[2:0]);
+    layers = int'(words.cfg0[3:0]);
     antennas = int'(words.cfg0[7:4]);
     k = int'(words.cfg0[21:16]);
     group_size = int'(words.cfg0[27:24]);
@@ -194,11 +220,13 @@ package tb_regs_pkg;
     noise_exp = int'(words.cfg3[11:8]);
     reasons = '0;
     if (k == 0 || k > kmax) reasons |= ERR_K;
-    if (layers == 0 || layers > 4 || antennas == 0 || antennas > 8) reasons |= ERR_DIMENSIONS;
+    if (layers == 0 || layers > layers_max || antennas == 0 || antennas > 8) begin
+      reasons |= ERR_DIMENSIONS;
+    end
     if (layers > antennas) reasons |= ERR_LAYERS_ANTENNAS;
-    for (int layer = 0; layer < 4; layer++) begin
+    for (int layer = 0; layer < 8; layer++) begin
       if (layer < layers) begin
-        if (!qam256 && !(qam1024 && words.cfg3[layer]) && words.cfg0[8+2*layer+:2] == 2'd3) begin
+        if (!qam256 && !(qam1024 && words.cfg3[layer]) && mod_field(words, layer) == 2'd3) begin
           reasons |= ERR_QAM256;
         end
         if (!qam1024 && words.cfg3[layer]) reasons |= ERR_Q1024;
@@ -228,8 +256,8 @@ package tb_regs_pkg;
     return word;
   endfunction
 
-  function automatic logic [31:0] build1_word(bit qam1024);
-    return {31'b0, qam1024};
+  function automatic logic [31:0] build1_word(bit qam1024, int layers_max);
+    return {30'b0, layers_max == 8, qam1024};
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);

@@ -226,3 +226,150 @@ regs_release_qam1024.top      := tb_regs
 regs_release_qam1024.seed     := 411
 regs_release_qam1024.params   := $(REGS_QAM1024)
 regs_release_qam1024.plusargs := +test=regs_release
+
+
+# 8-layer option, its register bits in every build
+REGS_LAYERS8 := LAYERS_MAX=8
+
+TESTS += regs_layers
+regs_layers.f        := dv/regs/tb_regs.f
+regs_layers.top      := tb_regs
+regs_layers.seed     := 501
+regs_layers.plusargs := +test=regs_layers
+
+TESTS += regs_layers_small
+regs_layers_small.f        := dv/regs/tb_regs.f
+regs_layers_small.top      := tb_regs
+regs_layers_small.seed     := 502
+regs_layers_small.params   := $(REGS_SMALL)
+regs_layers_small.plusargs := +test=regs_layers
+
+TESTS += regs_layers_qam1024
+regs_layers_qam1024.f        := dv/regs/tb_regs.f
+regs_layers_qam1024.top      := tb_regs
+regs_layers_qam1024.seed     := 503
+regs_layers_qam1024.params   := $(REGS_QAM1024)
+regs_layers_qam1024.plusargs := +test=regs_layers
+
+
+# 8-layer build
+
+TESTS += regs_layers8
+regs_layers8.f        := dv/regs/tb_regs.f
+regs_layers8.top      := tb_regs
+regs_layers8.seed     := 511
+regs_layers8.params   := $(REGS_LAYERS8)
+regs_layers8.plusargs := +test=regs_layers
+
+TESTS += regs_layers8_qam1024
+regs_layers8_qam1024.f        := dv/regs/tb_regs.f
+regs_layers8_qam1024.top      := tb_regs
+regs_layers8_qam1024.seed     := 512
+regs_layers8_qam1024.params   := $(REGS_LAYERS8) $(REGS_QAM1024)
+regs_layers8_qam1024.plusargs := +test=regs_layers
+
+TESTS += regs_layers8_small
+regs_layers8_small.f        := dv/regs/tb_regs.f
+regs_layers8_small.top      := tb_regs
+regs_layers8_small.seed     := 513
+regs_layers8_small.params   := $(REGS_LAYERS8) $(REGS_SMALL)
+regs_layers8_small.plusargs := +test=regs_layers
+
+TESTS += regs_commit_layers8
+regs_commit_layers8.f        := dv/regs/tb_regs.f
+regs_commit_layers8.top      := tb_regs
+regs_commit_layers8.seed     := 521
+regs_commit_layers8.params   := $(REGS_LAYERS8)
+regs_commit_layers8.plusargs := +test=regs_commit
+
+TESTS += regs_shadow_layers8
+regs_shadow_layers8.f        := dv/regs/tb_regs.f
+regs_shadow_layers8.top      := tb_regs
+regs_shadow_layers8.seed     := 522
+regs_shadow_layers8.params   := $(REGS_LAYERS8)
+regs_shadow_layers8.plusargs := +test=regs_shadow
+
+TESTS += regs_commit_meet_layers8
+regs_commit_meet_layers8.f        := dv/regs/tb_regs.f
+regs_commit_meet_layers8.top      := tb_regs
+regs_commit_meet_layers8.seed     := 523
+regs_commit_meet_layers8.params   := $(REGS_LAYERS8)
+regs_commit_meet_layers8.plusargs := +test=regs_commit_meet
+
+TESTS += regs_irq_layers8
+regs_irq_layers8.f        := dv/regs/tb_regs.f
+regs_irq_layers8.top      := tb_regs
+regs_irq_layers8.seed     := 524
+regs_irq_layers8.params   := $(REGS_LAYERS8)
+regs_irq_layers8.plusargs := +test=regs_irq
+
+TESTS += regs_stats_layers8
+regs_stats_layers8.f        := dv/regs/tb_regs.f
+regs_stats_layers8.top      := tb_regs
+regs_stats_layers8.seed     := 525
+regs_stats_layers8.params   := $(REGS_LAYERS8)
+regs_stats_layers8.plusargs := +test=regs_stats
+
+TESTS += regs_apb_layers8
+regs_apb_layers8.f        := dv/regs/tb_regs.f
+regs_apb_layers8.top      := tb_regs
+regs_apb_layers8.seed     := 526
+regs_apb_layers8.params   := $(REGS_LAYERS8)
+regs_apb_layers8.plusargs := +test=regs_apb
+
+TESTS += regs_reset_layers8
+regs_reset_layers8.f        := dv/regs/tb_regs.f
+regs_reset_layers8.top      := tb_regs
+regs_reset_layers8.seed     := 527
+regs_reset_layers8.params   := $(REGS_LAYERS8)
+regs_reset_layers8.plusargs := +test=regs_reset
+regs_reset_layers8.dut      := tb_regs.u_dut
+
+TESTS += regs_random_layers8
+regs_random_layers8.f        := dv/regs/tb_regs.f
+regs_random_layers8.top      := tb_regs
+regs_random_layers8.seed     := 528
+regs_random_layers8.params   := $(REGS_LAYERS8)
+regs_random_layers8.plusargs := +test=regs_random
+
+TESTS += regs_q1024_layers8
+regs_q1024_layers8.f        := dv/regs/tb_regs.f
+regs_q1024_layers8.top      := tb_regs
+regs_q1024_layers8.seed     := 529
+regs_q1024_layers8.params   := $(REGS_LAYERS8)
+regs_q1024_layers8.plusargs := +test=regs_q1024
+
+TESTS += regs_release_layers8
+regs_release_layers8.f        := dv/regs/tb_regs.f
+regs_release_layers8.top      := tb_regs
+regs_release_layers8.seed     := 530
+regs_release_layers8.params   := $(REGS_LAYERS8)
+regs_release_layers8.plusargs := +test=regs_release
+
+TESTS += regs_random_layers8_qam1024
+regs_random_layers8_qam1024.f        := dv/regs/tb_regs.f
+regs_random_layers8_qam1024.top      := tb_regs
+regs_random_layers8_qam1024.seed     := 541
+regs_random_layers8_qam1024.params   := $(REGS_LAYERS8) $(REGS_QAM1024)
+regs_random_layers8_qam1024.plusargs := +test=regs_random
+
+TESTS += regs_q1024_layers8_qam1024
+regs_q1024_layers8_qam1024.f        := dv/regs/tb_regs.f
+regs_q1024_layers8_qam1024.top      := tb_regs
+regs_q1024_layers8_qam1024.seed     := 542
+regs_q1024_layers8_qam1024.params   := $(REGS_LAYERS8) $(REGS_QAM1024)
+regs_q1024_layers8_qam1024.plusargs := +test=regs_q1024
+
+TESTS += regs_random_layers8_small
+regs_random_layers8_small.f        := dv/regs/tb_regs.f
+regs_random_layers8_small.top      := tb_regs
+regs_random_layers8_small.seed     := 543
+regs_random_layers8_small.params   := $(REGS_LAYERS8) $(REGS_SMALL)
+regs_random_layers8_small.plusargs := +test=regs_random +cycles=100000
+
+TESTS += regs_commit_layers8_small
+regs_commit_layers8_small.f        := dv/regs/tb_regs.f
+regs_commit_layers8_small.top      := tb_regs
+regs_commit_layers8_small.seed     := 544
+regs_commit_layers8_small.params   := $(REGS_LAYERS8) $(REGS_SMALL)
+regs_commit_layers8_small.plusargs := +test=regs_commit

@@ -5,36 +5,37 @@ module anp_regs
     parameter bit SOFT_OUTPUT     = SOFT_OUTPUT_DEF,
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
+    parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic        [  APB_ADDR_W-1:0] paddr,
-    input  logic                           psel,
-    input  logic                           penable,
-    input  logic                           pwrite,
-    input  logic        [  APB_DATA_W-1:0] pwdata,
-    input  logic        [APB_DATA_W/8-1:0] pstrb,
-    output logic        [  APB_DATA_W-1:0] prdata,
-    output logic                           pready,
-    output logic                           pslverr,
-    output logic                           regs_ingest_enable,
-    output logic                           regs_rot_enable,
-    output cfg_t                           regs_ingest_cfg,
-    output logic        [    JOB_ID_W-1:0] regs_ingest_job_id,
-    input  logic                           ingest_regs_job_start,
-    input  logic        [      SLOT_W-1:0] ingest_regs_slot,
-    input  logic                           ingest_regs_frame_err,
-    input  logic                           rot_regs_frame_err,
-    input  logic                           rot_regs_job_skip,
-    input  logic                           pack_regs_stat_valid,
-    input  logic        [    JOB_ID_W-1:0] pack_regs_stat_job_id,
-    input  logic        [  STAT_CNT_W-1:0] pack_regs_stat_clip,
-    input  logic        [  STAT_CNT_W-1:0] pack_regs_stat_sat,
-    input  bank_state_e [   NUM_BANKS-1:0] store_regs_bank_state,
-    output logic                           irq
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic        [    APB_ADDR_W-1:0] paddr,
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
+    input  logic        [    APB_DATA_W-1:0] pwdata,
+    input  logic        [  APB_DATA_W/8-1:0] pstrb,
+    output logic        [    APB_DATA_W-1:0] prdata,
+    output logic                             pready,
+    output logic                             pslverr,
+    output logic                             regs_ingest_enable,
+    output logic                             regs_rot_enable,
+    output cfg_t                             regs_ingest_cfg,
+    output logic        [      JOB_ID_W-1:0] regs_ingest_job_id,
+    input  logic                             ingest_regs_job_start,
+    input  logic        [        SLOT_W-1:0] ingest_regs_slot,
+    input  logic                             ingest_regs_frame_err,
+    input  logic                             rot_regs_frame_err,
+    input  logic                             rot_regs_job_skip,
+    input  logic                             pack_regs_stat_valid,
+    input  logic        [      JOB_ID_W-1:0] pack_regs_stat_job_id,
+    input  logic        [STAT_CNT_W_MAX-1:0] pack_regs_stat_clip,
+    input  logic        [    STAT_CNT_W-1:0] pack_regs_stat_sat,
+    input  bank_state_e [     NUM_BANKS-1:0] store_regs_bank_state,
+    output logic                             irq
 );
 
   // register offsets
@@ -51,6 +52,7 @@ module anp_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG2 = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG3 = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_BUILD1 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG4 = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_JOB = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_CLIP = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_SAT = 12'h048;
@@ -74,6 +76,7 @@ module anp_regs
   localparam int CFG2_LLR_CLIP = 8;
   localparam int CFG3_Q1024 = 0;
   localparam int CFG3_NOISE_EXP = 8;
+  localparam int CFG4_MOD = 0;
 
   localparam int BUILD_NUM_LANES = 0;
   localparam int BUILD_SOFT_OUTPUT = 2;
@@ -82,6 +85,7 @@ module anp_regs
   localparam int BUILD_KMAX = 8;
   localparam int BUILD_GROUPS = 16;
   localparam int BUILD1_QAM1024 = 0;
+  localparam int BUILD1_LAYERS8 = 1;
 
   localparam int STATUS_ARMED = 0;
   localparam int STATUS_CONFIGURED = 1;
@@ -98,6 +102,10 @@ module anp_regs
   localparam int CAPACITY_W = GSIZE_W + GROUP_SHIFT + SUBC_W;
   localparam int LLR_CLIP_MAX = (1 << (LLR_W - 1)) - 1;
 
+  // layer counts a commit can pass, and the clip count the statistics keep
+  localparam int LAYERS_KEPT_W = $clog2(LAYERS_MAX + 1);
+  localparam int CLIP_CNT_W = stat_cnt_width(LAYERS_MAX);
+
   typedef struct packed {
     logic job_skipped;
     logic stats_ovf;
@@ -112,7 +120,7 @@ module anp_regs
   typedef struct packed {
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
-    logic [NUM_LAYERS-1:0][MOD_W-1:0] modulation;
+    logic [NUM_LAYERS_MAX-1:0][MOD_W-1:0] modulation;
     logic [K_W-1:0] k;
     logic [GSIZE_W-1:0] group_size;
     logic [SUBC_W-1:0] subcarriers;
@@ -120,7 +128,7 @@ module anp_regs
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
     logic bit_order;
-    logic [NUM_LAYERS-1:0] q1024;
+    logic [NUM_LAYERS_MAX-1:0] q1024;
     logic [NEXP_W-1:0] noise_exp;
   } shadow_t;
 
@@ -140,75 +148,82 @@ module anp_regs
   localparam int IRQ_W = $bits(irq_bits_t);
   localparam int COMMIT_ERR_W = $bits(commit_err_t);
 
-  logic                         reset_done_q;
-  logic                         apb_access;
-  logic                         apb_write;
-  logic                         apb_read;
-  logic                         addr_mapped;
-  logic        [APB_DATA_W-1:0] strobe_mask;
-  logic        [APB_DATA_W-1:0] read_word;
+  logic                             reset_done_q;
+  logic                             apb_access;
+  logic                             apb_write;
+  logic                             apb_read;
+  logic                             addr_mapped;
+  logic        [    APB_DATA_W-1:0] strobe_mask;
+  logic        [    APB_DATA_W-1:0] read_word;
 
-  logic                         ctrl_write;
-  logic                         irq_status_write;
-  logic                         irq_enable_write;
-  logic                         cfg0_write;
-  logic                         cfg1_write;
-  logic                         cfg2_write;
-  logic                         cfg3_write;
-  logic                         stat_pop_write;
+  logic                             ctrl_write;
+  logic                             irq_status_write;
+  logic                             irq_enable_write;
+  logic                             cfg0_write;
+  logic                             cfg1_write;
+  logic                             cfg2_write;
+  logic                             cfg3_write;
+  logic                             cfg4_write;
+  logic                             stat_pop_write;
 
-  logic                         enable_q;
-  logic                         enable_en;
-  logic                         configured_q;
-  logic                         armed_q;
-  logic                         armed_en;
+  logic                             enable_q;
+  logic                             enable_en;
+  logic                             configured_q;
+  logic                             armed_q;
+  logic                             armed_en;
 
-  logic        [APB_DATA_W-1:0] cfg0_word;
-  logic        [APB_DATA_W-1:0] cfg1_word;
-  logic        [APB_DATA_W-1:0] cfg2_word;
-  logic        [APB_DATA_W-1:0] cfg3_word;
+  logic        [    APB_DATA_W-1:0] cfg0_word;
+  logic        [    APB_DATA_W-1:0] cfg1_word;
+  logic        [    APB_DATA_W-1:0] cfg2_word;
+  logic        [    APB_DATA_W-1:0] cfg3_word;
+  logic        [    APB_DATA_W-1:0] cfg4_word;
   // reserved bits of the merged words are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [APB_DATA_W-1:0] cfg0_next;
-  logic        [APB_DATA_W-1:0] cfg1_next;
-  logic        [APB_DATA_W-1:0] cfg2_next;
-  logic        [APB_DATA_W-1:0] cfg3_next;
+  logic        [    APB_DATA_W-1:0] cfg0_next;
+  logic        [    APB_DATA_W-1:0] cfg1_next;
+  logic        [    APB_DATA_W-1:0] cfg2_next;
+  logic        [    APB_DATA_W-1:0] cfg3_next;
+  logic        [    APB_DATA_W-1:0] cfg4_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  shadow_t                      shadow_q;
-  shadow_t                      shadow_d;
-  logic                         shadow_en;
-  cfg_t                         shadow_cfg;
-  cfg_t                         pending_q;
-  cfg_t                         active_q;
+  shadow_t                          shadow_q;
+  shadow_t                          shadow_d;
+  logic                             shadow_en;
+  cfg_t                             shadow_cfg;
+  cfg_t                             pending_q;
+  cfg_t                             active_q;
 
-  commit_err_t                  commit_check;
-  commit_err_t                  commit_err_q;
-  logic        [CAPACITY_W-1:0] group_capacity;
-  logic                         llr_clip_high;
-  logic        [NUM_LAYERS-1:0] layer_used;
-  logic                         commit_request;
-  logic                         commit_accept;
-  logic                         commit_refuse;
-  logic                         take_pending;
+  commit_err_t                      commit_check;
+  commit_err_t                      commit_err_q;
+  logic        [    CAPACITY_W-1:0] group_capacity;
+  logic                             llr_clip_high;
+  logic        [NUM_LAYERS_MAX-1:0] layer_used;
+  logic                             commit_request;
+  logic                             commit_accept;
+  logic                             commit_refuse;
+  logic                             take_pending;
 
-  logic        [  JOB_ID_W-1:0] next_job_id_q;
-  logic        [  JOB_ID_W-1:0] last_job_id_q;
-  logic                         job_started_q;
-  logic        [    SLOT_W-1:0] last_slot_q;
+  logic        [      JOB_ID_W-1:0] next_job_id_q;
+  logic        [      JOB_ID_W-1:0] last_job_id_q;
+  logic                             job_started_q;
+  logic        [        SLOT_W-1:0] last_slot_q;
 
-  irq_bits_t                    irq_set;
-  irq_bits_t                    irq_clear;
-  irq_bits_t                    irq_status_q;
-  irq_bits_t                    irq_status_d;
-  logic                         irq_status_en;
-  irq_bits_t                    irq_enable_q;
-  irq_bits_t                    irq_enable_d;
+  irq_bits_t                        irq_set;
+  irq_bits_t                        irq_clear;
+  irq_bits_t                        irq_status_q;
+  irq_bits_t                        irq_status_d;
+  logic                             irq_status_en;
+  irq_bits_t                        irq_enable_q;
+  irq_bits_t                        irq_enable_d;
 
-  logic                         stats_apb_valid;
-  logic        [  JOB_ID_W-1:0] stats_apb_job_id;
-  logic        [STAT_CNT_W-1:0] stats_apb_clip;
-  logic        [STAT_CNT_W-1:0] stats_apb_sat;
-  logic                         stats_irq_overflow;
+  logic                             stats_apb_valid;
+  logic        [      JOB_ID_W-1:0] stats_apb_job_id;
+  logic        [    CLIP_CNT_W-1:0] stats_apb_clip;
+  logic        [    STAT_CNT_W-1:0] stats_apb_sat;
+  logic                             stats_irq_overflow;
+
+  if ((LAYERS_MAX != 4) && (LAYERS_MAX != 8)) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
 
   // pready stays low in the cycle the reset is released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +243,7 @@ module anp_regs
     case (paddr)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS: addr_mapped = 1'b1;
       ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_COMMIT_ERR, ADDR_JOB_INFO: addr_mapped = 1'b1;
-      ADDR_CFG0, ADDR_CFG1, ADDR_CFG2, ADDR_CFG3, ADDR_BUILD1: addr_mapped = 1'b1;
+      ADDR_CFG0, ADDR_CFG1, ADDR_CFG2, ADDR_CFG3, ADDR_BUILD1, ADDR_CFG4: addr_mapped = 1'b1;
       ADDR_STAT_JOB, ADDR_STAT_CLIP, ADDR_STAT_SAT, ADDR_STAT_POP: addr_mapped = 1'b1;
       default: addr_mapped = 1'b0;
     endcase
@@ -252,6 +267,7 @@ module anp_regs
   assign cfg1_write = apb_write && (paddr == ADDR_CFG1);
   assign cfg2_write = apb_write && (paddr == ADDR_CFG2);
   assign cfg3_write = apb_write && (paddr == ADDR_CFG3);
+  assign cfg4_write = apb_write && (paddr == ADDR_CFG4);
   assign stat_pop_write = apb_write && (paddr == ADDR_STAT_POP);
 
   // enable
@@ -270,7 +286,7 @@ module anp_regs
     cfg0_word = '0;
     cfg0_word[CFG0_LAYERS+:LAYERS_W] = shadow_q.layers;
     cfg0_word[CFG0_ANTENNAS+:ANT_W] = shadow_q.antennas;
-    cfg0_word[CFG0_MOD+:NUM_LAYERS*MOD_W] = shadow_q.modulation;
+    cfg0_word[CFG0_MOD+:NUM_LAYERS*MOD_W] = shadow_q.modulation[NUM_LAYERS-1:0];
     cfg0_word[CFG0_K+:K_W] = shadow_q.k;
     cfg0_word[CFG0_GROUP_SIZE+:GSIZE_W] = shadow_q.group_size;
     cfg0_word[CFG0_BIT_ORDER] = shadow_q.bit_order;
@@ -290,19 +306,26 @@ module anp_regs
 
   always_comb begin
     cfg3_word = '0;
-    cfg3_word[CFG3_Q1024+:NUM_LAYERS] = shadow_q.q1024;
+    cfg3_word[CFG3_Q1024+:NUM_LAYERS_MAX] = shadow_q.q1024;
     cfg3_word[CFG3_NOISE_EXP+:NEXP_W] = shadow_q.noise_exp;
+  end
+
+  always_comb begin
+    cfg4_word = '0;
+    cfg4_word[CFG4_MOD+:NUM_LAYERS*MOD_W] = shadow_q.modulation[NUM_LAYERS_MAX-1:NUM_LAYERS];
   end
 
   assign cfg0_next = cfg0_write ? ((cfg0_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg0_word;
   assign cfg1_next = cfg1_write ? ((cfg1_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg1_word;
   assign cfg2_next = cfg2_write ? ((cfg2_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg2_word;
   assign cfg3_next = cfg3_write ? ((cfg3_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg3_word;
+  assign cfg4_next = cfg4_write ? ((cfg4_word & ~strobe_mask) | (pwdata & strobe_mask)) : cfg4_word;
 
   always_comb begin
     shadow_d.layers = cfg0_next[CFG0_LAYERS+:LAYERS_W];
     shadow_d.antennas = cfg0_next[CFG0_ANTENNAS+:ANT_W];
-    shadow_d.modulation = cfg0_next[CFG0_MOD+:NUM_LAYERS*MOD_W];
+    shadow_d.modulation[NUM_LAYERS-1:0] = cfg0_next[CFG0_MOD+:NUM_LAYERS*MOD_W];
+    shadow_d.modulation[NUM_LAYERS_MAX-1:NUM_LAYERS] = cfg4_next[CFG4_MOD+:NUM_LAYERS*MOD_W];
     shadow_d.k = cfg0_next[CFG0_K+:K_W];
     shadow_d.group_size = cfg0_next[CFG0_GROUP_SIZE+:GSIZE_W];
     shadow_d.bit_order = cfg0_next[CFG0_BIT_ORDER];
@@ -310,11 +333,11 @@ module anp_regs
     shadow_d.symbols = cfg1_next[CFG1_SYMBOLS+:SYMB_W];
     shadow_d.llr_scale = cfg2_next[CFG2_LLR_SCALE+:LLR_SCALE_W];
     shadow_d.llr_clip = cfg2_next[CFG2_LLR_CLIP+:LLR_CLIP_W];
-    shadow_d.q1024 = cfg3_next[CFG3_Q1024+:NUM_LAYERS];
+    shadow_d.q1024 = cfg3_next[CFG3_Q1024+:NUM_LAYERS_MAX];
     shadow_d.noise_exp = cfg3_next[CFG3_NOISE_EXP+:NEXP_W];
   end
 
-  assign shadow_en = cfg0_write || cfg1_write || cfg2_write || cfg3_write;
+  assign shadow_en = cfg0_write || cfg1_write || cfg2_write || cfg3_write || cfg4_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,12 +347,14 @@ module anp_regs
     end
   end
 
-  // configuration the shadow set commits
+  // configuration the shadow set commits. Layer counts and layers beyond the build never pass
+  // a commit, so they are left out and the pending and active sets keep only the build's bits
   always_comb begin
-    shadow_cfg.layers   = shadow_q.layers;
+    shadow_cfg.layers   = LAYERS_W'(shadow_q.layers[LAYERS_KEPT_W-1:0]);
     shadow_cfg.antennas = shadow_q.antennas;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      shadow_cfg.modulation[layer] = mod_e'({1'b0, shadow_q.modulation[layer]});
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
+      shadow_cfg.modulation[layer] = (layer < LAYERS_MAX) ?
+          mod_e'({1'b0, shadow_q.modulation[layer]}) : MOD_QPSK;
     end
     shadow_cfg.k = shadow_q.k;
     shadow_cfg.group_size = shadow_q.group_size;
@@ -340,7 +365,7 @@ module anp_regs
     shadow_cfg.bit_order = shadow_q.bit_order;
     shadow_cfg.noise_exp = '0;
     if (QAM1024) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         if (shadow_q.q1024[layer]) shadow_cfg.modulation[layer] = MOD_QAM1024;
       end
       shadow_cfg.noise_exp = shadow_q.noise_exp;
@@ -357,7 +382,7 @@ module anp_regs
   assign group_capacity = CAPACITY_W'(shadow_q.group_size) << GROUP_SHIFT;
 
   always_comb begin
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
       layer_used[layer] = LAYERS_W'(layer) < shadow_q.layers;
     end
   end
@@ -365,10 +390,10 @@ module anp_regs
   always_comb begin
     commit_check = '0;
     commit_check.k = (shadow_q.k == '0) || (shadow_q.k > K_W'(KMAX));
-    commit_check.dimensions = (shadow_q.layers == '0) || (shadow_q.layers > LAYERS_W'(NUM_LAYERS))
+    commit_check.dimensions = (shadow_q.layers == '0) || (shadow_q.layers > LAYERS_W'(LAYERS_MAX))
         || (shadow_q.antennas == '0) || (shadow_q.antennas > ANT_W'(NUM_ANT));
     commit_check.layers_antennas = ANT_W'(shadow_q.layers) > shadow_q.antennas;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
       if (!QAM256 && layer_used[layer] && !(QAM1024 && shadow_q.q1024[layer])
           && (shadow_q.modulation[layer] == MOD_W'(MOD_QAM256))) begin
         commit_check.qam256 = 1'b1;
@@ -460,16 +485,25 @@ module anp_regs
   assign regs_ingest_job_id = next_job_id_q;
 
   // statistics
+  if (CLIP_CNT_W < STAT_CNT_W_MAX) begin : g_clip_narrow
+    // the packer drives the clip count's upper bits zero in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_clip;
+    assign unused_clip = ^pack_regs_stat_clip[STAT_CNT_W_MAX-1:CLIP_CNT_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   anp_regs_stats #(
       .DEPTH     (STATS_DEPTH),
       .JOB_ID_W  (JOB_ID_W),
+      .CLIP_CNT_W(CLIP_CNT_W),
       .STAT_CNT_W(STAT_CNT_W)
   ) u_stats (
       .clk               (clk),
       .rst_n             (rst_n),
       .pack_stats_valid  (pack_regs_stat_valid),
       .pack_stats_job_id (pack_regs_stat_job_id),
-      .pack_stats_clip   (pack_regs_stat_clip),
+      .pack_stats_clip   (pack_regs_stat_clip[CLIP_CNT_W-1:0]),
       .pack_stats_sat    (pack_regs_stat_sat),
       .apb_stats_pop     (stat_pop_write),
       .stats_apb_valid   (stats_apb_valid),
@@ -548,12 +582,16 @@ module anp_regs
       ADDR_CFG1: read_word = cfg1_word;
       ADDR_CFG2: read_word = cfg2_word;
       ADDR_CFG3: read_word = cfg3_word;
-      ADDR_BUILD1: read_word[BUILD1_QAM1024] = QAM1024;
+      ADDR_BUILD1: begin
+        read_word[BUILD1_QAM1024] = QAM1024;
+        read_word[BUILD1_LAYERS8] = (LAYERS_MAX == 8);
+      end
+      ADDR_CFG4: read_word = cfg4_word;
       ADDR_STAT_JOB: begin
         read_word[JOB_ID_W-1:0]   = stats_apb_job_id;
         read_word[STAT_JOB_VALID] = stats_apb_valid;
       end
-      ADDR_STAT_CLIP: read_word[STAT_CNT_W-1:0] = stats_apb_clip;
+      ADDR_STAT_CLIP: read_word[CLIP_CNT_W-1:0] = stats_apb_clip;
       ADDR_STAT_SAT: read_word[STAT_CNT_W-1:0] = stats_apb_sat;
       default: read_word = '0;
     endcase

@@ -1,5 +1,6 @@
 bind anp_regs anp_regs_chk #(
     .QAM1024     (QAM1024),
+    .LAYERS_MAX  (LAYERS_MAX),
     .IRQ_W       (IRQ_W),
     .COMMIT_ERR_W(COMMIT_ERR_W)
 ) u_regs_chk (
@@ -37,6 +38,7 @@ bind anp_regs anp_regs_chk #(
 bind anp_regs_stats anp_regs_stats_chk #(
     .DEPTH     (DEPTH),
     .JOB_ID_W  (JOB_ID_W),
+    .CLIP_CNT_W(CLIP_CNT_W),
     .STAT_CNT_W(STAT_CNT_W)
 ) u_regs_stats_chk (
     .clk               (clk),

@@ -2,38 +2,39 @@ module anp_regs_chk
   import anp_pkg::*;
 #(
     parameter bit QAM1024      = QAM1024_DEF,
+    parameter int LAYERS_MAX   = LAYERS_MAX_DEF,
     parameter int IRQ_W        = 7,
     parameter int COMMIT_ERR_W = 10
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               psel,
-    input logic                               penable,
-    input logic                               pwrite,
-    input logic [  APB_DATA_W-1:0]            prdata,
-    input logic                               pready,
-    input logic                               pslverr,
-    input logic                               enable_q,
-    input logic                               configured_q,
-    input logic                               armed_q,
-    input logic [    LAYERS_W-1:0]            shadow_layers,
-    input logic [  NUM_LAYERS-1:0][MOD_W-1:0] shadow_modulation,
-    input logic [  NUM_LAYERS-1:0]            shadow_q1024,
-    input logic [      NEXP_W-1:0]            shadow_noise_exp,
-    input cfg_t                               pending_q,
-    input cfg_t                               active_q,
-    input logic                               commit_request,
-    input logic                               commit_accept,
-    input logic                               commit_refuse,
-    input logic [COMMIT_ERR_W-1:0]            commit_err_q,
-    input logic                               ingest_regs_job_start,
-    input logic [    JOB_ID_W-1:0]            regs_ingest_job_id,
-    input cfg_t                               regs_ingest_cfg,
-    input logic                               regs_ingest_enable,
-    input logic                               regs_rot_enable,
-    input logic [       IRQ_W-1:0]            irq_status_q,
-    input logic [       IRQ_W-1:0]            irq_enable_q,
-    input logic                               irq
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 psel,
+    input logic                                 penable,
+    input logic                                 pwrite,
+    input logic [    APB_DATA_W-1:0]            prdata,
+    input logic                                 pready,
+    input logic                                 pslverr,
+    input logic                                 enable_q,
+    input logic                                 configured_q,
+    input logic                                 armed_q,
+    input logic [      LAYERS_W-1:0]            shadow_layers,
+    input logic [NUM_LAYERS_MAX-1:0][MOD_W-1:0] shadow_modulation,
+    input logic [NUM_LAYERS_MAX-1:0]            shadow_q1024,
+    input logic [        NEXP_W-1:0]            shadow_noise_exp,
+    input cfg_t                                 pending_q,
+    input cfg_t                                 active_q,
+    input logic                                 commit_request,
+    input logic                                 commit_accept,
+    input logic                                 commit_refuse,
+    input logic [  COMMIT_ERR_W-1:0]            commit_err_q,
+    input logic                                 ingest_regs_job_start,
+    input logic [      JOB_ID_W-1:0]            regs_ingest_job_id,
+    input cfg_t                                 regs_ingest_cfg,
+    input logic                                 regs_ingest_enable,
+    input logic                                 regs_rot_enable,
+    input logic [         IRQ_W-1:0]            irq_status_q,
+    input logic [         IRQ_W-1:0]            irq_enable_q,
+    input logic                                 irq
 );
 
   logic chk_rst_n;
@@ -46,28 +47,32 @@ module anp_regs_chk
 
   localparam int IRQ_CFG_TAKEN = 0;
   localparam int IRQ_COMMIT_ERR = 2;
+  localparam int ERR_DIMENSIONS = 1;
   localparam int ERR_Q1024 = 8;
   localparam int ERR_NOISE_EXP = 9;
 
-  logic [NUM_LAYERS-1:0] q1024_used;
-  logic                  noise_exp_set;
-  logic                  codes_known;
-  logic                  codes_in_build;
-  logic                  pending_formed;
+  logic [NUM_LAYERS_MAX-1:0] q1024_used;
+  logic                      layers_refused;
+  logic                      noise_exp_set;
+  logic                      codes_known;
+  logic                      codes_in_build;
+  logic                      sets_in_build;
+  logic                      pending_formed;
 
   always_comb begin
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
       q1024_used[layer] = shadow_q1024[layer] && (LAYERS_W'(layer) < shadow_layers);
     end
   end
 
-  assign noise_exp_set = shadow_noise_exp != '0;
+  assign noise_exp_set  = shadow_noise_exp != '0;
+  assign layers_refused = (shadow_layers == '0) || (shadow_layers > LAYERS_W'(LAYERS_MAX));
 
   // modulation codes and noise exponent of the offered sets
   always_comb begin
     codes_known = 1'b1;
     codes_in_build = QAM1024 || ((pending_q.noise_exp == '0) && (active_q.noise_exp == '0));
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
       if ((pending_q.modulation[layer] > MOD_QAM1024)
           || (active_q.modulation[layer] > MOD_QAM1024)) begin
         codes_known = 1'b0;
@@ -79,10 +84,22 @@ module anp_regs_chk
     end
   end
 
+  // layer counts and layers beyond the build
+  always_comb begin
+    sets_in_build = (pending_q.layers <= LAYERS_W'(LAYERS_MAX))
+        && (active_q.layers <= LAYERS_W'(LAYERS_MAX));
+    for (int layer = LAYERS_MAX; layer < NUM_LAYERS_MAX; layer++) begin
+      if ((pending_q.modulation[layer] != MOD_QPSK) || (active_q.modulation[layer] != MOD_QPSK)) begin
+        sets_in_build = 1'b0;
+      end
+    end
+  end
+
   // the pending set a commit of the current shadow set would give
   always_comb begin
-    pending_formed = pending_q.noise_exp == (QAM1024 ? shadow_noise_exp : '0);
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    pending_formed = (pending_q.noise_exp == (QAM1024 ? shadow_noise_exp : '0))
+        && (pending_q.layers == shadow_layers);
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if (QAM1024 && shadow_q1024[layer]) begin
         if (pending_q.modulation[layer] != MOD_QAM1024) pending_formed = 1'b0;
       end else if (pending_q.modulation[layer] != mod_e'({1'b0, shadow_modulation[layer]})) begin
@@ -166,6 +183,18 @@ module anp_regs_chk
   a_pending_formed :
   assert property (@(posedge clk) disable iff (!chk_rst_n) commit_accept |=> pending_formed);
 
+  a_sets_in_build :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) sets_in_build);
+
+  // layer count reason
+  a_layers_refused :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_refuse && layers_refused |=> commit_err_q[ERR_DIMENSIONS]);
+
+  a_layers_refuses :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_request && layers_refused |-> commit_refuse);
+
   // 1024-QAM reasons
   a_q1024_refused :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -219,6 +248,10 @@ module anp_regs_chk
 
   c_q1024_commit :
   cover property (@(posedge clk) disable iff (!chk_rst_n) commit_request && (q1024_used != '0));
+
+  c_layers_above_four :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_request && (shadow_layers > LAYERS_W'(NUM_LAYERS)));
 
   c_refused_at_start :
   cover property (@(posedge clk) disable iff (!chk_rst_n) commit_refuse && ingest_regs_job_start);

@@ -1,6 +1,7 @@
 module anp_regs_stats #(
     parameter  int DEPTH      = anp_pkg::STATS_DEPTH,
     parameter  int JOB_ID_W   = anp_pkg::JOB_ID_W,
+    parameter  int CLIP_CNT_W = anp_pkg::STAT_CNT_W,
     parameter  int STAT_CNT_W = anp_pkg::STAT_CNT_W,
     localparam int POINTER_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
@@ -9,19 +10,19 @@ module anp_regs_stats #(
     input  logic                  rst_n,
     input  logic                  pack_stats_valid,
     input  logic [  JOB_ID_W-1:0] pack_stats_job_id,
-    input  logic [STAT_CNT_W-1:0] pack_stats_clip,
+    input  logic [CLIP_CNT_W-1:0] pack_stats_clip,
     input  logic [STAT_CNT_W-1:0] pack_stats_sat,
     input  logic                  apb_stats_pop,
     output logic                  stats_apb_valid,
     output logic [  JOB_ID_W-1:0] stats_apb_job_id,
-    output logic [STAT_CNT_W-1:0] stats_apb_clip,
+    output logic [CLIP_CNT_W-1:0] stats_apb_clip,
     output logic [STAT_CNT_W-1:0] stats_apb_sat,
     output logic                  stats_irq_overflow
 );
 
   typedef struct packed {
     logic [JOB_ID_W-1:0]   job_id;
-    logic [STAT_CNT_W-1:0] clip;
+    logic [CLIP_CNT_W-1:0] clip;
     logic [STAT_CNT_W-1:0] sat;
   } entry_t;
 

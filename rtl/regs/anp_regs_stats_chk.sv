@@ -1,6 +1,7 @@
 module anp_regs_stats_chk #(
     parameter  int DEPTH      = anp_pkg::STATS_DEPTH,
     parameter  int JOB_ID_W   = anp_pkg::JOB_ID_W,
+    parameter  int CLIP_CNT_W = anp_pkg::STAT_CNT_W,
     parameter  int STAT_CNT_W = anp_pkg::STAT_CNT_W,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
@@ -12,7 +13,7 @@ module anp_regs_stats_chk #(
     input logic                  pop,
     input logic                  stats_apb_valid,
     input logic [  JOB_ID_W-1:0] stats_apb_job_id,
-    input logic [STAT_CNT_W-1:0] stats_apb_clip,
+    input logic [CLIP_CNT_W-1:0] stats_apb_clip,
     input logic [STAT_CNT_W-1:0] stats_apb_sat,
     input logic                  stats_irq_overflow,
     input logic [   COUNT_W-1:0] count_q
