@@ -1,11 +1,13 @@
-module tb_chan_ingest #(
-    parameter int RANDOM_JOBS = 150
+module tb_chan_ingest
+  import anp_pkg::*;
+#(
+    parameter int RANDOM_JOBS = 150,
+    parameter int LAYERS_MAX  = LAYERS_MAX_DEF
 );
 
-  import anp_pkg::*;
-
   localparam int WATCHDOG = 400000;
-  localparam int BEATS = BEATS_PER_GROUP;
+  localparam int BEATS = beats_per_group(LAYERS_MAX);
+  localparam int QR_BEAT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX);
 
   typedef struct {
     logic [31:0] data;
@@ -71,12 +73,14 @@ module tb_chan_ingest #(
   logic ingest_qr_valid;
   logic qr_ingest_ready;
   cplx16_t ingest_qr_data;
-  logic [4:0] ingest_qr_beat;
+  logic [QR_BEAT_W-1:0] ingest_qr_beat;
   logic [NOISE_W-1:0] ingest_qr_noise;
   mtag_t ingest_qr_tag;
 
   // port framing, input stage and ingest as the top connects them
-  anp_chan_ingest_frame u_frame (
+  anp_chan_ingest_frame #(
+      .LAYERS_MAX(LAYERS_MAX)
+  ) u_frame (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .port_frame_valid      (s_chan_tvalid && s_chan_tready),
@@ -115,7 +119,9 @@ module tb_chan_ingest #(
       .out_data (chan_ingest_beat)
   );
 
-  anp_chan_ingest u_dut (
+  anp_chan_ingest #(
+      .LAYERS_MAX(LAYERS_MAX)
+  ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .s_chan_tdata           (chan_ingest_beat.data),
@@ -551,12 +557,12 @@ module tb_chan_ingest #(
         case ($urandom_range(
             0, 19
         ))
-          0: push_group(slot, group == groups - 1, $urandom_range(1, 31), -2);
-          1: push_group(slot, group == groups - 1, $urandom_range(1, 31), 99);
-          2: push_group(slot, group == groups - 1, $urandom_range(33, 40), 99);
+          0: push_group(slot, group == groups - 1, $urandom_range(1, BEATS - 1), -2);
+          1: push_group(slot, group == groups - 1, $urandom_range(1, BEATS - 1), 99);
+          2: push_group(slot, group == groups - 1, $urandom_range(BEATS + 1, BEATS + 8), 99);
           3: push_group(slot, 1'b1, BEATS, BEATS - 1);
           4: push_group(slot, 1'b0, BEATS, BEATS - 1);
-          5: push_group(slot, group == groups - 1, $urandom_range(0, 31), -1);
+          5: push_group(slot, group == groups - 1, $urandom_range(0, BEATS - 1), -1);
           6: push_group(slot + 8'd200, group == groups - 1, BEATS, BEATS - 1);
           default: push_group(slot, group == groups - 1, BEATS, BEATS - 1);
         endcase
@@ -611,7 +617,7 @@ module tb_chan_ingest #(
 
     next_slot = new_slot();
     push_group(next_slot, 1'b0, 1, 0);
-    push_group(next_slot, 1'b0, 35, 34);
+    push_group(next_slot, 1'b0, BEATS + 3, BEATS + 2);
     push_group(next_slot, 1'b1, BEATS, BEATS - 1);
     drain("missing tlast");
     clean_job("after missing tlast");
@@ -649,6 +655,36 @@ module tb_chan_ingest #(
     push_job(new_slot(), 3);
     drain("slot change between groups");
     clean_job("after slot change between groups");
+
+    // the default build's group length is short and long in the 8-layer build
+    if (BEATS > 32) begin
+      next_slot = new_slot();
+      push_group(next_slot, 1'b0, 32, 31);
+      push_group(next_slot, 1'b0, BEATS, BEATS - 1);
+      push_group(next_slot, 1'b1, BEATS, BEATS - 1);
+      drain("tlast on beat 31");
+      clean_job("after tlast on beat 31");
+
+      next_slot = new_slot();
+      push_group(next_slot, 1'b0, BEATS - 1, BEATS - 2);
+      push_group(next_slot, 1'b0, BEATS + 32, BEATS + 31);
+      push_group(next_slot, 1'b1, BEATS, BEATS - 1);
+      drain("tlast on beat 62, then on beat 95");
+      clean_job("after tlast on beat 62");
+
+      next_slot = new_slot();
+      push_group(next_slot, 1'b0, BEATS, BEATS - 1);
+      push_group(next_slot, 1'b0, 40, -1);
+      push_job(new_slot(), 3);
+      drain("slot change at beat 40");
+      clean_job("after slot change at beat 40");
+
+      next_slot = new_slot();
+      push_group(next_slot, 1'b0, BEATS + 4, -1);
+      push_job(new_slot(), 2);
+      drain("slot change while dropping");
+      clean_job("after slot change while dropping");
+    end
 
     // next bank held busy: the slot change is held until it frees
     @(negedge clk);

@@ -14,6 +14,12 @@ front_ingest.f       := dv/front/tb_chan_ingest.f
 front_ingest.top     := tb_chan_ingest
 front_ingest.seed    := 1
 
+TESTS += front_ingest_layers8
+front_ingest_layers8.f      := dv/front/tb_chan_ingest.f
+front_ingest_layers8.top    := tb_chan_ingest
+front_ingest_layers8.seed   := 2
+front_ingest_layers8.params := LAYERS_MAX=8
+
 # generator commands are deferred so that TEST_DIR names the running test
 TESTS += front_rotate
 front_rotate.f        := dv/front/tb_rotate.f

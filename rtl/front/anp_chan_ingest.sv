@@ -1,6 +1,9 @@
 module anp_chan_ingest
   import anp_pkg::*;
-(
+#(
+    parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int QR_BEAT_W  = $clog2(NUM_ANT * NUM_LAYERS_MAX)
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic        [CHAN_DATA_W-1:0] s_chan_tdata,
@@ -24,13 +27,14 @@ module anp_chan_ingest
     output logic                          ingest_qr_valid,
     input  logic                          qr_ingest_ready,
     output cplx16_t                       ingest_qr_data,
-    output logic        [            4:0] ingest_qr_beat,
+    output logic        [  QR_BEAT_W-1:0] ingest_qr_beat,
     output logic        [    NOISE_W-1:0] ingest_qr_noise,
     output mtag_t                         ingest_qr_tag
 );
 
-  localparam int BEAT_W = $clog2(BEATS_PER_GROUP);
-  localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(BEATS_PER_GROUP - 1);
+  localparam int GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int BEAT_W = $clog2(GROUP_BEATS);
+  localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(GROUP_BEATS - 1);
 
   typedef struct packed {
     cplx16_t data;
@@ -76,6 +80,10 @@ module anp_chan_ingest
   logic out_valid;
   qr_beat_t out_beat;
   qr_beat_t qr_beat;
+
+  if ((LAYERS_MAX != 4) && (LAYERS_MAX != 8)) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
 
   assign beat_noise = s_chan_noise;
   assign beat_slot  = s_chan_slot;
@@ -235,7 +243,7 @@ module anp_chan_ingest
 
   assign ingest_qr_valid = out_valid;
   assign ingest_qr_data  = qr_beat.data;
-  assign ingest_qr_beat  = qr_beat.beat;
+  assign ingest_qr_beat  = QR_BEAT_W'(qr_beat.beat);
   assign ingest_qr_noise = qr_beat.noise;
   assign ingest_qr_tag   = qr_beat.tag;
 

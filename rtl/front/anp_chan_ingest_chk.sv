@@ -1,6 +1,11 @@
 module anp_chan_ingest_chk
   import anp_pkg::*;
-(
+#(
+    parameter  int LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int QR_BEAT_W   = $clog2(NUM_ANT * NUM_LAYERS_MAX),
+    localparam int GROUP_BEATS = beats_per_group(LAYERS_MAX),
+    localparam int BEAT_W      = $clog2(GROUP_BEATS)
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic        [CHAN_DATA_W-1:0] s_chan_tdata,
@@ -24,11 +29,11 @@ module anp_chan_ingest_chk
     input logic                          ingest_qr_valid,
     input logic                          qr_ingest_ready,
     input cplx16_t                       ingest_qr_data,
-    input logic        [            4:0] ingest_qr_beat,
+    input logic        [  QR_BEAT_W-1:0] ingest_qr_beat,
     input logic        [    NOISE_W-1:0] ingest_qr_noise,
     input mtag_t                         ingest_qr_tag,
     input logic                          job_open_q,
-    input logic        [            4:0] beat_q,
+    input logic        [     BEAT_W-1:0] beat_q,
     input logic                          group_last_q,
     input logic                          next_free,
     input logic                          out_room
@@ -42,7 +47,7 @@ module anp_chan_ingest_chk
       .chk_rst_n(chk_rst_n)
   );
 
-  logic [4:0] expected_beat_q;
+  logic [QR_BEAT_W-1:0] expected_beat_q;
   mtag_t previous_tag_q;
   logic qr_fire;
   logic beat_fire;
@@ -70,8 +75,9 @@ module anp_chan_ingest_chk
       expected_beat_q <= '0;
       previous_tag_q  <= '0;
     end else if (qr_fire) begin
-      expected_beat_q <= ingest_qr_beat + 5'd1;
-      previous_tag_q  <= ingest_qr_tag;
+      expected_beat_q <= (ingest_qr_beat == QR_BEAT_W'(GROUP_BEATS - 1)) ? '0 :
+          ingest_qr_beat + 1'b1;
+      previous_tag_q <= ingest_qr_tag;
     end
   end
 
@@ -112,6 +118,11 @@ module anp_chan_ingest_chk
   assert property (ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid && $stable(
       {ingest_qr_data, ingest_qr_beat, ingest_qr_noise, ingest_qr_tag}
   ));
+
+  if (GROUP_BEATS < (1 << QR_BEAT_W)) begin : g_beat_range
+    a_qr_beat_range :
+    assert property (ingest_qr_valid |-> ingest_qr_beat < QR_BEAT_W'(GROUP_BEATS));
+  end
 
   a_qr_beat_order :
   assert property (qr_fire |-> ingest_qr_beat == expected_beat_q);
@@ -158,7 +169,7 @@ module anp_chan_ingest_chk
 
   a_early_end_in_group :
   assert property (beat_fire && !frame_ingest_mark.drop && frame_ingest_mark.early_end |->
-      beat_q != 5'd31);
+      beat_q != BEAT_W'(GROUP_BEATS - 1));
 
   a_start_with_beat :
   assert property (ingest_store_start |-> beat_fire && frame_ingest_mark.start);
@@ -173,5 +184,8 @@ module anp_chan_ingest_chk
 
   a_close_groups :
   assert property (ingest_store_close |-> ingest_store_groups != '0);
+
+  c_final_beat :
+  cover property (qr_fire && ingest_qr_beat == QR_BEAT_W'(GROUP_BEATS - 1));
 
 endmodule

@@ -1,6 +1,8 @@
 module anp_chan_ingest_frame
   import anp_pkg::*;
-(
+#(
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     port_frame_valid,
@@ -14,8 +16,9 @@ module anp_chan_ingest_frame
     output chan_mark_t               frame_ingest_mark
 );
 
-  localparam int BEAT_W = $clog2(BEATS_PER_GROUP);
-  localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(BEATS_PER_GROUP - 1);
+  localparam int GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int BEAT_W = $clog2(GROUP_BEATS);
+  localparam logic [BEAT_W-1:0] FINAL_BEAT = BEAT_W'(GROUP_BEATS - 1);
   localparam int ACC_W = SUBC_W + 1;
 
   // beat fields
@@ -55,6 +58,10 @@ module anp_chan_ingest_frame
   logic early_tlast;
   logic missing_tlast;
   logic flag_mismatch;
+
+  if ((LAYERS_MAX != 4) && (LAYERS_MAX != 8)) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
 
   assign beat_last_group = port_frame_last_group;
   assign beat_slot = port_frame_slot;
@@ -134,7 +141,7 @@ module anp_chan_ingest_frame
     end
   end
 
-  // drop up to the next tlast after a beat 31 without it
+  // drop up to the next tlast after a final beat without it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q <= 1'b0;

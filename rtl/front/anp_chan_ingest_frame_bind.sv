@@ -1,4 +1,6 @@
-bind anp_chan_ingest_frame anp_chan_ingest_frame_chk u_chan_ingest_frame_chk (
+bind anp_chan_ingest_frame anp_chan_ingest_frame_chk #(
+    .LAYERS_MAX(LAYERS_MAX)
+) u_chan_ingest_frame_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .port_frame_valid    (port_frame_valid),

@@ -1,15 +1,18 @@
 module anp_chan_ingest_frame_chk
   import anp_pkg::*;
-(
-    input logic             clk,
-    input logic             rst_n,
-    input logic             port_frame_valid,
-    input logic             port_frame_last,
-    input logic             frame_regs_job_start,
-    input chan_mark_t       frame_ingest_mark,
-    input logic             job_open_q,
-    input logic             drop_q,
-    input logic       [4:0] beat_q
+#(
+    parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int BEAT_W     = $clog2(beats_per_group(LAYERS_MAX))
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    port_frame_valid,
+    input logic                    port_frame_last,
+    input logic                    frame_regs_job_start,
+    input chan_mark_t              frame_ingest_mark,
+    input logic                    job_open_q,
+    input logic                    drop_q,
+    input logic       [BEAT_W-1:0] beat_q
 );
 
   logic chk_rst_n;

@@ -1,4 +1,4 @@
-bind anp_chan_ingest anp_chan_ingest_chk u_chan_ingest_chk (.*);
+bind anp_chan_ingest anp_chan_ingest_chk #(.LAYERS_MAX(LAYERS_MAX)) u_chan_ingest_chk (.*);
 
 bind anp_matrix_store anp_matrix_store_chk #(
     .GROUPS_PER_BANK(GROUPS_PER_BANK),
