@@ -461,7 +461,7 @@ block counts groups and REs with counters and never divides.
 
 Configuration passes through three sets of registers.
 
-* The shadow set (CFG0 to CFG3) is written freely by software.
+* The shadow set (CFG0 to CFG4) is written freely by software.
 * The pending set is written only by an accepted commit, which copies the
   shadow set into it and arms it.
 * The active set is the configuration of the most recent job start.
@@ -569,7 +569,7 @@ the stream realigns without software action.
    * - ``s_chan`` beat with the slot number of the job that closed last, no job open
      - ``CHAN_FRAME``. The beat is dropped
    * - ``s_chan`` beat whose slot number differs from the open job's
-     - ``CHAN_FRAME``. The open group ends as if tlast had come (missing entries zero) and the open job closes as if the last-group flag had come. The beat starts a new job as beat 0 of group 0. This also ends a drop after beat 31 without tlast
+     - ``CHAN_FRAME``. The open group ends as if tlast had come (missing entries zero) and the open job closes as if the last-group flag had come. The beat starts a new job as beat 0 of group 0. This also ends a drop after beat 31 (63) without tlast
    * - ``s_samp`` beat, no job open, slot number older than the READY bank's
      - ``SAMP_FRAME``. The beat is dropped
    * - ``s_samp`` beat, no job open, slot number newer than the READY bank's

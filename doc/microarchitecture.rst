@@ -92,6 +92,42 @@ MODn = 3 in a build without ``QAM256`` therefore gives bits 3 and 8 together.
 In the 1024-QAM build a layer with its Q1024 bit set is never refused for its
 MODn.
 
+The fields of the 8-layer option (LAYERS bit 3, Q1024 bits 4 to 7 and MOD4 to
+MOD7 in CFG4) are stored, read back and decoded in every build. The commit
+checks run over all eight layers, a layer being used when its index is below
+LAYERS, and LAYERS above ``LAYERS_MAX`` is refused with COMMIT_ERR bit 1.
+Because no accepted commit has more layers than ``LAYERS_MAX``, the pending
+``cfg_t`` takes only the low ``$clog2(LAYERS_MAX + 1)`` bits of LAYERS and
+code 0 for ``modulation[n]`` with n at or above ``LAYERS_MAX``. In the default
+build synthesis therefore keeps four layers and a 3-bit count in the pending
+and active sets, and only the shadow set grows, by 13 bits.
+
+.. list-table:: Fields of the 8-layer option at commit and read
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Field
+     - Default build
+     - 8-layer build
+   * - LAYERS 5 to 8
+     - Refused, COMMIT_ERR bit 1
+     - Accepted
+   * - MODn or Q1024 bit n, n from 4 to 7
+     - Checked only with LAYERS above n, which is refused, and never in
+       ``cfg_t``
+     - Checked when layer n is used, ``modulation[n]`` as for layers 0 to 3
+   * - BUILD1 bit 1 (LAYERS8)
+     - Reads 0
+     - Reads 1
+   * - STAT_CLIP
+     - 24 bits
+     - 27 bits
+
+The output packer delivers each job's clip count on 27 bits
+(``STAT_CNT_W_MAX``) in every build and saturates it at
+``stat_cnt_width(LAYERS_MAX)`` bits. The statistics FIFO stores that many bits,
+and the packer drives the upper three bits zero in the default build.
+
 ``anp_chan_ingest_frame`` holds the only copy of the ``s_chan`` job framing.
 It applies the framing rules of the interface specification (slot numbers,
 beat count, ``tlast``, the last-group flag and the group count) to each beat
@@ -114,12 +150,13 @@ the port only and does not enter the stage. ``tlast`` is read at the port only.
        open and it is not the slot number of the job that closed last
    * - ``drop``
      - Is dropped: the slot number of the job that closed last with no job
-       open, or a beat after beat 31 without ``tlast`` up to the next ``tlast``
+       open, or a beat after a group's last beat without ``tlast`` up to the
+       next ``tlast``
    * - ``last_group``
      - Belongs to the job's last group, by the last-group flag of the group's
        first beat or by the group count
    * - ``early_end``
-     - Carries ``tlast`` before beat 31
+     - Carries ``tlast`` before the group's last beat
    * - ``error``
      - Has a framing error of its own: ``tlast`` early or missing, a
        last-group flag that differs from the group count, or a dropped old
@@ -134,13 +171,17 @@ bank in that cycle. A ``start`` beat that finds a job open is a slot change.
 It raises ``CHAN_FRAME`` and closes the open job, after padding the open group
 if that group has begun, and is taken afterwards. A ``drop`` beat is taken at
 once whatever the bank states. After an ``early_end`` beat the ingest pads the
-group to 32 beats. A group's end closes the job when its first beat was marked
+group to its full count. A group's end closes the job when its first beat was marked
 ``last_group``. The ingest raises ``error`` as a framing error when it takes
 the beat. Its bound checker requires the marks to agree with its own job
 state: a ``start`` beat is taken only with no job open and carries a slot
 number other than the previous job's, every other beat carries the slot
 number of the job started last, and ``last_group`` is the same on every beat
 of a group.
+
+The framing and the ingest count ``beats_per_group(LAYERS_MAX)`` beats a
+group, 32 in the default build and 64 in the 8-layer build, so a group's last
+beat is beat 31 or beat 63. The beat counters have 5 or 6 bits.
 
 ``regs_ingest_enable`` is ENABLE and CONFIGURED. ``regs_rot_enable`` is
 ENABLE. Framing errors, job skips and statistics arrive as single-cycle
@@ -149,10 +190,12 @@ pulses.
 Ingest, QR unit and matrix store
 --------------------------------
 
-The ingest sends exactly 32 beats a group to the QR unit in beat order
+The ingest sends exactly ``beats_per_group(LAYERS_MAX)`` beats a group to the QR unit in beat order
 (``ingest_qr_valid``, ``qr_ingest_ready``, ``ingest_qr_data``,
 ``ingest_qr_beat``, ``ingest_qr_noise``, ``ingest_qr_tag``), inserting zero
-beats itself where a group ended early. The tag (``mtag_t``) names the bank
+beats itself where a group ended early. ``ingest_qr_beat`` has 6 bits in
+every build, and the default build drives its top bit zero, so the QR unit
+has one port shape in both builds. The tag (``mtag_t``) names the bank
 and the group index. The QR unit accepts a group every 32 cycles.
 
 The ingest opens a job with ``ingest_store_start``,
