@@ -877,7 +877,7 @@ which drives the carried residual into its 23-bit saturation.
      - The statistics FIFO when full, empty and with a push and a pop together
    * - ``regs_apb_qam1024``
      - Writes to read-only registers (BUILD1 among them), unmapped addresses
-       from 0x034 on, byte strobes (CFG3 among them) and back-to-back
+       from 0x038 on, byte strobes (CFG3 among them) and back-to-back
        transfers
    * - ``regs_reset_qam1024``
      - Resets inside transfers, and the reset values, CFG3 0 and BUILD1 1
