@@ -347,8 +347,9 @@ module anp_regs
     end
   end
 
-  // configuration the shadow set commits. Layer counts and layers beyond the build never pass
-  // a commit, so they are left out and the pending and active sets keep only the build's bits
+  // configuration the shadow set commits
+  // no accepted commit has more than LAYERS_MAX layers, so the count's top bit and the layers
+  // beyond the build are left at zero, and the pending and active sets keep the build's size
   always_comb begin
     shadow_cfg.layers   = LAYERS_W'(shadow_q.layers[LAYERS_KEPT_W-1:0]);
     shadow_cfg.antennas = shadow_q.antennas;
