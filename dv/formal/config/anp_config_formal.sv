@@ -41,7 +41,7 @@ module anp_config_formal
   logic                                        ingest_qr_valid;
   logic                                        qr_ingest_ready;
   cplx16_t                                     ingest_qr_data;
-  logic        [            4:0]               ingest_qr_beat;
+  logic        [            5:0]               ingest_qr_beat;
   logic        [    NOISE_W-1:0]               ingest_qr_noise;
   mtag_t                                       ingest_qr_tag;
 
@@ -265,7 +265,7 @@ module anp_config_formal
   logic [QUEUE_W-1:0] qr_count_after_write;
 
   assign qr_ingest_ready = qr_ready_in && (32'(qr_count_q) < QR_QUEUE);
-  assign qr_group_done = ingest_qr_valid && qr_ingest_ready && (ingest_qr_beat == 5'd31);
+  assign qr_group_done = ingest_qr_valid && qr_ingest_ready && (ingest_qr_beat == 6'd31);
   assign qr_store_valid = (qr_count_q != '0) && qr_write_in;
   assign qr_store_bank = qr_tag_q[0].bank;
   assign qr_store_group = qr_tag_q[0].group;
@@ -422,7 +422,7 @@ module anp_config_formal
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      skid_ends[bank] = 2'(ingest_qr_valid && ingest_qr_beat == 5'd31
+      skid_ends[bank] = 2'(ingest_qr_valid && ingest_qr_beat == 6'd31
           && ingest_qr_tag.bank == bank[0])
           + 2'(u_ingest.u_out_skid.skid_valid_q && skid_beat == 5'd31 && skid_bank == bank[0]);
       if (u_ingest.job_open_q && u_ingest.job_bank_q == bank[0]) begin
