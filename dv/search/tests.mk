@@ -48,3 +48,18 @@ sorter_c8_q1024.top      := tb_survivor_sorter
 sorter_c8_q1024.seed     := 7
 sorter_c8_q1024.params   := CHILDREN=8 KMAX=32 QAM1024=1
 sorter_c8_q1024.plusargs := +seed=7
+
+# the survivor entry of the 8-layer build, alone and with 1024-QAM
+TESTS += sorter_c4_l8
+sorter_c4_l8.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c4_l8.top      := tb_survivor_sorter
+sorter_c4_l8.seed     := 8
+sorter_c4_l8.params   := CHILDREN=4 KMAX=32 LAYERS_MAX=8
+sorter_c4_l8.plusargs := +seed=8
+
+TESTS += sorter_c8_l8_q1024
+sorter_c8_l8_q1024.f        := dv/search/sorter/tb_survivor_sorter.f
+sorter_c8_l8_q1024.top      := tb_survivor_sorter
+sorter_c8_l8_q1024.seed     := 9
+sorter_c8_l8_q1024.params   := CHILDREN=8 KMAX=32 QAM1024=1 LAYERS_MAX=8
+sorter_c8_l8_q1024.plusargs := +seed=9

@@ -5,10 +5,11 @@ module anp_level_pe
     parameter int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW,
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF,
     localparam int LAYER = LEVEL / 2,
     localparam bit REAL_AXIS = (LEVEL % 2) == 0,
     localparam bit CANCEL = REAL_AXIS && (LEVEL > 1),
-    localparam int AXIS_STAGE = CANCEL ? 3 : 0,
+    localparam int AXIS_STAGE = CANCEL ? ((LAYER < NUM_LAYERS) ? 3 : 4) : 0,
     localparam int LATENCY = AXIS_STAGE + 6
 ) (
     input  logic                         clk,
@@ -29,6 +30,15 @@ module anp_level_pe
     output surv_t       [2*CHILDREN-1:0] pe_sort_block
 );
 
+  // build check
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_max_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  if (LEVEL >= 2 * LAYERS_MAX) begin : g_level_check
+    $error("LEVEL lies beyond the levels of the build");
+  end
+
   // stage numbers
   localparam int MUL_STAGE = AXIS_STAGE + 1;
   localparam int GRID_STAGE = AXIS_STAGE + 2;
@@ -38,8 +48,9 @@ module anp_level_pe
 
   // widths
   localparam int PAIR_W = SLOT_IDX_W - 1;
-  localparam int RESIDUAL_W = u_width(QAM1024);
-  localparam int AXIS_Z_W = z_width(QAM1024);
+  localparam int RESIDUAL_W = u_width(QAM1024, LAYERS_MAX);
+  localparam int AXIS_Z_W = z_width(QAM1024, LAYERS_MAX);
+  localparam bit COARSE = LAYERS_MAX > NUM_LAYERS;
   localparam int W_W = RESIDUAL_W + R_W + 1;
   localparam int POINTS = QAM1024 ? 32 : (QAM256 ? 16 : 8);
   localparam int POINT_W = $clog2(POINTS);
@@ -58,8 +69,8 @@ module anp_level_pe
   localparam int HALVES_W = 2 * HIGH_W - 1 + 2 * LOW_W;
   localparam int CROSS_W = HIGH_W + LOW_W;
   localparam int TOTAL_W = ((BIAS_W > HALVES_W) ? BIAS_W : HALVES_W) + 2;
-  localparam int SCALED_BIAS_W = PED_SHIFT + PED_W + 1;
-  localparam int SCALED_W = PED_SHIFT + PED_W + 3;
+  localparam int SCALED_BIAS_W = PED_SHIFT + PED_W + 1 + int'(COARSE);
+  localparam int SCALED_W = PED_SHIFT + PED_W + 3 + int'(COARSE);
   localparam int SELECT_BIAS_W = QAM1024 ? SCALED_BIAS_W : BIAS_W;
   localparam int SQUARE_HALVES_W = QAM1024 ? SCALED_W : HALVES_W;
   localparam int SQUARE_CROSS_W = QAM1024 ? SCALED_W : CROSS_W;
@@ -86,13 +97,13 @@ module anp_level_pe
   typedef struct packed {
     logic invalid;
     logic [PED_W-1:0] ped;
-    symbol_t [NUM_LAYERS-1:0] x;
+    symbol_t [LAYERS_MAX-1:0] x;
     logic signed [RESIDUAL_W-1:0] u_im;
   } parent_t;
 
   typedef struct packed {
     skey_t key;
-    symbol_t [NUM_LAYERS-1:0] x;
+    symbol_t [LAYERS_MAX-1:0] x;
     logic signed [RESIDUAL_W-1:0] u_im;
   } child_t;
 
@@ -105,16 +116,17 @@ module anp_level_pe
     logic [RHO_W-1:0] rho;
   } params_t;
 
-  function automatic symbol_t [NUM_LAYERS-1:0] narrow_symbols(input sym_t [NUM_LAYERS-1:0] x);
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+  function automatic symbol_t [LAYERS_MAX-1:0] narrow_symbols(input sym_t [NUM_LAYERS_MAX-1:0] x);
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       narrow_symbols[layer].re = SYMBOL_W'(x[layer].re);
       narrow_symbols[layer].im = SYMBOL_W'(x[layer].im);
     end
   endfunction
 
   function automatic surv_t widen_child(input child_t child);
+    widen_child = '0;
     widen_child.key = child.key;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       widen_child.pay.x[layer].re = SYM_W_MAX'(child.x[layer].re);
       widen_child.pay.x[layer].im = SYM_W_MAX'(child.x[layer].im);
     end
@@ -186,11 +198,11 @@ module anp_level_pe
     odd_square = (2 * magnitude + 1) * (2 * magnitude + 1);
   endfunction
 
-  // error outside FIT_W - ceil(p/2) signed bits, whose scaled square saturates the PED
+  // error outside FIT_W - floor((p + 1 - c)/2) signed bits, whose scaled square saturates the PED
   function automatic logic error_over(input logic signed [E_W-1:0] error,
-                                      input logic [PU_W-1:0] unit);
+                                      input logic [PU_W-1:0] unit, input logic coarse);
     logic [PU_W:0] half;
-    half = ({1'b0, unit} + (PU_W + 1)'(1)) >> 1;
+    half = ({1'b0, unit} + (PU_W + 1)'(!coarse)) >> 1;
     error_over = 1'b0;
     for (int index = FIT_W - 1 - (PED_UNIT_MAX + 1) / 2; index < E_W - 1; index++) begin
       if (index >= FIT_W - 1 - int'(half) && error[index] != error[E_W-1]) begin
@@ -321,20 +333,63 @@ module anp_level_pe
     assign select_unit = '0;
   end
 
+  // ped coarsening of the vector, one bit for a job of 5 to 8 layers
+  logic select_coarse;
+  logic square_coarse;
+
+  if (COARSE) begin : g_coarse
+    logic stage_coarse[AXIS_STAGE+1];
+    logic mul_coarse;
+    logic grid_coarse;
+
+    always_ff @(posedge clk) begin
+      if (lane_pe_valid && lane_pe_first) begin
+        stage_coarse[0] <= lane_pe_ctx.coarse;
+      end
+    end
+
+    for (genvar stage = 1; stage <= AXIS_STAGE; stage++) begin : g_axis
+      always_ff @(posedge clk) begin
+        if (stage_valid[stage-1] && stage_first[stage-1]) begin
+          stage_coarse[stage] <= stage_coarse[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[AXIS_STAGE] && stage_first[AXIS_STAGE]) begin
+        mul_coarse <= stage_coarse[AXIS_STAGE];
+      end
+      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+        grid_coarse <= mul_coarse;
+      end
+      if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+        select_coarse <= grid_coarse;
+      end
+      if (stage_valid[SELECT_STAGE] && stage_first[SELECT_STAGE]) begin
+        square_coarse <= select_coarse;
+      end
+    end
+  end else begin : g_no_coarse
+    assign select_coarse = 1'b0;
+    assign square_coarse = 1'b0;
+  end
+
   // axis value and carried imaginary residual
   logic signed [RESIDUAL_W-1:0] axis_v0  [2];
   logic signed [RESIDUAL_W-1:0] axis_u_im[2];
 
   if (CANCEL) begin : g_cancel
-    symbol_t [1:0][NUM_LAYERS-1:0] parent_x;
+    symbol_t [1:0][LAYERS_MAX-1:0] parent_x;
 
     assign parent_x[0] = stage_parent[0][0].x;
     assign parent_x[1] = stage_parent[0][1].x;
 
     anp_level_cancel #(
-        .LAYER   (LAYER),
-        .SYMBOL_W(SYMBOL_W),
-        .QAM1024 (QAM1024)
+        .LAYER     (LAYER),
+        .SYMBOL_W  (SYMBOL_W),
+        .QAM1024   (QAM1024),
+        .LAYERS_MAX(LAYERS_MAX)
     ) u_cancel (
         .clk              (clk),
         .lane_cancel_valid(lane_pe_valid),
@@ -347,6 +402,7 @@ module anp_level_pe
         .stage_valid_prod (stage_valid[1]),
         .stage_first_prod (stage_first[1]),
         .stage_valid_sum  (stage_valid[2]),
+        .stage_valid_tree (stage_valid[3]),
         .cancel_pe_v0     (axis_v0),
         .cancel_pe_u_im   (axis_u_im)
     );
@@ -557,6 +613,7 @@ module anp_level_pe
   end
 
   // with a PED unit the bias is scaled by 2^p here, and a bias of 2^33 or more saturates alone
+  // (2^34 in the 8-layer build, where a job of 5 to 8 layers drops one more bit)
   if (QAM1024) begin : g_select_bias_1024
     always_ff @(posedge clk) begin
       if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
@@ -611,10 +668,11 @@ module anp_level_pe
     end
   end
 
-  // with the PED unit p the parts are scaled by 2^p here, so the output stage keeps a fixed
-  // bit select. An error outside FIT_W - ceil(p/2) bits saturates by itself, which keeps every
-  // other sum below 2^35, so the parts are summed modulo 2^SCALED_W. Without 1024-QAM p is zero
-  // and the cross part is shifted at the sum, which keeps its register at CROSS_W bits
+  // with the PED unit p the parts are scaled by 2^p here, so the output stage selects at bit
+  // PED_SHIFT + c alone. An error outside FIT_W - floor((p + 1 - c)/2) bits saturates by itself,
+  // which keeps every other sum below 2^(35 + c), so the parts are summed modulo 2^SCALED_W.
+  // Without 1024-QAM p is zero and the cross part is shifted at the sum, which keeps its
+  // register at CROSS_W bits
   always_ff @(posedge clk) begin
     if (stage_valid[SELECT_STAGE]) begin
       for (int side = 0; side < 2; side++) begin
@@ -635,11 +693,12 @@ module anp_level_pe
           high_square = high * high;
           low_square = low * low;
           product = high * $signed({1'b0, low});
-          square_over[side][rank] <= error_over(error, select_unit);
+          square_over[side][rank] <= error_over(error, select_unit, select_coarse);
           square_halves[side][rank] <= SQUARE_HALVES_W'({high_square, low_square}) << select_unit;
           square_cross[side][rank] <= SQUARE_CROSS_W'(product) <<< (CROSS_SHIFT + int'(select_unit));
           square_base[side][rank] <= SQUARE_BASE_W'(select_bias[magnitude])
-              + (SQUARE_BASE_W'(stage_parent[SELECT_STAGE][side].ped) << PED_SHIFT);
+              + (SQUARE_BASE_W'(stage_parent[SELECT_STAGE][side].ped)
+                 << (PED_SHIFT + int'(select_coarse)));
         end
       end
     end
@@ -659,7 +718,7 @@ module anp_level_pe
     for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
       logic    [     PED_W-1:0] ped;
       logic    [  SYMBOL_W-1:0] symbol;
-      symbol_t [NUM_LAYERS-1:0] x;
+      symbol_t [LAYERS_MAX-1:0] x;
       child_t                   child;
 
       // e^2 = high^2 * 2^(2 LOW_W) + 2 high low * 2^LOW_W + low^2
@@ -668,23 +727,27 @@ module anp_level_pe
         // the low PED_SHIFT bits of total fall below the PED unit
         /* verilator lint_off UNUSEDSIGNAL */
         logic [SCALED_W-1:0] total;
+        logic [SCALED_W-1:0] shifted;
         /* verilator lint_on UNUSEDSIGNAL */
 
         assign total = square_halves[side][rank] + SCALED_W'(square_cross[side][rank])
             + square_base[side][rank];
-        assign ped = (square_over[side][rank] || (|total[SCALED_W-1:PED_SHIFT+PED_W])) ? PED_MAX
-            : total[PED_SHIFT+PED_W-1:PED_SHIFT];
+        assign shifted = total >> square_coarse;
+        assign ped = (square_over[side][rank] || (|shifted[SCALED_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+            : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
       end else begin : g_sum
         logic signed [TOTAL_W-1:0] middle;
         // the low PED_SHIFT bits of total fall below the PED unit
         /* verilator lint_off UNUSEDSIGNAL */
         logic        [TOTAL_W-1:0] total;
+        logic        [TOTAL_W-1:0] shifted;
         /* verilator lint_on UNUSEDSIGNAL */
 
         assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
         assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
-        assign ped = (square_over[side][rank] || (|total[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
-            : total[PED_SHIFT+PED_W-1:PED_SHIFT];
+        assign shifted = total >> square_coarse;
+        assign ped = (square_over[side][rank] || (|shifted[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+            : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
       end
       assign symbol = {
         ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1

@@ -1,8 +1,9 @@
 bind anp_level_pe anp_level_pe_chk #(
-    .CHILDREN(CHILDREN),
-    .LATENCY (LATENCY),
-    .QAM256  (QAM256),
-    .QAM1024 (QAM1024)
+    .CHILDREN  (CHILDREN),
+    .LATENCY   (LATENCY),
+    .QAM256    (QAM256),
+    .QAM1024   (QAM1024),
+    .LAYERS_MAX(LAYERS_MAX)
 ) u_level_pe_chk (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -1,10 +1,11 @@
 module anp_level_pe_chk
   import anp_pkg::*;
 #(
-    parameter int CHILDREN = CAP_LOW,
-    parameter int LATENCY  = 6,
-    parameter bit QAM256   = QAM256_DEF,
-    parameter bit QAM1024  = QAM1024_DEF
+    parameter int CHILDREN   = CAP_LOW,
+    parameter int LATENCY    = 6,
+    parameter bit QAM256     = QAM256_DEF,
+    parameter bit QAM1024    = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -76,6 +77,14 @@ module anp_level_pe_chk
     a_no_ped_unit :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_pe_valid && lane_pe_first |-> lane_pe_ctx.ped_unit == '0)
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+  end
+
+  // the default build has no coarse PED unit
+  if (LAYERS_MAX <= NUM_LAYERS) begin : g_no_coarse
+    a_no_coarse :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first |-> !lane_pe_ctx.coarse)
     else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
   end
 

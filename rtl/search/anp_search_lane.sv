@@ -1,14 +1,15 @@
 module anp_search_lane
   import anp_pkg::*;
 #(
-    parameter int KMAX    = KMAX_DEF,
-    parameter bit QAM256  = QAM256_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter int KMAX       = KMAX_DEF,
+    parameter bit QAM256     = QAM256_DEF,
+    parameter bit QAM1024    = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input  logic         clk,
     input  logic         rst_n,
     input  logic         disp_lane_valid,
-    // without 1024-QAM the top bits of z and modulation and the ped unit are not read
+    // fields beyond the build's layers and widths are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  vec_t         disp_lane_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -21,13 +22,21 @@ module anp_search_lane
     output lctx_t        lane_llr_ctx
 );
 
+  // build check
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_max_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  localparam int LEVELS = levels(LAYERS_MAX);
   localparam int COUNT_W = 7;
   localparam int WAIT_W = K_W;
   localparam int SYMBOL_W = sym_width(QAM256, QAM1024);
-  localparam int STORED_W = stored_surv_width(QAM256, QAM1024);
-  localparam int Z_WIDTH = z_width(QAM1024);
-  localparam int U_WIDTH = u_width(QAM1024);
+  localparam int STORED_W = stored_surv_width(QAM256, QAM1024, LAYERS_MAX);
+  localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
+  localparam int U_WIDTH = u_width(QAM1024, LAYERS_MAX);
   localparam int MODULATION_W = QAM1024 ? MOD_CODE_W : MOD_W;
+  localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
+  localparam int LAYER_COUNT_W = (LAYERS_MAX > NUM_LAYERS) ? LAYERS_W : LAYERS_W - 1;
   localparam int UNIT_DROP = QAM1024 ? 0 : PU_W;
 
   // sorters hold survivors with the symbols of the build
@@ -38,13 +47,13 @@ module anp_search_lane
 
   typedef struct packed {
     skey_t key;
-    symbol_t [NUM_LAYERS-1:0] x;
+    symbol_t [LAYERS_MAX-1:0] x;
     logic signed [U_WIDTH-1:0] u_im;
   } stored_t;
 
   function automatic stored_t narrow_entry(input surv_t entry);
     narrow_entry.key = entry.key;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       narrow_entry.x[layer].re = SYMBOL_W'(entry.pay.x[layer].re);
       narrow_entry.x[layer].im = SYMBOL_W'(entry.pay.x[layer].im);
     end
@@ -52,8 +61,9 @@ module anp_search_lane
   endfunction
 
   function automatic surv_t widen_entry(input stored_t entry);
+    widen_entry = '0;
     widen_entry.key = entry.key;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       widen_entry.pay.x[layer].re = SYM_W_MAX'(entry.x[layer].re);
       widen_entry.pay.x[layer].im = SYM_W_MAX'(entry.x[layer].im);
     end
@@ -67,9 +77,9 @@ module anp_search_lane
   } observation_t;
 
   typedef struct packed {
-    logic [LAYERS_W-1:0] layers;
-    logic [NUM_LAYERS-1:0][MODULATION_W-1:0] modulation;
-    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic [LAYER_COUNT_W-1:0] layers;
+    logic [LAYERS_MAX-1:0][MODULATION_W-1:0] modulation;
+    logic [LAYERS_MAX-1:0][PERM_WIDTH-1:0] perm;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
     logic bit_order;
@@ -87,54 +97,59 @@ module anp_search_lane
     logic [RHO_W-1:0] rho;
   } layer_core_t;
 
-  typedef struct packed {observation_t z;} row0_t;
-
-  typedef struct packed {
-    cplx16_t [0:0] r_off;
-    observation_t  z;
-  } row1_t;
-
-  typedef struct packed {
-    cplx16_t [1:0] r_off;
-    observation_t  z;
-  } row2_t;
-
-  typedef struct packed {
-    cplx16_t [2:0] r_off;
-    observation_t  z;
-  } row3_t;
-
   // the ped unit sits on top, so that a build without 1024-QAM drops it
   typedef struct packed {
     logic [PU_W-1:0] ped_unit;
     llr_fields_t lctx;
-    logic [LAYERS_W-1:0] layers;
+    logic [LAYER_COUNT_W-1:0] layers;
     logic narrow;
-    layer_core_t core3;
-    row3_t row3;
-    layer_core_t core2;
-    row2_t row2;
-    layer_core_t core1;
-    row1_t row1;
-    layer_core_t core0;
-    row0_t row0;
-  } record_t;
+  } record_tail_t;
 
-  localparam int RECORD_W = $bits(record_t);
-  localparam int KEPT_W = RECORD_W - UNIT_DROP;
+  localparam int OBSERVATION_W = $bits(observation_t);
   localparam int CORE_W = $bits(layer_core_t);
+  localparam int TAIL_W = $bits(record_tail_t);
 
-  // bits of the record used by earlier levels
-  function automatic int record_offset(input int level);
-    record_offset = 0;
-    for (int earlier = 0; earlier < level; earlier++) begin
-      record_offset += (earlier % 2 == 1) ? CORE_W :
-          $bits(observation_t) + (earlier / 2) * $bits(cplx16_t);
+  // layer j holds its observation, then its j off-diagonal entries, then its core
+  function automatic int row_width(input int layer);
+    return OBSERVATION_W + layer * $bits(cplx16_t);
+  endfunction
+
+  function automatic int layer_offset(input int layer);
+    layer_offset = 0;
+    for (int earlier = 0; earlier < layer; earlier++) begin
+      layer_offset += row_width(earlier) + CORE_W;
     end
   endfunction
 
-  // the longest level (element 9, sorter n + 4) holds eight vectors at two cycles apart
+  localparam int LAYER_BITS = layer_offset(LAYERS_MAX);
+  localparam int RECORD_W = TAIL_W + LAYER_BITS;
+  localparam int KEPT_W = RECORD_W - UNIT_DROP;
+
+  typedef logic [RECORD_W-1:0] record_t;
+
+  // bits of the record used by earlier levels
+  function automatic int record_offset(input int level);
+    return layer_offset(level / 2) + ((level % 2 == 1) ? row_width(level / 2) : 0);
+  endfunction
+
+  // the longest level of the default build (element 9, sorter n + 4) holds eight vectors at two
+  // cycles apart, and every boundary keeps at least that depth
   localparam int CONTEXT_DEPTH = 8;
+  localparam int SORT_SPAN_MIN = 6;
+
+  function automatic int element_latency(input int level);
+    if (level % 2 == 1 || level < 2) begin
+      return 6;
+    end
+    return (level / 2 < NUM_LAYERS) ? 9 : 10;
+  endfunction
+
+  // records in flight over a level at one vector every 2 cycles, the push before the pop
+  function automatic int context_depth(input int level);
+    int depth;
+    depth = (element_latency(level) + SORT_SPAN_MIN) / 2 + 1;
+    return (depth > CONTEXT_DEPTH) ? depth : CONTEXT_DEPTH;
+  endfunction
 
   function automatic observation_t narrow_z(input cplxz_t z);
     narrow_z.im = z.im[Z_WIDTH-1:0];
@@ -147,16 +162,21 @@ module anp_search_lane
   endfunction
 
   function automatic record_t build_record(input vec_t vec);
-    record_t record;
-    logic [NUM_LAYERS-1:0][MODULATION_W-1:0] modulation;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    record_t                                         record;
+    record_tail_t                                    tail;
+    layer_core_t                                     core;
+    logic         [LAYERS_MAX-1:0][MODULATION_W-1:0] modulation;
+    logic         [LAYERS_MAX-1:0][  PERM_WIDTH-1:0] perm;
+    record = '0;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       modulation[layer] = vec.ctx.modulation[layer][MODULATION_W-1:0];
+      perm[layer] = vec.ctx.perm[layer][PERM_WIDTH-1:0];
     end
-    record.ped_unit = vec.ctx.ped_unit;
-    record.lctx = '{
-        layers: vec.ctx.layers,
+    tail.ped_unit = vec.ctx.ped_unit;
+    tail.lctx = '{
+        layers: vec.ctx.layers[LAYER_COUNT_W-1:0],
         modulation: modulation,
-        perm: vec.ctx.perm,
+        perm: perm,
         llr_scale: vec.ctx.llr_scale,
         llr_clip: vec.ctx.llr_clip,
         bit_order: vec.ctx.bit_order,
@@ -166,97 +186,74 @@ module anp_search_lane
         last: vec.ctx.last,
         pad: vec.ctx.pad
     };
-    record.layers = vec.ctx.layers;
-    record.narrow = vec.ctx.narrow;
-    record.core0 = '{
-        vec.ctx.modulation[0][MODULATION_W-1:0],
-        vec.ctx.r_diag[0],
-        vec.ctx.beta[0],
-        vec.ctx.rho[0]
-    };
-    record.core1 = '{
-        vec.ctx.modulation[1][MODULATION_W-1:0],
-        vec.ctx.r_diag[1],
-        vec.ctx.beta[1],
-        vec.ctx.rho[1]
-    };
-    record.core2 = '{
-        vec.ctx.modulation[2][MODULATION_W-1:0],
-        vec.ctx.r_diag[2],
-        vec.ctx.beta[2],
-        vec.ctx.rho[2]
-    };
-    record.core3 = '{
-        vec.ctx.modulation[3][MODULATION_W-1:0],
-        vec.ctx.r_diag[3],
-        vec.ctx.beta[3],
-        vec.ctx.rho[3]
-    };
-    record.row0.z = narrow_z(vec.z[0]);
-    record.row1.z = narrow_z(vec.z[1]);
-    record.row2.z = narrow_z(vec.z[2]);
-    record.row3.z = narrow_z(vec.z[3]);
-    record.row1.r_off = vec.ctx.r_off[0:0];
-    record.row2.r_off = vec.ctx.r_off[2:1];
-    record.row3.r_off = vec.ctx.r_off[5:3];
+    tail.layers = vec.ctx.layers[LAYER_COUNT_W-1:0];
+    tail.narrow = vec.ctx.narrow;
+    record[RECORD_W-1-:TAIL_W] = tail;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+      int offset;
+      offset = layer_offset(layer);
+      core = '{
+          modulation: modulation[layer],
+          r_diag: vec.ctx.r_diag[layer],
+          beta: vec.ctx.beta[layer],
+          rho: vec.ctx.rho[layer]
+      };
+      record[offset+:OBSERVATION_W] = narrow_z(vec.z[layer]);
+      for (int column = 0; column < layer; column++) begin
+        record[offset+OBSERVATION_W+column*$bits(cplx16_t)+:$bits(cplx16_t)] =
+            vec.ctx.r_off[layer*(layer-1)/2+column];
+      end
+      record[offset+row_width(layer)+:CORE_W] = core;
+    end
     return record;
   endfunction
 
   function automatic lctx_t widen_lctx(input llr_fields_t fields);
     lctx_t lctx;
-    lctx = '{
-        layers: fields.layers,
-        modulation: '0,
-        perm: fields.perm,
-        llr_scale: fields.llr_scale,
-        llr_clip: fields.llr_clip,
-        bit_order: fields.bit_order,
-        ns_mant: fields.ns_mant,
-        ns_exp: fields.ns_exp,
-        job_id: fields.job_id,
-        last: fields.last,
-        pad: fields.pad
-    };
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    lctx = '0;
+    lctx.layers = LAYERS_W'(fields.layers);
+    lctx.llr_scale = fields.llr_scale;
+    lctx.llr_clip = fields.llr_clip;
+    lctx.bit_order = fields.bit_order;
+    lctx.ns_mant = fields.ns_mant;
+    lctx.ns_exp = fields.ns_exp;
+    lctx.job_id = fields.job_id;
+    lctx.last = fields.last;
+    lctx.pad = fields.pad;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       lctx.modulation[layer] = mod_e'(fields.modulation[layer]);
+      lctx.perm[layer] = PERM_W'(fields.perm[layer]);
     end
     return lctx;
   endfunction
 
   // the llr fields of the record pass the slice by
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_tail_t record_tail(input record_t record);
+    return record[RECORD_W-1-:TAIL_W];
+  endfunction
+
   function automatic lvl_ctx_t level_slice(input record_t record, input int layer);
-    lvl_ctx_t    slice;
-    layer_core_t core;
+    lvl_ctx_t     slice;
+    layer_core_t  core;
+    record_tail_t tail;
+    int           offset;
     slice = '0;
-    case (layer)
-      0: begin
-        core = record.core0;
-        slice.z = widen_z(record.row0.z);
-      end
-      1: begin
-        core = record.core1;
-        slice.z = widen_z(record.row1.z);
-        slice.r_off[0:0] = record.row1.r_off;
-      end
-      2: begin
-        core = record.core2;
-        slice.z = widen_z(record.row2.z);
-        slice.r_off[1:0] = record.row2.r_off;
-      end
-      default: begin
-        core = record.core3;
-        slice.z = widen_z(record.row3.z);
-        slice.r_off = record.row3.r_off;
-      end
-    endcase
-    slice.used = LAYERS_W'(layer) < record.layers;
+    tail = record_tail(record);
+    offset = layer_offset(layer);
+    core = record[offset+row_width(layer)+:CORE_W];
+    slice.z = widen_z(record[offset+:OBSERVATION_W]);
+    for (int column = 0; column < layer; column++) begin
+      slice.r_off[column] = record[offset+OBSERVATION_W+column*$bits(cplx16_t)+:$bits(cplx16_t)];
+    end
+    slice.used = LAYER_COUNT_W'(layer) < tail.layers;
     slice.modulation = mod_e'(core.modulation);
-    slice.narrow = record.narrow;
+    slice.narrow = tail.narrow;
     slice.r_diag = core.r_diag;
     slice.beta = core.beta;
     slice.rho = core.rho;
-    slice.ped_unit = record.ped_unit;
+    slice.ped_unit = tail.ped_unit;
+    slice.coarse = (LAYERS_MAX > NUM_LAYERS) && (tail.layers > LAYER_COUNT_W'(NUM_LAYERS));
     return slice;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -343,17 +340,17 @@ module anp_search_lane
   end
 
   // parents entering each level, and the remaining context beside them
-  logic                   level_valid        [NUM_LEVELS+1];
-  logic                   level_first        [NUM_LEVELS+1];
-  logic                   level_last         [NUM_LEVELS+1];
-  logic    [     K_W-1:0] level_k            [NUM_LEVELS+1];
-  surv_t   [         1:0] level_parent       [NUM_LEVELS+1];
-  record_t                level_record       [NUM_LEVELS+1];
-  logic                   level_start        [NUM_LEVELS+1];
+  logic               level_valid        [LEVELS+1];
+  logic               level_first        [LEVELS+1];
+  logic               level_last         [LEVELS+1];
+  logic    [ K_W-1:0] level_k            [LEVELS+1];
+  surv_t   [     1:0] level_parent       [LEVELS+1];
+  record_t            level_record       [LEVELS+1];
+  logic               level_start        [LEVELS+1];
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [NUM_LEVELS:1] boundary_overflow;
-  logic    [NUM_LEVELS:1] boundary_underflow;
+  logic    [LEVELS:1] boundary_overflow;
+  logic    [LEVELS:1] boundary_underflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign level_valid[0]     = root_valid;
@@ -362,16 +359,16 @@ module anp_search_lane
   assign level_k[0]         = root_k;
   assign level_parent[0][0] = root_first ? ROOT : '1;
   assign level_parent[0][1] = '1;
-  assign level_record[0]    = record_t'(RECORD_W'(accept_record));
+  assign level_record[0]    = RECORD_W'(accept_record);
 
-  for (genvar level = 0; level <= NUM_LEVELS; level++) begin : g_start
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_start
     assign level_start[level] = level_valid[level] && level_first[level];
   end
 
-  for (genvar level = 1; level <= NUM_LEVELS; level++) begin : g_boundary
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_boundary
     localparam int OFFSET = record_offset(level);
     localparam int WIDTH = KEPT_W - OFFSET;
-    localparam int DEPTH = CONTEXT_DEPTH;
+    localparam int DEPTH = context_depth(level - 1);
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
 
     logic [      WIDTH-1:0] pop_data;
@@ -397,13 +394,13 @@ module anp_search_lane
         .count     (count)
     );
 
-    assign level_record[level] = record_t'(RECORD_W'({pop_data, {OFFSET{1'b0}}}));
+    assign level_record[level] = RECORD_W'({pop_data, {OFFSET{1'b0}}});
     assign boundary_overflow[level] = level_start[level-1] && !push_ready;
     assign boundary_underflow[level] = level_start[level] && !pop_valid;
   end
 
   // element and sorter of each level
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int CHILDREN = (level < 2) ? CAP_TOP : CAP_LOW;
 
     logic                         pe_sort_valid;
@@ -427,10 +424,11 @@ module anp_search_lane
     end
 
     anp_level_pe #(
-        .LEVEL   (level),
-        .CHILDREN(CHILDREN),
-        .QAM256  (QAM256),
-        .QAM1024 (QAM1024)
+        .LEVEL     (level),
+        .CHILDREN  (CHILDREN),
+        .QAM256    (QAM256),
+        .QAM1024   (QAM1024),
+        .LAYERS_MAX(LAYERS_MAX)
     ) u_level_pe (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -480,17 +478,17 @@ module anp_search_lane
   end
 
   // final list
-  assign out_done       = level_valid[NUM_LEVELS] && level_last[NUM_LEVELS];
-  assign lane_llr_valid = level_valid[NUM_LEVELS];
-  assign lane_llr_first = level_first[NUM_LEVELS];
-  assign lane_llr_last  = level_last[NUM_LEVELS];
-  assign lane_llr_ctx   = widen_lctx(level_record[NUM_LEVELS].lctx);
+  assign out_done       = level_valid[LEVELS] && level_last[LEVELS];
+  assign lane_llr_valid = level_valid[LEVELS];
+  assign lane_llr_first = level_first[LEVELS];
+  assign lane_llr_last  = level_last[LEVELS];
+  assign lane_llr_ctx   = widen_lctx(record_tail(level_record[LEVELS]).lctx);
 
   for (genvar side = 0; side < 2; side++) begin : g_final
     assign lane_llr_entry[side] = '{
-            invalid: level_parent[NUM_LEVELS][side].key.invalid,
-            ped: level_parent[NUM_LEVELS][side].key.ped,
-            x: level_parent[NUM_LEVELS][side].pay.x
+            invalid: level_parent[LEVELS][side].key.invalid,
+            ped: level_parent[LEVELS][side].key.ped,
+            x: level_parent[LEVELS][side].pay.x
         };
   end
 

@@ -1,6 +1,7 @@
 bind anp_search_lane anp_search_lane_chk #(
-    .KMAX   (KMAX),
-    .QAM1024(QAM1024)
+    .KMAX      (KMAX),
+    .QAM1024   (QAM1024),
+    .LAYERS_MAX(LAYERS_MAX)
 ) u_search_lane_chk (
     .clk               (clk),
     .rst_n             (rst_n),

@@ -1,25 +1,27 @@
 module anp_search_lane_chk
   import anp_pkg::*;
 #(
-    parameter int KMAX    = KMAX_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter  int KMAX       = KMAX_DEF,
+    parameter  bit QAM1024    = QAM1024_DEF,
+    parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int LEVELS     = levels(LAYERS_MAX)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 disp_lane_valid,
-    input logic  [     K_W-1:0] disp_lane_k,
-    input vec_t                 disp_lane_vec,
-    input logic                 lane_disp_ready,
-    input logic                 lane_disp_empty,
-    input logic                 lane_llr_valid,
-    input logic                 lane_llr_first,
-    input logic                 lane_llr_last,
-    input logic                 level_valid       [NUM_LEVELS+1],
-    input logic                 level_first       [NUM_LEVELS+1],
-    input logic                 level_last        [NUM_LEVELS+1],
-    input surv_t [         1:0] level_parent      [NUM_LEVELS+1],
-    input logic  [NUM_LEVELS:1] boundary_overflow,
-    input logic  [NUM_LEVELS:1] boundary_underflow
+    input logic             clk,
+    input logic             rst_n,
+    input logic             disp_lane_valid,
+    input logic  [ K_W-1:0] disp_lane_k,
+    input vec_t             disp_lane_vec,
+    input logic             lane_disp_ready,
+    input logic             lane_disp_empty,
+    input logic             lane_llr_valid,
+    input logic             lane_llr_first,
+    input logic             lane_llr_last,
+    input logic             level_valid       [LEVELS+1],
+    input logic             level_first       [LEVELS+1],
+    input logic             level_last        [LEVELS+1],
+    input surv_t [     1:0] level_parent      [LEVELS+1],
+    input logic  [LEVELS:1] boundary_overflow,
+    input logic  [LEVELS:1] boundary_underflow
 );
 
   logic chk_rst_n;
@@ -100,26 +102,36 @@ module anp_search_lane_chk
     end
   end
 
-  // shared fields within the build's codes and widths
+  // shared fields within the build's codes, layers and widths
+  localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
+
   logic take_codes_known;
   logic take_fields_narrow;
+  logic take_layers_known;
 
   always_comb begin
-    take_codes_known   = 1'b1;
+    take_codes_known = 1'b1;
     take_fields_narrow = disp_lane_vec.ctx.ped_unit == '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    take_layers_known  = disp_lane_vec.ctx.layers >= LAYERS_W'(1)
+        && disp_lane_vec.ctx.layers <= LAYERS_W'(LAYERS_MAX);
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
       cplxz_t z;
       z = disp_lane_vec.z[layer];
-      take_codes_known &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM1024;
-      take_fields_narrow &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM256;
-      take_fields_narrow &= (z.re[Z_W_MAX-1] == z.re[Z_W-1]) && (z.im[Z_W_MAX-1] == z.im[Z_W-1]);
+      if (layer < LAYERS_MAX) begin
+        take_codes_known &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM1024;
+        take_fields_narrow &= disp_lane_vec.ctx.modulation[layer] <= MOD_QAM256;
+        take_layers_known &= (z.re[Z_W_MAX-1:Z_WIDTH-1] == '0 || z.re[Z_W_MAX-1:Z_WIDTH-1] == '1)
+            && (z.im[Z_W_MAX-1:Z_WIDTH-1] == '0 || z.im[Z_W_MAX-1:Z_WIDTH-1] == '1);
+      end else begin
+        take_layers_known &= z == '0;
+      end
     end
   end
 
   // path metrics never fall from a parent to its children
-  logic [NUM_LEVELS-1:0] ped_error;
+  logic [LEVELS-1:0] ped_error;
 
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_ped
+  for (genvar level = 0; level < LEVELS; level++) begin : g_ped
     list_t       lists    [$];
     list_t       capture;
     list_t       checking;
@@ -201,6 +213,10 @@ module anp_search_lane_chk
 
   a_default_widths :
   assert property (@(posedge clk) disable iff (!chk_rst_n) take && !QAM1024 |-> take_fields_narrow)
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_layers_and_z :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) take |-> take_layers_known)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_smaller_k_waits :

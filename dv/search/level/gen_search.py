@@ -10,15 +10,27 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import anp_model as model  # noqa: E402
 
 KMAX = 32
-BUILD_KEYS = {'QAM256': 'qam256', 'QAM1024': 'qam1024'}
-BUILD = {'qam256': 1, 'qam1024': 0}
+BUILD_KEYS = {'QAM256': 'qam256', 'QAM1024': 'qam1024', 'LAYERS_MAX': 'layers_max'}
+BUILD = {'qam256': 1, 'qam1024': 0, 'layers_max': 4}
 PED_MAX = 0xFFFF
 MOD_QAM1024 = 4
 
 
+def layers_max():
+    return BUILD['layers_max']
+
+
+def offdiag_count():
+    return layers_max() * (layers_max() - 1) // 2
+
+
+def residual_width():
+    """Residual bits of the build, 22 plus one for 1024-QAM and one for 8 layers."""
+    return 22 + BUILD['qam1024'] + int(layers_max() > 4)
+
+
 def u_max():
-    """Largest residual of the build, 22 or 23 bits signed."""
-    return (1 << (22 if BUILD['qam1024'] else 21)) - 1
+    return (1 << (residual_width() - 1)) - 1
 
 
 # packing, most significant field first
@@ -34,43 +46,53 @@ def hex_word(value, width):
     return format(value, '0{}x'.format((width + 3) // 4))
 
 
-# the shared formats are sized for the largest build, a narrower value is sign-extended
+# the shared formats are sized for 8 layers in every build, a narrower value is sign-extended
+# and the elements of layers beyond the build are zero
+NUM_LAYERS_MAX = 8
+NUM_OFFDIAG_MAX = 28
 SYM_W = 6
-U_W = 23
-Z_W = 23
+U_W = 24
+Z_W = 24
 MOD_W = 3
+PERM_W = 3
+LAYERS_W = 4
 PU_W = 4
-SURV_W = 25 + 8 * SYM_W + U_W
-LVL_CTX_W = 1 + MOD_W + 1 + 16 + 96 + 30 + 30 + PU_W + 2 * Z_W
-LCTX_W = 3 + 4 * MOD_W + 8 + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
-VEC_W = (4 * 2 * Z_W + 6 + 3 + 4 * MOD_W + 8 + 1 + 64 + 192 + 120 + 120 + 8 + 7 + 1 + 16 + 6
-         + PU_W + 8 + 1 + 1)
+SURV_W = 25 + 2 * NUM_LAYERS_MAX * SYM_W + U_W
+LVL_CTX_W = (1 + MOD_W + 1 + 16 + 32 * (NUM_LAYERS_MAX - 1) + 30 + 30 + PU_W + 1 + 2 * Z_W)
+LCTX_W = LAYERS_W + NUM_LAYERS_MAX * (MOD_W + PERM_W) + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
+VEC_W = (NUM_LAYERS_MAX * 2 * Z_W + 6 + LAYERS_W + NUM_LAYERS_MAX * (MOD_W + PERM_W) + 1
+         + NUM_LAYERS_MAX * (16 + 30 + 30) + NUM_OFFDIAG_MAX * 32 + 8 + 7 + 1 + 16 + 6 + PU_W
+         + 8 + 1 + 1)
+
+
+def padded(values, count, fill=0):
+    return list(values) + [fill] * (count - len(values))
 
 
 def pack_entry(entry):
     key = [(entry['invalid'], 1), (entry['ped'], 16), (entry['parent_slot'], 5),
            (entry['child_rank'], 3)]
     x = []
-    for j in reversed(range(4)):
-        x += [(entry['x'][j][1], SYM_W), (entry['x'][j][0], SYM_W)]
+    for symbol in reversed(padded(entry['x'], NUM_LAYERS_MAX, (0, 0))):
+        x += [(symbol[1], SYM_W), (symbol[0], SYM_W)]
     return pack(key + x + [(entry['u_im'], U_W)])
 
 
 def level_slice(ctx, z_det, j):
     base = j * (j - 1) // 2
-    r_off = [ctx['r_off'][base + jj] if jj < j else (0, 0) for jj in range(3)]
+    r_off = [ctx['r_off'][base + jj] if jj < j else (0, 0) for jj in range(NUM_LAYERS_MAX - 1)]
     fields = [(int(j < ctx['layers']), 1), (ctx['modulation'][j], MOD_W),
               (ctx['narrow'], 1), (ctx['r_diag'][j], 16)]
     for c in reversed(r_off):
         fields += [(c[1], 16), (c[0], 16)]
     fields += [(ctx['beta'][j], 30), (ctx['rho'][j], 30), (ctx['ped_unit'], PU_W),
-               (z_det[j][1], Z_W), (z_det[j][0], Z_W)]
+               (ctx.get('coarse', 0), 1), (z_det[j][1], Z_W), (z_det[j][0], Z_W)]
     return pack(fields)
 
 
 def llr_fields(ctx):
-    return ([(m, MOD_W) for m in reversed(ctx['modulation'])]
-            + [(p, 2) for p in reversed(ctx['perm'])])
+    return ([(m, MOD_W) for m in reversed(padded(ctx['modulation'], NUM_LAYERS_MAX))]
+            + [(p, PERM_W) for p in reversed(padded(ctx['perm'], NUM_LAYERS_MAX))])
 
 
 def tail_fields(ctx, ped_unit=False):
@@ -82,19 +104,19 @@ def tail_fields(ctx, ped_unit=False):
 
 
 def pack_lctx(ctx):
-    return pack([(ctx['layers'], 3)] + llr_fields(ctx) + tail_fields(ctx))
+    return pack([(ctx['layers'], LAYERS_W)] + llr_fields(ctx) + tail_fields(ctx))
 
 
 def pack_vec(ctx, z_det):
     fields = []
-    for j in reversed(range(4)):
-        fields += [(z_det[j][1], Z_W), (z_det[j][0], Z_W)]
-    fields += [(ctx['k'], 6), (ctx['layers'], 3)] + llr_fields(ctx) + [(ctx['narrow'], 1)]
-    fields += [(r, 16) for r in reversed(ctx['r_diag'])]
-    for c in reversed(ctx['r_off']):
+    for z in reversed(padded(z_det, NUM_LAYERS_MAX, (0, 0))):
+        fields += [(z[1], Z_W), (z[0], Z_W)]
+    fields += [(ctx['k'], 6), (ctx['layers'], LAYERS_W)] + llr_fields(ctx) + [(ctx['narrow'], 1)]
+    fields += [(r, 16) for r in reversed(padded(ctx['r_diag'], NUM_LAYERS_MAX))]
+    for c in reversed(padded(ctx['r_off'], NUM_OFFDIAG_MAX, (0, 0))):
         fields += [(c[1], 16), (c[0], 16)]
-    fields += [(b, 30) for b in reversed(ctx['beta'])]
-    fields += [(r, 30) for r in reversed(ctx['rho'])]
+    fields += [(b, 30) for b in reversed(padded(ctx['beta'], NUM_LAYERS_MAX))]
+    fields += [(r, 30) for r in reversed(padded(ctx['rho'], NUM_LAYERS_MAX))]
     return pack(fields + tail_fields(ctx, ped_unit=True))
 
 
@@ -113,17 +135,19 @@ def odd(rng, modulation):
 
 
 def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
-    ctx = dict(k=k, layers=layers, modulation=list(modulation), perm=[0] * 4, narrow=0,
-               r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
+    count = layers_max()
+    ctx = dict(k=k, layers=layers, modulation=list(modulation), perm=[0] * count, narrow=0,
+               r_diag=[0] * count, r_off=[(0, 0)] * offdiag_count(), beta=[0] * count,
+               rho=[0] * count,
                llr_scale=rng.randrange(256), llr_clip=rng.randrange(128),
                bit_order=rng.randrange(2), ns_mant=rng.randrange(1 << 16),
                ns_exp=rng.randrange(64), job_id=rng.randrange(256), last=rng.randrange(2),
                pad=rng.randrange(2))
-    ctx['perm'] = rng.sample(range(4), 4)
+    ctx['perm'] = rng.sample(range(count), count)
     ped_unit = 0
     if BUILD['qam1024']:
         ped_unit = rng.choice([0, 15, rng.randrange(16), rng.randrange(16)])
-    for j in range(4):
+    for j in range(count):
         r = rng.choice([rng.randrange(1, 1 << 15), rng.randrange(1, 1 << 10), (1 << 15) - 1,
                         rng.randrange(1 << 12, 1 << 14)])
         # half the diagonals, with a small bias, keep the PEDs of a large PED unit in range
@@ -143,7 +167,7 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
         ctx['r_diag'][j] = r
         ctx['beta'][j] = beta
         ctx['rho'][j] = r * r - beta
-    for index in range(6):
+    for index in range(offdiag_count()):
         scale = rng.choice([0, 1 << 6, 1 << 12, 1 << 15])
         ctx['r_off'][index] = (rng.randrange(-scale, scale) if scale else 0,
                                rng.randrange(-scale, scale) if scale else 0)
@@ -152,6 +176,9 @@ def make_ctx(rng, layers, k, modulation, narrow=None, style='random'):
     ctx['narrow'] = narrow
     ctx['qam1024'] = BUILD['qam1024']
     ctx['ped_unit'] = ped_unit
+    if layers_max() > 4:
+        ctx['layers_max'] = layers_max()
+        ctx['coarse'] = int(layers > 4)
     return ctx
 
 
@@ -177,8 +204,8 @@ def centre(rng, ctx, j):
 
 def random_parent(rng, ctx, level, slot, saturated=False):
     j = level // 2
-    x = [(0, 0)] * 4
-    for jj in range(min(j, 4)):
+    x = [(0, 0)] * layers_max()
+    for jj in range(j):
         x[jj] = (odd(rng, ctx['modulation'][jj]), odd(rng, ctx['modulation'][jj]))
     if level % 2:
         x[j] = (odd(rng, ctx['modulation'][j]), 0)
@@ -194,7 +221,8 @@ def random_parent(rng, ctx, level, slot, saturated=False):
 
 
 def invalid_parent():
-    return dict(invalid=1, ped=PED_MAX, parent_slot=31, child_rank=7, x=[(-1, -1)] * 4, u_im=-1)
+    return dict(invalid=1, ped=PED_MAX, parent_slot=31, child_rank=7, x=[(-1, -1)] * layers_max(),
+                u_im=-1)
 
 
 # element test
@@ -206,20 +234,20 @@ def pe_vectors(rng, level, count):
         kind = index % 8
         k = rng.choice([1, 2, 3, 4, 7, 8, 16, 31, 32, rng.randrange(1, KMAX + 1)])
         if kind == 0:
-            modulation = [0, 0, 0, 0]
+            modulation = [0] * layers_max()
         else:
-            modulation = [used_modulation(rng) for _ in range(4)]
+            modulation = [used_modulation(rng) for _ in range(layers_max())]
         if level >= 2 and kind == 7:
             layers = rng.randrange(1, j + 1)
         else:
-            layers = rng.randrange(j + 1, 5)
+            layers = rng.randrange(j + 1, layers_max() + 1)
         style = rng.choice(['random', 'grid', 'flat', 'divisible', 'divisible'])
         narrow = rng.randrange(2) if level == 2 else None
         ctx = make_ctx(rng, layers, k, modulation, narrow, style)
         if rng.randrange(3) == 0:
-            ctx['r_off'] = [(0, 0)] * 6
+            ctx['r_off'] = [(0, 0)] * offdiag_count()
         z_det = [(rng.randrange(-u_max() - 1, u_max() + 1), rng.randrange(-u_max() - 1, u_max() + 1))
-                 for _ in range(4)]
+                 for _ in range(layers_max())]
         if j < layers and level % 2 == 0:
             z_det[j] = (centre(rng, ctx, j), z_det[j][1])
         # the imaginary residual at its limits, carried to every child
@@ -267,9 +295,10 @@ def generate_pe(args):
 # lane test
 
 def realistic_z(rng, ctx):
-    x = [(odd(rng, ctx['modulation'][j]), odd(rng, ctx['modulation'][j])) for j in range(4)]
+    x = [(odd(rng, ctx['modulation'][j]), odd(rng, ctx['modulation'][j]))
+         for j in range(layers_max())]
     z_det = []
-    for j in range(4):
+    for j in range(layers_max()):
         if j >= ctx['layers']:
             z_det.append((0, 0))
             continue
@@ -282,8 +311,7 @@ def realistic_z(rng, ctx):
         noise = ctx['r_diag'][j] // rng.choice([1, 2, 4, 16])
         re += rng.randrange(-noise, noise + 1)
         im += rng.randrange(-noise, noise + 1)
-        width = 23 if BUILD['qam1024'] else 22
-        z_det.append((model.sat(re, width), model.sat(im, width)))
+        z_det.append((model.sat(re, residual_width()), model.sat(im, residual_width())))
     return z_det
 
 
@@ -299,28 +327,38 @@ def lane_plan(rng, count):
     return plan[:count]
 
 
+def layer_choices():
+    """Layer counts of the lane test, the largest twice as often."""
+    top = layers_max()
+    return list(range(1, top + 1)) + [top]
+
+
 def generate_lane(args):
     rng = random.Random(args.seed)
+    count = layers_max()
+    plan = [args.k] * args.vectors if args.k else lane_plan(rng, args.vectors)
     vec_words, info, expect_words, lctx_words = [], [], [], []
-    for index, k in enumerate(lane_plan(rng, args.vectors)):
+    for index, k in enumerate(plan):
         if index < 4:
-            layers, modulation = 4, [0, 0, 0, 0]
+            layers, modulation = count, [0] * count
         else:
-            layers = rng.choice([1, 2, 3, 4, 4])
-            modulation = [used_modulation(rng) for _ in range(4)]
+            layers = rng.choice(layer_choices())
+            modulation = [used_modulation(rng) for _ in range(count)]
             if index % 5 == 0:
-                modulation = [modulation[0]] * 4
+                modulation = [modulation[0]] * count
         ctx = make_ctx(rng, layers, k, modulation,
                        style=rng.choice(['random', 'random', 'grid', 'divisible']))
-        for j in range(layers, 4):
+        for j in range(layers, count):
             ctx['modulation'][j] = rng.randrange(5 if BUILD['qam1024'] else 4)
         if index % 3 == 0:
             z_det = [(rng.randrange(-u_max() - 1, u_max() + 1), rng.randrange(-u_max() - 1, u_max() + 1))
-                     if j < layers else (0, 0) for j in range(4)]
+                     if j < layers else (0, 0) for j in range(count)]
         else:
             z_det = realistic_z(rng, ctx)
         final = model.search(ctx, z_det)
         gap = rng.choice([0, 0, 0, 0, 1, 2, 7])
+        if args.full_rate:
+            gap = 0
         info.append(pack([(k, 8), (gap, 8)]))
         vec_words.append(pack_vec(ctx, z_det))
         lctx_words.append(pack_lctx(ctx))
@@ -341,6 +379,9 @@ def main():
     parser.add_argument('--level', type=int, default=0)
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--vectors', type=int, default=200)
+    parser.add_argument('--k', type=int, default=0, help='one K for every lane vector')
+    parser.add_argument('--full-rate', action='store_true',
+                        help='every lane vector offered as soon as the lane takes it')
     parser.add_argument('--out', required=True)
     parser.add_argument('--build', action='append', default=[], metavar='NAME=VALUE',
                         help='build parameter as in the testbench')

@@ -1,7 +1,8 @@
 module tb_level_pe #(
-    parameter int LEVEL   = 0,
-    parameter bit QAM256  = 1'b1,
-    parameter bit QAM1024 = 1'b0
+    parameter int LEVEL      = 0,
+    parameter bit QAM256     = 1'b1,
+    parameter bit QAM1024    = 1'b0,
+    parameter int LAYERS_MAX = 4
 );
   import anp_pkg::*;
 
@@ -25,10 +26,11 @@ module tb_level_pe #(
   surv_t       [2*CHILDREN-1:0] pe_sort_block;
 
   anp_level_pe #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN),
-      .QAM256  (QAM256),
-      .QAM1024 (QAM1024)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

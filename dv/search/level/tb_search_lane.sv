@@ -1,9 +1,13 @@
 module tb_search_lane #(
-    parameter int KMAX    = 32,
-    parameter bit QAM256  = 1'b1,
-    parameter bit QAM1024 = 1'b0
+    parameter int KMAX       = 32,
+    parameter bit QAM256     = 1'b1,
+    parameter bit QAM1024    = 1'b0,
+    parameter int LAYERS_MAX = 4
 );
   import anp_pkg::*;
+
+  // budget of the levels at K=16, 8 levels or 16
+  localparam int LATENCY_BUDGET = (LAYERS_MAX > NUM_LAYERS) ? 324 : 156;
 
   localparam int MAX_VECTORS = 1024;
   localparam int WATCHDOG = 400000;
@@ -21,9 +25,10 @@ module tb_search_lane #(
   lctx_t        lane_llr_ctx;
 
   anp_search_lane #(
-      .KMAX   (KMAX),
-      .QAM256 (QAM256),
-      .QAM1024(QAM1024)
+      .KMAX      (KMAX),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -53,6 +58,7 @@ module tb_search_lane #(
   int           take_cycle   [                   $];
   int           take_k       [                   $];
   int           latency_k16;
+  bit           sent_k16;
   int           latency_min;
   int           latency_max;
 
@@ -146,6 +152,7 @@ module tb_search_lane #(
     expect_index    = 0;
     out_pair        = 0;
     latency_k16     = -1;
+    sent_k16        = 1'b0;
     latency_min     = 1 << 30;
     latency_max     = 0;
     previous_k      = 0;
@@ -172,6 +179,7 @@ module tb_search_lane #(
       while (!lane_disp_ready) @(negedge clk);
       take_cycle.push_back(cycle);
       take_k.push_back(k);
+      sent_k16 |= k == 16;
       vectors_sent++;
       previous_k = k;
       @(negedge clk);
@@ -188,8 +196,9 @@ module tb_search_lane #(
     $display("lane: %0d vectors, latency from level 0 to the output %0d to %0d cycles",
              vectors_done, latency_min, latency_max);
     $display("lane latency at K=16: %0d cycles", latency_k16);
-    if (latency_k16 < 0 || latency_k16 > 156) begin
-      $error("latency at K=16 is %0d, above the 156-cycle budget or not measured", latency_k16);
+    if (latency_k16 > LATENCY_BUDGET || (sent_k16 && latency_k16 < 0)) begin
+      $error("latency at K=16 is %0d, above the %0d-cycle budget or not measured", latency_k16,
+             LATENCY_BUDGET);
       errors++;
     end
     // checker assertions count too, so a fired assertion never prints a pass

@@ -3,6 +3,7 @@ module tb_survivor_sorter #(
     parameter int KMAX = 32,
     parameter bit QAM256 = 1'b1,
     parameter bit QAM1024 = 1'b0,
+    parameter int LAYERS_MAX = 4,
     parameter int RANDOM_VECTORS = 2000
 );
 
@@ -11,7 +12,7 @@ module tb_survivor_sorter #(
   localparam int SLOT_W = anp_pkg::SLOT_IDX_W;
   localparam int RANK_W = anp_pkg::RANK_W;
   localparam int KEY_W = anp_pkg::SKEY_W;
-  localparam int ENTRY_W = anp_pkg::stored_surv_width(QAM256, QAM1024);
+  localparam int ENTRY_W = anp_pkg::stored_surv_width(QAM256, QAM1024, LAYERS_MAX);
   localparam int PAYLOAD_W = ENTRY_W - KEY_W;
   localparam int USER_W = 4;
   localparam int BLOCK = 2 * CHILDREN;
