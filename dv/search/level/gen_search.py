@@ -315,6 +315,38 @@ def realistic_z(rng, ctx):
     return z_det
 
 
+def correlated_vector(rng, k):
+    """Every layer at the corner symbol and every off-diagonal entry in phase with it, no noise.
+
+    The cancelled observation then reaches most of the widened z range, and the true vector
+    must come out first."""
+    count = layers_max()
+    top = MOD_QAM1024 if BUILD['qam1024'] else (3 if BUILD['qam256'] else 2)
+    ctx = make_ctx(rng, count, k, [top] * count, style='random')
+    s_max = model.AXIS_POINTS[top] - 1
+    magnitude = (1 << 14) - 1
+    axis = rng.randrange(2)
+    for index in range(offdiag_count()):
+        ctx['r_off'][index] = (magnitude, -magnitude) if axis == 0 else (magnitude, magnitude)
+    for j in range(count):
+        r = rng.randrange(1 << 13, 1 << 14)
+        ctx['r_diag'][j] = r
+        ctx['beta'][j] = r * r
+        ctx['rho'][j] = 0
+    x = [(s_max, s_max)] * count
+    z_det = []
+    for j in range(count):
+        re = ctx['r_diag'][j] * x[j][0]
+        im = ctx['r_diag'][j] * x[j][1]
+        for jj in range(j):
+            rr, ri = ctx['r_off'][model.det_off(j, jj)]
+            re += rr * x[jj][0] - ri * x[jj][1]
+            im += rr * x[jj][1] + ri * x[jj][0]
+        assert model.sat(re, residual_width()) == re and model.sat(im, residual_width()) == im
+        z_det.append((re, im))
+    return ctx, z_det, x
+
+
 def lane_plan(rng, count):
     """K per vector: runs that rise directly and fall after the lane is empty."""
     plan = [16, 16, 1, 1, 2, 3, 4, 8, 16, 32, 32, 5, 9, 12, 31, 2, 2, 2, 6, 6, 16]
@@ -333,16 +365,49 @@ def layer_choices():
     return list(range(1, top + 1)) + [top]
 
 
+def default_view(ctx, z_det):
+    """The context and observation of a job of up to 4 layers as the default build sees them."""
+    view = dict(ctx)
+    view.pop('layers_max', None)
+    view.pop('coarse', None)
+    for key in ('modulation', 'perm', 'r_diag', 'beta', 'rho'):
+        view[key] = ctx[key][:4]
+    view['r_off'] = ctx['r_off'][:6]
+    return view, z_det[:4]
+
+
+def same_list(first, second):
+    """Equal final lists as the lane gives them, without the parent slot, rank and u_im.
+
+    The pass-through levels renumber the slot and rank. A residual beyond 22 bits saturates at
+    22 or 23 bits, so the carried u_im of such an entry differs between the builds, but its PED
+    saturates in both."""
+    def key(entry):
+        return (entry['invalid'], entry['ped'], padded(entry['x'], NUM_LAYERS_MAX, (0, 0)))
+    return [key(entry) for entry in first] == [key(entry) for entry in second]
+
+
 def generate_lane(args):
     rng = random.Random(args.seed)
     count = layers_max()
     plan = [args.k] * args.vectors if args.k else lane_plan(rng, args.vectors)
     vec_words, info, expect_words, lctx_words = [], [], [], []
     for index, k in enumerate(plan):
+        if args.correlated:
+            ctx, z_det, x = correlated_vector(rng, k)
+            final = model.search(ctx, z_det)
+            assert final[0]['x'] == x, 'the true vector is not the first survivor'
+            info.append(pack([(k, 8), (0, 8)]))
+            vec_words.append(pack_vec(ctx, z_det))
+            lctx_words.append(pack_lctx(ctx))
+            for position in range(2 * ((k + 1) // 2)):
+                entry = final[position] if position < k else model.invalid_entry(position)
+                expect_words.append(pack_entry(entry))
+            continue
         if index < 4:
-            layers, modulation = count, [0] * count
+            layers, modulation = (4 if args.up_to_4 else count), [0] * count
         else:
-            layers = rng.choice(layer_choices())
+            layers = rng.choice([1, 2, 3, 4, 4] if args.up_to_4 else layer_choices())
             modulation = [used_modulation(rng) for _ in range(count)]
             if index % 5 == 0:
                 modulation = [modulation[0]] * count
@@ -355,7 +420,13 @@ def generate_lane(args):
                      if j < layers else (0, 0) for j in range(count)]
         else:
             z_det = realistic_z(rng, ctx)
-        final = model.search(ctx, z_det)
+        if args.up_to_4:
+            # the default build's rotation saturates z at 22 bits
+            z_det = [(model.sat(re, 22), model.sat(im, 22)) for re, im in z_det]
+            final = model.search(*default_view(ctx, z_det))
+            assert same_list(final, model.search(ctx, z_det)), 'the builds differ'
+        else:
+            final = model.search(ctx, z_det)
         gap = rng.choice([0, 0, 0, 0, 1, 2, 7])
         if args.full_rate:
             gap = 0
@@ -382,6 +453,10 @@ def main():
     parser.add_argument('--k', type=int, default=0, help='one K for every lane vector')
     parser.add_argument('--full-rate', action='store_true',
                         help='every lane vector offered as soon as the lane takes it')
+    parser.add_argument('--up-to-4', action='store_true',
+                        help='jobs of 1 to 4 layers, expected from the default build')
+    parser.add_argument('--correlated', action='store_true',
+                        help='noise-free lane vectors with the largest cancelled observation')
     parser.add_argument('--out', required=True)
     parser.add_argument('--build', action='append', default=[], metavar='NAME=VALUE',
                         help='build parameter as in the testbench')

@@ -159,3 +159,148 @@ search_lane_q1024_s52.top      := tb_search_lane
 search_lane_q1024_s52.seed     := 52
 search_lane_q1024_s52.params   := KMAX=32 QAM1024=1
 search_lane_q1024_s52.gen      := python3 dv/search/level/gen_search.py lane --seed 52 --vectors 400 --build QAM1024=1 --out $(TEST_DIR)
+
+# the 8-layer build: elements of levels 0, 2, 8, 9, 14 and 15, then the lane with mixed layer
+# counts, at full rate at K=3 and K=4, and with 1024-QAM
+
+TESTS += search_pe_l0_l8
+search_pe_l0_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l0_l8.top      := tb_level_pe
+search_pe_l0_l8.seed     := 61
+search_pe_l0_l8.params   := LEVEL=0 LAYERS_MAX=8
+search_pe_l0_l8.gen      := python3 dv/search/level/gen_search.py pe --level 0 --seed 61 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l2_l8
+search_pe_l2_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l2_l8.top      := tb_level_pe
+search_pe_l2_l8.seed     := 62
+search_pe_l2_l8.params   := LEVEL=2 LAYERS_MAX=8
+search_pe_l2_l8.gen      := python3 dv/search/level/gen_search.py pe --level 2 --seed 62 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l8_l8
+search_pe_l8_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l8_l8.top      := tb_level_pe
+search_pe_l8_l8.seed     := 63
+search_pe_l8_l8.params   := LEVEL=8 LAYERS_MAX=8
+search_pe_l8_l8.gen      := python3 dv/search/level/gen_search.py pe --level 8 --seed 63 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l9_l8
+search_pe_l9_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l9_l8.top      := tb_level_pe
+search_pe_l9_l8.seed     := 64
+search_pe_l9_l8.params   := LEVEL=9 LAYERS_MAX=8
+search_pe_l9_l8.gen      := python3 dv/search/level/gen_search.py pe --level 9 --seed 64 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l14_l8
+search_pe_l14_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l14_l8.top      := tb_level_pe
+search_pe_l14_l8.seed     := 65
+search_pe_l14_l8.params   := LEVEL=14 LAYERS_MAX=8
+search_pe_l14_l8.gen      := python3 dv/search/level/gen_search.py pe --level 14 --seed 65 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l15_l8
+search_pe_l15_l8.f        := dv/search/level/tb_level_pe.f
+search_pe_l15_l8.top      := tb_level_pe
+search_pe_l15_l8.seed     := 66
+search_pe_l15_l8.params   := LEVEL=15 LAYERS_MAX=8
+search_pe_l15_l8.gen      := python3 dv/search/level/gen_search.py pe --level 15 --seed 66 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_pe_l12_l8_no_qam256
+search_pe_l12_l8_no_qam256.f        := dv/search/level/tb_level_pe.f
+search_pe_l12_l8_no_qam256.top      := tb_level_pe
+search_pe_l12_l8_no_qam256.seed     := 67
+search_pe_l12_l8_no_qam256.params   := LEVEL=12 LAYERS_MAX=8 QAM256=0
+search_pe_l12_l8_no_qam256.gen      := python3 dv/search/level/gen_search.py pe --level 12 --seed 67 --vectors 300 --build LAYERS_MAX=8 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_pe_l14_l8_q1024
+search_pe_l14_l8_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l14_l8_q1024.top      := tb_level_pe
+search_pe_l14_l8_q1024.seed     := 68
+search_pe_l14_l8_q1024.params   := LEVEL=14 LAYERS_MAX=8 QAM1024=1
+search_pe_l14_l8_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 14 --seed 68 --vectors 300 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_pe_l15_l8_q1024
+search_pe_l15_l8_q1024.f        := dv/search/level/tb_level_pe.f
+search_pe_l15_l8_q1024.top      := tb_level_pe
+search_pe_l15_l8_q1024.seed     := 69
+search_pe_l15_l8_q1024.params   := LEVEL=15 LAYERS_MAX=8 QAM1024=1
+search_pe_l15_l8_q1024.gen      := python3 dv/search/level/gen_search.py pe --level 15 --seed 69 --vectors 300 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_s71
+search_lane_l8_s71.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_s71.top      := tb_search_lane
+search_lane_l8_s71.seed     := 71
+search_lane_l8_s71.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_s71.gen      := python3 dv/search/level/gen_search.py lane --seed 71 --vectors 400 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_s72
+search_lane_l8_s72.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_s72.top      := tb_search_lane
+search_lane_l8_s72.seed     := 72
+search_lane_l8_s72.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_s72.gen      := python3 dv/search/level/gen_search.py lane --seed 72 --vectors 400 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_k3
+search_lane_l8_k3.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_k3.top      := tb_search_lane
+search_lane_l8_k3.seed     := 73
+search_lane_l8_k3.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_k3.gen      := python3 dv/search/level/gen_search.py lane --seed 73 --vectors 300 --k 3 --full-rate --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_k4
+search_lane_l8_k4.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_k4.top      := tb_search_lane
+search_lane_l8_k4.seed     := 74
+search_lane_l8_k4.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_k4.gen      := python3 dv/search/level/gen_search.py lane --seed 74 --vectors 300 --k 4 --full-rate --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_no_qam256
+search_lane_l8_no_qam256.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_no_qam256.top      := tb_search_lane
+search_lane_l8_no_qam256.seed     := 75
+search_lane_l8_no_qam256.params   := KMAX=32 LAYERS_MAX=8 QAM256=0
+search_lane_l8_no_qam256.gen      := python3 dv/search/level/gen_search.py lane --seed 75 --vectors 300 --build LAYERS_MAX=8 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_q1024
+search_lane_l8_q1024.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_q1024.top      := tb_search_lane
+search_lane_l8_q1024.seed     := 76
+search_lane_l8_q1024.params   := KMAX=32 LAYERS_MAX=8 QAM1024=1
+search_lane_l8_q1024.gen      := python3 dv/search/level/gen_search.py lane --seed 76 --vectors 400 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_q1024_k4
+search_lane_l8_q1024_k4.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_q1024_k4.top      := tb_search_lane
+search_lane_l8_q1024_k4.seed     := 77
+search_lane_l8_q1024_k4.params   := KMAX=32 LAYERS_MAX=8 QAM1024=1
+search_lane_l8_q1024_k4.gen      := python3 dv/search/level/gen_search.py lane --seed 77 --vectors 300 --k 4 --full-rate --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+# noise-free vectors whose cancelled observation needs the widened z
+TESTS += search_lane_l8_correlated
+search_lane_l8_correlated.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_correlated.top      := tb_search_lane
+search_lane_l8_correlated.seed     := 78
+search_lane_l8_correlated.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_correlated.gen      := python3 dv/search/level/gen_search.py lane --seed 78 --vectors 100 --correlated --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_q1024_correlated
+search_lane_l8_q1024_correlated.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_q1024_correlated.top      := tb_search_lane
+search_lane_l8_q1024_correlated.seed     := 79
+search_lane_l8_q1024_correlated.params   := KMAX=32 LAYERS_MAX=8 QAM1024=1
+search_lane_l8_q1024_correlated.gen      := python3 dv/search/level/gen_search.py lane --seed 79 --vectors 100 --correlated --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+# jobs of 1 to 4 layers in the 8-layer build against the default build's model
+TESTS += search_lane_l8_up_to_4
+search_lane_l8_up_to_4.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_up_to_4.top      := tb_search_lane
+search_lane_l8_up_to_4.seed     := 80
+search_lane_l8_up_to_4.params   := KMAX=32 LAYERS_MAX=8
+search_lane_l8_up_to_4.gen      := python3 dv/search/level/gen_search.py lane --seed 80 --vectors 300 --up-to-4 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_l8_q1024_up_to_4
+search_lane_l8_q1024_up_to_4.f        := dv/search/level/tb_search_lane.f
+search_lane_l8_q1024_up_to_4.top      := tb_search_lane
+search_lane_l8_q1024_up_to_4.seed     := 81
+search_lane_l8_q1024_up_to_4.params   := KMAX=32 LAYERS_MAX=8 QAM1024=1
+search_lane_l8_q1024_up_to_4.gen      := python3 dv/search/level/gen_search.py lane --seed 81 --vectors 300 --up-to-4 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
