@@ -322,8 +322,9 @@ lane choice, credits and lane order do not depend on the build.
 Search lane
 -----------
 
-``anp_search_lane`` holds eight pairs of ``anp_level_pe`` and
-``anp_survivor_sorter``. A level takes 2 parents a cycle (``lvl_parent_t``)
+``anp_search_lane`` holds one pair of ``anp_level_pe`` and
+``anp_survivor_sorter`` for each level, eight in the default build and 16 in
+the 8-layer build. A level takes 2 parents a cycle (``lvl_parent_t``)
 for ``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
 order. The per-layer slice of the context (``lvl_ctx_t``) travels beside the
 levels, and the LLR fields (``lctx_t``) travel to the lane's output with the
@@ -344,7 +345,8 @@ otherwise.
 The element takes 6 cycles, or 9 at the real levels from 2 on, where three
 cancellation stages (``anp_level_cancel``) form the axis value from ``z`` and
 the symbols already detected. The counts are the same in every build,
-including the 1024-QAM build. Its own stages are listed below, P being the
+including the 1024-QAM build, except for the real levels of layers 4 to 7 in
+the 8-layer build (see below). Its own stages are listed below, P being the
 number of grid points an axis (16 in the default build, 8 without 256-QAM and
 32 with 1024-QAM).
 
@@ -449,12 +451,119 @@ leaves the lane in a shared type, it is sign-extended (``z``, symbols,
 in the default build.
 
 Because no stage is added, the lane takes 155 cycles at K=16 from level 0 to
-its output in both builds, against a budget of 156 (``search_lane_s21`` and
+its output in the default and 1024-QAM builds, against a budget of 156 (``search_lane_s21`` and
 ``search_lane_q1024``). When the 1024-QAM lane was added, ``make synth
 TOP=anp_search_lane SYNTH_BUILD=QAM1024=1`` gave it 978,687 cells and 150,331
 registers with 35 ps to spare, and the default lane then had 744,009 cells
 and 124,866 registers with 8 ps. The default lane's figure moves between
 commits (see the known issues), and its release figure is in the README.
+
+8-layer lane
+~~~~~~~~~~~~
+
+With ``LAYERS_MAX`` = 8 the lane has 16 levels. Levels 2j and 2j+1 detect
+layer j in detection order, so the top layer is always at levels 0 and 1. A
+job of N layers uses levels 0 to 2N-1, and the levels from 2N on pass each
+parent on as its own rank-0 child, with the timing of a used level. Every job
+of the build therefore takes the 16-level latency. The caps are those of the
+default build (8 at levels 0 and 1, 4 below, 2 at level 2 when ``narrow`` is
+set).
+
+The real level of layer j cancels j terms. Layers 1 to 3 keep the three
+cancellation stages of the default build. Layers 4 to 7 sum up to 8 operands
+an axis (``z`` and up to 7 products), which the cancellation does in four
+stages, so their element takes 10 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Stage
+     - Registers
+     - Work
+   * - Input
+     - ``r_off_in``, ``z_in``
+     - Off-diagonal entries and ``z`` of the vector
+   * - Product
+     - ``prod``
+     - The four real products of each term
+   * - Part
+     - ``minus_re``, ``minus_im``
+     - The negated real and imaginary part of each term
+   * - Tree
+     - ``tree_re``, ``tree_im``
+     - Carry-save compressors reduce the operands to a sum and a carry row
+   * - Final
+     - ``cancel_pe_v0``, ``cancel_pe_u_im``
+     - Sum and carry are added and saturated to the residual width
+
+The parts are negated one stage early so that the tree only adds. The tree
+works modulo 2^SUM_W, the width of the exact sum of the default build's
+cancellation, so the saturated residual is the same as that of an exact sum.
+
+The residual, ``v0`` and ``u_im`` take ``u_width(QAM1024, 8)`` bits and the
+record holds ``z`` at ``z_width(QAM1024, 8)`` bits. Survivors carry the
+symbols of 8 layers. The widths that change are listed below, for a build
+with and without 1024-QAM (the build without 256-QAM has 4-bit symbols and
+the 256-QAM widths otherwise).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Quantity
+     - Default build
+     - 8-layer build
+     - 8-layer build with 1024-QAM
+   * - Levels
+     - 8
+     - 16
+     - 16
+   * - z in the record, residual, ``v0``, ``u_im``
+     - 22
+     - 23
+     - 24
+   * - ``w = v0 * r``
+     - 39
+     - 40
+     - 41
+   * - Stored survivor
+     - 87
+     - 128
+     - 145
+   * - Permutation entry in the record
+     - 2
+     - 3
+     - 3
+   * - Layer count in the record
+     - 3
+     - 4
+     - 4
+
+A job of 5 to 8 layers takes a PED unit one bit coarser (``c`` = 1). The lane
+derives ``c`` from the layer count of the record and gives it to every level
+in ``lvl_ctx_t.coarse``, and the element carries it to the select, square and
+output stages beside the PED unit p. The square stage places the parent PED
+above bit ``PED_SHIFT + c``, and the output stage takes the PED from that bit,
+which is a two-way select ahead of the clamp. An error outside
+``18 - floor((p + 1 - c)/2)`` signed bits is flagged, because its scaled square
+alone saturates the PED. With 1024-QAM the scaled bias is held at 35 bits and
+clamped at 2^34, and the parts are added modulo 2^37. A job of 1 to 4 layers
+has ``c`` = 0 and gets the PEDs of the default build.
+
+The context FIFO at the boundary after level L holds the records of the
+vectors inside level L when a vector enters every 2 cycles. That span is the
+element latency plus 6 sorter cycles at K of 3 or 4, and the FIFO has
+``span / 2 + 1`` entries, at least 8. The boundaries after the real levels of
+layers 4 to 7 (levels 8, 10, 12 and 14) therefore have 9 entries and the others
+8, and the lane never finds a FIFO full at a push (``a_context_room``).
+
+The lane takes 315 cycles at K=16 from level 0 to its output, against a
+budget of 324 (``search_lane_l8_s71``).
+
+The default build generates none of this logic. Its record keeps the layout
+of release 1.0, with a 3-bit layer count and 2-bit permutation entries, and
+its FIFOs keep 8 entries.
 
 Unit boundaries
 ---------------
