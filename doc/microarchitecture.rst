@@ -498,8 +498,8 @@ stages, so their element takes 10 cycles:
      - Sum and carry are added and saturated to the residual width
 
 The parts are negated one stage early so that the tree only adds. The tree
-works modulo 2^SUM_W, the width of the exact sum of the default build's
-cancellation, so the saturated residual is the same as that of an exact sum.
+works modulo 2^SUM_W (``z`` plus 4 bits), which holds every sum of 8 operands,
+so the saturated residual is that of an exact sum.
 
 The residual, ``v0`` and ``u_im`` take ``u_width(QAM1024, 8)`` bits and the
 record holds ``z`` at ``z_width(QAM1024, 8)`` bits. Survivors carry the
