@@ -565,6 +565,17 @@ The default build generates none of this logic. Its record keeps the layout
 of release 1.0, with a 3-bit layer count and 2-bit permutation entries, and
 its FIFOs keep 8 entries.
 
+Synthesized alone with the libraries and constraints of ``make synth``
+(``make synth TOP=anp_search_lane SYNTH_BUILD=LAYERS_MAX=8``), the 8-layer
+lane has 2,147,403 cells and 420,962 registers in 332,670 um2 and meets
+2.5 ns with no time to spare by the layout estimate. Its latest path is the
+product ``w = v0 * r`` of level 6 from the cancellation output, the path that
+also limits the default lane. The default lane on the same RTL has 742,886
+cells and 124,866 registers in 110,073 um2 with 13 ps to spare. The elements
+alone meet the clock in both 8-layer builds, with 19 ps (level 6) and 22 ps
+(level 14), and with 1024-QAM 54 ps (level 6), 39 ps (level 14) and 52 ps
+(level 15).
+
 Unit boundaries
 ---------------
 
