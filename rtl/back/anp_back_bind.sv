@@ -2,7 +2,8 @@ bind anp_llr_gen anp_llr_gen_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
     .QAM256     (QAM256),
     .QAM1024    (QAM1024),
-    .LLR_W      (LLR_W)
+    .LLR_W      (LLR_W),
+    .LAYERS_MAX (LAYERS_MAX)
 ) u_llr_gen_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -17,9 +18,11 @@ bind anp_llr_gen anp_llr_gen_chk #(
 );
 
 bind anp_dispatch anp_dispatch_chk #(
-    .NUM_LANES(NUM_LANES),
-    .QAM1024  (QAM1024),
-    .LLR_W    (LLR_W)
+    .NUM_LANES        (NUM_LANES),
+    .QAM1024          (QAM1024),
+    .LLR_W            (LLR_W),
+    .LAYERS_MAX       (LAYERS_MAX),
+    .RESULT_FIFO_DEPTH(RESULT_FIFO_DEPTH)
 ) u_dispatch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -44,7 +47,8 @@ bind anp_out_pack anp_out_pack_chk #(
     .SOFT_OUTPUT(SOFT_OUTPUT),
     .QAM256     (QAM256),
     .QAM1024    (QAM1024),
-    .LLR_W      (LLR_W)
+    .LLR_W      (LLR_W),
+    .LAYERS_MAX (LAYERS_MAX)
 ) u_out_pack_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

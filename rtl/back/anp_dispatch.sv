@@ -6,8 +6,9 @@ module anp_dispatch
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024)
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -27,6 +28,10 @@ module anp_dispatch
     output logic    [ OUT_BITS-1:0][   LLR_W-1:0]            disp_pack_llr
 );
 
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
   localparam int unsigned CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1);
   localparam int unsigned ADDR_W = $clog2(RESULT_FIFO_DEPTH);
   localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
@@ -37,16 +42,17 @@ module anp_dispatch
   // stored word, slots the build never fills and a hard build's clip count and llrs left out
   localparam int unsigned LAYER_BITS = layer_bits(QAM1024);
   localparam int unsigned LAYER_SLOTS = (QAM256 || QAM1024) ? LAYER_BITS : LAYER_SLOTS_NO256;
-  localparam int unsigned KEPT_SLOTS = NUM_LAYERS * LAYER_SLOTS;
+  localparam int unsigned KEPT_SLOTS = LAYERS_MAX * LAYER_SLOTS;
+  localparam int unsigned CLIP_BITS = clip_count_width(LAYERS_MAX);
   localparam int unsigned HARD_WORD_W = KEPT_SLOTS + JOB_ID_W + 3;
-  localparam int unsigned SOFT_WORD_W = CLIP_COUNT_W + KEPT_SLOTS * LLR_W;
+  localparam int unsigned SOFT_WORD_W = CLIP_BITS + KEPT_SLOTS * LLR_W;
   localparam int unsigned STORE_W = SOFT_OUTPUT ? HARD_WORD_W + SOFT_WORD_W : HARD_WORD_W;
 
   // the clip count is kept in the soft word, and hard bits past the build's slots are zero
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [HARD_WORD_W-1:0] hard_word(input result_t result);
     hard_word = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       for (int position = 0; position < LAYER_SLOTS; position++) begin
         hard_word[LAYER_SLOTS*layer+position] = result.hard[LAYER_BITS*layer+position];
       end
@@ -60,7 +66,7 @@ module anp_dispatch
 
   function automatic result_t hard_result(input logic [HARD_WORD_W-1:0] word);
     hard_result = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       for (int position = 0; position < LAYER_SLOTS; position++) begin
         hard_result.hard[LAYER_BITS*layer+position] = word[LAYER_SLOTS*layer+position];
       end
@@ -276,10 +282,10 @@ module anp_dispatch
 
       always_comb begin
         lane_soft_word = '0;
-        lane_soft_word[CLIP_COUNT_W-1:0] = llr_disp_res[lane].clip_count;
-        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        lane_soft_word[CLIP_BITS-1:0] = llr_disp_res[lane].clip_count[CLIP_BITS-1:0];
+        for (int layer = 0; layer < LAYERS_MAX; layer++) begin
           for (int position = 0; position < LAYER_SLOTS; position++) begin
-            lane_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W] =
+            lane_soft_word[CLIP_BITS+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W] =
                 llr_disp_llr[lane][LAYER_BITS*layer+position];
           end
         end
@@ -294,12 +300,12 @@ module anp_dispatch
 
     always_comb begin
       disp_pack_res            = hard_result(out_data[HARD_WORD_W-1:0]);
-      disp_pack_res.clip_count = out_soft_word[CLIP_COUNT_W-1:0];
+      disp_pack_res.clip_count = CLIP_COUNT_W'(out_soft_word[CLIP_BITS-1:0]);
       disp_pack_llr            = '0;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         for (int position = 0; position < LAYER_SLOTS; position++) begin
           disp_pack_llr[LAYER_BITS*layer+position] =
-              out_soft_word[CLIP_COUNT_W+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W];
+              out_soft_word[CLIP_BITS+(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W];
         end
       end
     end

@@ -4,8 +4,10 @@ module anp_dispatch_chk
     parameter  int unsigned NUM_LANES = NUM_LANES_DEF,
     parameter  bit          QAM1024   = QAM1024_DEF,
     parameter  int unsigned LLR_W     = LLR_W_DEF,
-    localparam int unsigned CREDIT_W  = $clog2(RESULT_DEPTH + 1),
-    localparam int unsigned OUT_BITS  = out_bits(QAM1024)
+    parameter  int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter  int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
+    localparam int unsigned CREDIT_W  = $clog2(RESULT_FIFO_DEPTH + 1),
+    localparam int unsigned OUT_BITS  = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -101,7 +103,7 @@ module anp_dispatch_chk
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_in_flight[lane] = lane_pending[lane].size();
       credit_balanced[lane] = (int'(credit_q[lane]) + lane_in_flight[lane] + int'(stored_q[lane]))
-          == RESULT_DEPTH;
+          == RESULT_FIFO_DEPTH;
     end
   end
 
@@ -142,7 +144,7 @@ module anp_dispatch_chk
         disp_lane_valid[lane] |-> rot_disp_vec.ctx.k >= last_k_q[lane] || lane_disp_empty[lane]);
 
     a_credit_range :
-    assert property (@(posedge clk) disable iff (!chk_rst_n) credit_q[lane] <= CREDIT_W'(RESULT_DEPTH));
+    assert property (@(posedge clk) disable iff (!chk_rst_n) credit_q[lane] <= CREDIT_W'(RESULT_FIFO_DEPTH));
 
     a_credit_needed :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -152,11 +154,11 @@ module anp_dispatch_chk
     assert property (@(posedge clk) disable iff (!chk_rst_n) credit_balanced[lane]);
 
     a_fifo_range :
-    assert property (@(posedge clk) disable iff (!chk_rst_n) stored_q[lane] <= CREDIT_W'(RESULT_DEPTH));
+    assert property (@(posedge clk) disable iff (!chk_rst_n) stored_q[lane] <= CREDIT_W'(RESULT_FIFO_DEPTH));
 
     a_fifo_no_overflow :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
-        llr_disp_valid[lane] && !lane_release[lane] |-> stored_q[lane] != CREDIT_W'(RESULT_DEPTH));
+        llr_disp_valid[lane] && !lane_release[lane] |-> stored_q[lane] != CREDIT_W'(RESULT_FIFO_DEPTH));
 
     a_fifo_no_underflow :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -192,6 +194,10 @@ module anp_dispatch_chk
 
   c_credits_out :
   cover property (@(posedge clk) disable iff (!chk_rst_n) credit_q[0] == '0);
+
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      stored_q[0] == CREDIT_W'(RESULT_FIFO_DEPTH) && disp_pack_valid && !pack_disp_ready);
 
   c_held :
   cover property (@(posedge clk) disable iff (!chk_rst_n) disp_pack_valid && !pack_disp_ready);

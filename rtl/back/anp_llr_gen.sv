@@ -5,7 +5,8 @@ module anp_llr_gen
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024)
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -19,24 +20,32 @@ module anp_llr_gen
     output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  localparam int unsigned LAYERS = LAYERS_MAX;
+  localparam int unsigned COUNT_W = $clog2(LAYERS + 1);
+  localparam int unsigned PERM_BITS = perm_width(LAYERS_MAX);
+  localparam int unsigned CLIP_BITS = clip_count_width(LAYERS_MAX);
   localparam int unsigned LAYER_BITS = layer_bits(QAM1024);
   localparam int unsigned LAYER_SLOTS = (QAM256 || QAM1024) ? LAYER_BITS : LAYER_SLOTS_NO256;
   localparam int unsigned AXIS_BITS = LAYER_SLOTS / 2;
   localparam int unsigned AXIS_LABEL_W = LAYER_BITS / 2;
   localparam int unsigned SYM_BITS = QAM1024 ? SYM_W_MAX : SYM_W;
   localparam int unsigned MOD_BITS = QAM1024 ? MOD_CODE_W : MOD_W;
-  localparam int unsigned LABEL_BITS = NUM_LAYERS * LAYER_SLOTS;
+  localparam int unsigned LABEL_BITS = LAYERS * LAYER_SLOTS;
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
 
   // label bits by detection index, axis (0 real) and gray bit
-  typedef logic [NUM_LAYERS-1:0][1:0][AXIS_BITS-1:0] label_t;
+  typedef logic [LAYERS-1:0][1:0][AXIS_BITS-1:0] label_t;
 
   typedef struct packed {
     label_t ml_label;
-    logic [LAYERS_W-1:0] layers;
-    logic [NUM_LAYERS-1:0][MOD_BITS-1:0] modulation;
-    logic [NUM_LAYERS-1:0][PERM_W-1:0] perm;
+    logic [COUNT_W-1:0] layers;
+    logic [LAYERS-1:0][MOD_BITS-1:0] modulation;
+    logic [LAYERS-1:0][PERM_BITS-1:0] perm;
     logic bit_order;
     logic [JOB_ID_W-1:0] job_id;
     logic last;
@@ -104,13 +113,13 @@ module anp_llr_gen
     endcase
   endfunction
 
-  // the fourth label bit is dropped without 256-QAM, and symbol bits above the build's width
+  // the fourth label bit is dropped without 256-QAM, and symbols and bits above the build's size
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic label_t vector_label(input sym_t [NUM_LAYERS-1:0] symbol,
-                                          input mod_e [NUM_LAYERS-1:0] modulation);
+  function automatic label_t vector_label(input sym_t [NUM_LAYERS_MAX-1:0] symbol,
+                                          input mod_e [LAYERS-1:0] modulation);
     logic [AXIS_LABEL_W-1:0] re_label;
     logic [AXIS_LABEL_W-1:0] im_label;
-    for (int index = 0; index < NUM_LAYERS; index++) begin
+    for (int index = 0; index < LAYERS; index++) begin
       re_label = axis_label(symbol[index].re[SYM_BITS-1:0], modulation[index]);
       im_label = axis_label(symbol[index].im[SYM_BITS-1:0], modulation[index]);
       vector_label[index][0] = re_label[AXIS_BITS-1:0];
@@ -130,7 +139,7 @@ module anp_llr_gen
   label_t                             ml_label_q;
   logic                               vector_sat_q;
   lctx_t                              vector_ctx;
-  mod_e   [NUM_LAYERS-1:0]            vector_modulation;
+  mod_e   [    LAYERS-1:0]            vector_modulation;
 
   logic                               done_valid;
   side_t                              done_side;
@@ -141,7 +150,7 @@ module anp_llr_gen
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
 
   always_comb begin
-    for (int index = 0; index < NUM_LAYERS; index++) begin
+    for (int index = 0; index < LAYERS; index++) begin
       vector_modulation[index] = build_mod(vector_ctx.modulation[index]);
     end
   end
@@ -175,15 +184,15 @@ module anp_llr_gen
   always_comb begin
     pair_side           = '0;
     pair_side.ml_label  = ml_label;
-    pair_side.layers    = vector_ctx.layers;
-    pair_side.perm      = vector_ctx.perm;
+    pair_side.layers    = COUNT_W'(vector_ctx.layers);
     pair_side.bit_order = vector_ctx.bit_order;
     pair_side.job_id    = vector_ctx.job_id;
     pair_side.last      = vector_ctx.last;
     pair_side.pad       = vector_ctx.pad;
     pair_side.ped_sat   = vector_sat;
-    for (int index = 0; index < NUM_LAYERS; index++) begin
+    for (int index = 0; index < LAYERS; index++) begin
       pair_side.modulation[index] = vector_modulation[index][MOD_BITS-1:0];
+      pair_side.perm[index]       = vector_ctx.perm[index][PERM_BITS-1:0];
     end
   end
 
@@ -269,12 +278,12 @@ module anp_llr_gen
   end
 
   // slot mapping
-  logic    [        NUM_LAYERS-1:0][ NUM_LAYERS-1:0]            layer_select;
-  logic    [        NUM_LAYERS-1:0]                             layer_used;
-  logic    [        NUM_LAYERS-1:0][   MOD_BITS-1:0]            layer_modulation;
-  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
-  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
-  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
+  logic    [            LAYERS-1:0][     LAYERS-1:0]            layer_select;
+  logic    [            LAYERS-1:0]                             layer_used;
+  logic    [            LAYERS-1:0][   MOD_BITS-1:0]            layer_modulation;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
   logic    [          OUT_BITS-1:0]                             slot_used;
   logic    [          OUT_BITS-1:0]                             slot_hard;
   logic    [          OUT_BITS-1:0]                             slot_clipped;
@@ -282,8 +291,8 @@ module anp_llr_gen
   logic    [$clog2(OUT_BITS+1)-1:0]                             slot_clip_count;
   result_t                                                      done_res;
   logic    [          OUT_BITS-1:0][      LLR_W-1:0]            done_llr;
-  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
-  logic    [        NUM_LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] index_mag;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] index_mag;
 
   assign index_clipped = done_clipped;
   assign index_mag     = done_mag;
@@ -295,10 +304,10 @@ module anp_llr_gen
     layer_hard       = '0;
     layer_clipped    = '0;
     layer_mag        = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      for (int index = 0; index < NUM_LAYERS; index++) begin
-        layer_select[layer][index] = (done_side.perm[index] == PERM_W'(layer))
-                                  && (LAYERS_W'(index) < done_side.layers);
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int index = 0; index < LAYERS; index++) begin
+        layer_select[layer][index] = (done_side.perm[index] == PERM_BITS'(layer))
+                                  && (COUNT_W'(index) < done_side.layers);
         if (layer_select[layer][index]) begin
           layer_used[layer]       = 1'b1;
           layer_modulation[layer] = layer_modulation[layer] | done_side.modulation[index];
@@ -318,7 +327,7 @@ module anp_llr_gen
     slot_hard    = '0;
     slot_clipped = '0;
     slot_mag     = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
       axis_bits = int'(layer_modulation[layer]) + 1;
       for (int bit_index = 0; bit_index < LAYER_SLOTS; bit_index++) begin
         if (done_side.bit_order) begin
@@ -358,7 +367,7 @@ module anp_llr_gen
       done_res.hard[OUT_BITS-1:0] = slot_hard & slot_used;
       done_res.ped_sat = done_side.ped_sat;
       if (SOFT_OUTPUT) begin
-        done_res.clip_count = CLIP_COUNT_W'(slot_clip_count);
+        done_res.clip_count = CLIP_COUNT_W'(CLIP_BITS'(slot_clip_count));
         for (int slot = 0; slot < OUT_BITS; slot++) begin
           if (slot_used[slot]) begin
             done_llr[slot] = slot_hard[slot] ? -LLR_W'(slot_mag[slot]) : LLR_W'(slot_mag[slot]);
@@ -385,12 +394,15 @@ module anp_llr_gen
     end
   end
 
-  // tie the clip count of a hard build and the hard bits past the build's slots, so that
-  // their flops drop out
+  // tie the clip count of a hard build, its bits past the build's width and the hard bits
+  // past the build's slots, so that their flops drop out
   always_comb begin
     llr_disp_res = result_q;
     if (!SOFT_OUTPUT) begin
       llr_disp_res.clip_count = '0;
+    end
+    for (int position = CLIP_BITS; position < CLIP_COUNT_W; position++) begin
+      llr_disp_res.clip_count[position] = 1'b0;
     end
     for (int slot = OUT_BITS; slot < NUM_BITS_MAX; slot++) begin
       llr_disp_res.hard[slot] = 1'b0;

@@ -5,7 +5,8 @@ module anp_llr_gen_chk
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024)
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -14,7 +15,7 @@ module anp_llr_gen_chk
     input logic                              lane_llr_last,
     input final_t  [         1:0]            lane_llr_entry,
     input logic                              llr_disp_valid,
-    // only the clip and pad fields and the result flags are checked here
+    // only the layer, clip and pad fields and the result flags are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input lctx_t                             lane_llr_ctx,
     input result_t                           llr_disp_res,
@@ -33,7 +34,8 @@ module anp_llr_gen_chk
   // cycles from the last pair to the result
   localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
   localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
-  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
+  localparam int unsigned CLIP_BITS = clip_count_width(LAYERS_MAX);
   localparam int unsigned SYM_BITS = sym_width(QAM256, QAM1024);
   localparam mod_e MOD_LARGEST = QAM1024 ? MOD_QAM1024 : (QAM256 ? MOD_QAM256 : MOD_QAM64);
 
@@ -108,7 +110,7 @@ module anp_llr_gen_chk
       lane_llr_valid |-> pair_sorted && list_sorted);
 
   // the generator reads only the build's modulation codes and symbol bits
-  logic [1:0][NUM_LAYERS-1:0] symbol_extended;
+  logic [1:0][NUM_LAYERS_MAX-1:0] symbol_extended;
 
   function automatic logic extended(input logic [SYM_W_MAX-1:0] value);
     return (&value[SYM_W_MAX-1:SYM_BITS-1]) || !(|value[SYM_W_MAX-1:SYM_BITS-1]);
@@ -116,19 +118,33 @@ module anp_llr_gen_chk
 
   always_comb begin
     for (int entry = 0; entry < 2; entry++) begin
-      for (int index = 0; index < NUM_LAYERS; index++) begin
+      for (int index = 0; index < NUM_LAYERS_MAX; index++) begin
         symbol_extended[entry][index] = extended(lane_llr_entry[entry].x[index].re) &&
             extended(lane_llr_entry[entry].x[index].im);
       end
     end
   end
 
-  for (genvar index = 0; index < NUM_LAYERS; index++) begin : g_layer
+  // a job has 1 to LAYERS_MAX layers, each placed in a layer of the build
+  a_layers_fit :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad
+      |-> lane_llr_ctx.layers != '0 && lane_llr_ctx.layers <= LAYERS_W'(LAYERS_MAX));
+
+  for (genvar index = 0; index < LAYERS_MAX; index++) begin : g_layer
     a_modulation_fits :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad
         && LAYERS_W'(index) < lane_llr_ctx.layers
         |-> lane_llr_ctx.modulation[index] <= MOD_LARGEST);
+
+    if (perm_width(LAYERS_MAX) < PERM_W) begin : g_perm
+      a_perm_fits :
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
+          lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad
+          && LAYERS_W'(index) < lane_llr_ctx.layers
+          |-> lane_llr_ctx.perm[index][PERM_W-1:perm_width(LAYERS_MAX)] == '0);
+    end
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
       a_symbol_extended :
@@ -179,6 +195,16 @@ module anp_llr_gen_chk
   a_clip_count_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       llr_disp_valid |-> llr_disp_res.clip_count <= CLIP_COUNT_W'(OUT_BITS));
+
+  if (CLIP_BITS < CLIP_COUNT_W) begin : g_clip_narrow
+    a_clip_count_top_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        llr_disp_valid |-> llr_disp_res.clip_count[CLIP_COUNT_W-1:CLIP_BITS] == '0);
+  end
+
+  c_all_clipped :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      llr_disp_valid && llr_disp_res.clip_count == CLIP_COUNT_W'(OUT_BITS));
 
   a_reset_idle :
   assert property (@(posedge clk) !chk_rst_n |-> !llr_disp_valid);

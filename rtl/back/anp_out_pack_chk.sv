@@ -5,7 +5,8 @@ module anp_out_pack_chk
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024),
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX),
     localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
 ) (
     input logic                                clk,
@@ -31,7 +32,8 @@ module anp_out_pack_chk
       .chk_rst_n(chk_rst_n)
   );
 
-  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
+  localparam int unsigned CLIP_BITS = clip_count_width(LAYERS_MAX);
   localparam int unsigned HARD_LSB = SOFT_OUTPUT ? OUT_BITS * LLR_W : 0;
 
   logic [JOB_ID_W-1:0] last_job_q;
@@ -98,6 +100,16 @@ module anp_out_pack_chk
     a_hard_above_zero :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
         disp_pack_valid |-> disp_pack_res.hard[NUM_BITS_MAX-1:OUT_BITS] == '0);
+  end
+
+  a_clip_count_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      disp_pack_valid |-> disp_pack_res.clip_count <= CLIP_COUNT_W'(OUT_BITS));
+
+  if (CLIP_BITS < CLIP_COUNT_W) begin : g_clip_narrow
+    a_clip_count_top_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        disp_pack_valid |-> disp_pack_res.clip_count[CLIP_COUNT_W-1:CLIP_BITS] == '0);
   end
 
   a_hard_unclipped :
