@@ -31,7 +31,7 @@ def random_symbol(rng, modulation):
 
 
 def make_ctx(rng, layers, modulation, perm, bit_order, llr_w, pad=0, noise=None, scale=None,
-             clip=None):
+             clip=None, layers_max=NUM_LAYERS):
     spread = rng.randint(1, 16)
     clip_max = (1 << (llr_w - 1)) - 1
     if scale is None:
@@ -48,15 +48,17 @@ def make_ctx(rng, layers, modulation, perm, bit_order, llr_w, pad=0, noise=None,
     if clip is None:
         clip = rng.choice([clip_max, rng.randint(1, clip_max)])
     return dict(k=0, layers=layers, modulation=list(modulation), perm=list(perm), narrow=0,
-                r_diag=[0] * 4, r_off=[(0, 0)] * 6, beta=[0] * 4, rho=[0] * 4,
+                r_diag=[0] * layers_max, r_off=[(0, 0)] * len(anp_model.off_pairs(layers_max)),
+                beta=[0] * layers_max, rho=[0] * layers_max,
                 llr_scale=scale, llr_clip=clip, bit_order=bit_order, ns_mant=noise[0],
                 ns_exp=noise[1], job_id=rng.randrange(256), last=rng.randrange(2), pad=pad,
-                spread=spread)
+                spread=spread, layers_max=layers_max)
 
 
 def make_list(rng, ctx, k, style, noise_range=15, ml=None):
     """A sorted final list of k entries with an invalid tail."""
     layers = ctx['layers']
+    layers_max = ctx['layers_max']
     mods = ctx['modulation']
     if style == 'single':
         valid_count = 1
@@ -65,7 +67,7 @@ def make_list(rng, ctx, k, style, noise_range=15, ml=None):
     else:
         valid_count = rng.randint(1, k)
     if ml is None:
-        ml = [random_symbol(rng, mods[j]) if j < layers else (0, 0) for j in range(NUM_LAYERS)]
+        ml = [random_symbol(rng, mods[j]) if j < layers else (0, 0) for j in range(layers_max)]
     entries = []
     base = rng.choice([0, rng.randrange(1 << 12), rng.randrange(1 << 16)])
     if style == 'saturated':
@@ -99,7 +101,7 @@ def make_list(rng, ctx, k, style, noise_range=15, ml=None):
                             child_rank=rng.randrange(8),
                             x=[(rng.choice(range(-noise_range, noise_range + 1, 2)),
                                 rng.choice(range(-noise_range, noise_range + 1, 2)))
-                               for _ in range(NUM_LAYERS)],
+                               for _ in range(layers_max)],
                             u_im=rng.randrange(-(1 << 21), 1 << 21)))
     return entries
 
@@ -117,7 +119,7 @@ def gray_bits(value, bits):
 
 def slot_bits(ctx, symbols, layer_slots):
     """Label bit of every m_out slot a layer fills, None for the others."""
-    out = [None] * (NUM_LAYERS * layer_slots)
+    out = [None] * (ctx['layers_max'] * layer_slots)
     for index in range(ctx['layers']):
         layer = ctx['perm'][index]
         bits = axis_points(ctx['modulation'][index]).bit_length() - 1
@@ -134,7 +136,7 @@ def slot_bits(ctx, symbols, layer_slots):
 
 def spec_llr(ctx, final, soft, layer_slots):
     """Results written from the LLR generation rules, apart from the model."""
-    slots = NUM_LAYERS * layer_slots
+    slots = ctx['layers_max'] * layer_slots
     valid = [entry for entry in final if not entry['invalid']]
     ml = valid[0]
     ml_bits = slot_bits(ctx, ml['x'], layer_slots)
@@ -164,7 +166,7 @@ def spec_llr(ctx, final, soft, layer_slots):
 
 
 def expected(ctx, final, soft, qam1024=0):
-    slots = anp_model.out_bits(qam1024)
+    slots = anp_model.out_bits(qam1024, ctx['layers_max'])
     if ctx['pad']:
         return dict(llr=[0] * slots, hard=[0] * slots, ped_sat=0, clip_count=0)
     result = anp_model.llr(dict(ctx, qam1024=qam1024), final, soft=bool(soft))
@@ -279,6 +281,118 @@ def cases(rng, llr_w, count, qam256=1, qam1024=0):
     return out
 
 
+def cases_wide(rng, llr_w, count, qam256=1, qam1024=0, layers_max=8):
+    out = []
+    modulations = 5 if qam1024 else 4
+    largest = MOD_QAM1024 if qam1024 else (3 if qam256 else 2)
+    noise_range = 31 if qam1024 else 15
+
+    def ctx_of(layers, modulation, perm, bit_order, **options):
+        modulation = list(modulation) + [0] * (layers_max - len(modulation))
+        perm = list(perm) + [0] * (layers_max - len(perm))
+        return make_ctx(rng, layers, modulation, perm, bit_order, llr_w, layers_max=layers_max,
+                        **options)
+
+    def add(ctx, k, style, gap=None, ml=None):
+        if gap is None:
+            gap = rng.choice([0, 0, 0, 1, 2, rng.randrange(8)])
+        if not qam256:
+            ctx['modulation'] = [min(mod, 2) for mod in ctx['modulation']]
+        ctx['k'] = k
+        out.append((ctx, make_list(rng, ctx, k, style, noise_range, ml), gap))
+
+    def random_mods(layers):
+        return [rng.randrange(modulations) for _ in range(layers)]
+
+    # K=1 with every layer at the largest modulation, so that every llr is clipped
+    for bit_order in range(2):
+        for _ in range(3):
+            ctx = ctx_of(layers_max, [largest] * layers_max, rng.sample(range(layers_max), layers_max),
+                         bit_order)
+            add(ctx, 1, 'random')
+        ctx = ctx_of(layers_max, [largest] * layers_max, range(layers_max), bit_order)
+        add(ctx, rng.choice([2, 3, 16]), 'single')
+
+    # every modulation, both bit orders
+    for modulation in range(modulations):
+        for bit_order in range(2):
+            for style in ('random', 'close', 'full'):
+                ctx = ctx_of(layers_max, [modulation] * layers_max, range(layers_max), bit_order)
+                add(ctx, 16, style)
+
+    # permutations of all layers, the reversal among them
+    perms = [list(reversed(range(layers_max)))]
+    perms += [rng.sample(range(layers_max), layers_max) for _ in range(40)]
+    for perm in perms:
+        ctx = ctx_of(layers_max, random_mods(layers_max), perm, rng.randrange(2))
+        add(ctx, rng.choice([8, 16, 32]), rng.choice(['random', 'close']))
+
+    # every layer count, with layers placed past the fourth
+    for layers in range(1, layers_max + 1):
+        for _ in range(4):
+            perm = rng.sample(range(layers_max), layers)
+            ctx = ctx_of(layers, random_mods(layers), perm, rng.randrange(2))
+            add(ctx, rng.choice([1, 4, 7, 16]), rng.choice(['random', 'close', 'full']))
+
+    # lists of one entry and odd lengths
+    for k in (1, 2, 3, 5, 31):
+        ctx = ctx_of(layers_max, random_mods(layers_max), rng.sample(range(layers_max), layers_max),
+                     0)
+        add(ctx, k, 'random')
+
+    # zero noise, the lowest exponent, scale limits and saturated peds
+    for noise in ((0xFFFF, 0), (0xFFFF, 1), (1, 49), (0xFFFF, 49), (rng.randrange(1 << 16), 0)):
+        ctx = ctx_of(layers_max, random_mods(layers_max), rng.sample(range(layers_max), layers_max),
+                     0, noise=noise)
+        add(ctx, 32, 'random')
+    for scale in (0, 1, 255):
+        ctx = ctx_of(layers_max, [1] * layers_max, range(layers_max), 1, scale=scale)
+        add(ctx, 16, 'random')
+    for style in ('saturated', 'ties'):
+        for _ in range(3):
+            ctx = ctx_of(layers_max, random_mods(layers_max),
+                         rng.sample(range(layers_max), layers_max), rng.randrange(2))
+            add(ctx, 16, style)
+
+    if qam1024:
+        # 1024-QAM beside every other modulation, in every layer position
+        for modulation in range(4):
+            for position in range(layers_max):
+                mods = [MOD_QAM1024] * layers_max
+                mods[position] = modulation
+                ctx = ctx_of(layers_max, mods, rng.sample(range(layers_max), layers_max),
+                             rng.randrange(2))
+                add(ctx, rng.choice([8, 16, 32]), rng.choice(['random', 'close', 'full']))
+        # every axis value as the ML candidate's
+        for value in axis_values(MOD_QAM1024):
+            ctx = ctx_of(layers_max, [MOD_QAM1024] * layers_max,
+                         list(reversed(range(layers_max))), rng.randrange(2))
+            ml = [(value, -value), (-value, value), (value, value), (-value, -value)] * (
+                layers_max // 4)
+            add(ctx, 16, rng.choice(['random', 'full']), ml=ml)
+
+    # pad vectors between ordinary ones
+    for _ in range(4):
+        ctx = ctx_of(layers_max, [2] * layers_max, range(layers_max), 0, pad=1)
+        ctx['last'] = 1
+        add(ctx, 16, 'random')
+
+    # back-to-back short lists
+    for _ in range(8):
+        layers = rng.randint(1, layers_max)
+        ctx = ctx_of(layers, random_mods(layers), rng.sample(range(layers_max), layers), 0)
+        add(ctx, rng.choice([1, 2]), 'random', gap=0)
+
+    # random mix
+    while len(out) < count:
+        layers = rng.randint(1, layers_max)
+        ctx = ctx_of(layers, random_mods(layers), rng.sample(range(layers_max), layers),
+                     rng.randrange(2), pad=int(rng.random() < 0.05))
+        k = rng.choice([1, 2, 4, 8, 16, 32, rng.randint(1, 32)])
+        add(ctx, k, rng.choice(['random', 'random', 'close', 'full', 'ties', 'saturated']))
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--seed', type=int, default=1)
@@ -286,18 +400,22 @@ def main():
     parser.add_argument('--soft', type=int, default=1)
     parser.add_argument('--qam256', type=int, default=1)
     parser.add_argument('--qam1024', type=int, default=0)
+    parser.add_argument('--layers-max', type=int, default=NUM_LAYERS, choices=(4, 8))
     parser.add_argument('--count', type=int, default=600)
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     lines = []
-    vectors = cases(rng, args.llr_w, args.count, args.qam256, args.qam1024)
+    if args.layers_max > NUM_LAYERS:
+        vectors = cases_wide(rng, args.llr_w, args.count, args.qam256, args.qam1024, args.layers_max)
+    else:
+        vectors = cases(rng, args.llr_w, args.count, args.qam256, args.qam1024)
     lines.append(str(len(vectors)))
     for ctx, final, gap in vectors:
         stream = list(final)
         if len(stream) % 2:
-            stream.append(anp_model.invalid_entry())
+            stream.append(anp_model.invalid_entry(layers_max=ctx['layers_max']))
         head = [gap, len(stream) // 2, ctx['layers']] + ctx['modulation'] + ctx['perm'] + [
             ctx['llr_scale'], ctx['llr_clip'], ctx['bit_order'], ctx['ns_mant'], ctx['ns_exp'],
             ctx['job_id'], ctx['last'], ctx['pad']]

@@ -4,15 +4,20 @@ module tb_dispatch #(
     parameter bit QAM256 = 1'b1,
     parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8,
-    parameter int VECTORS = 3000
+    parameter int VECTORS = 3000,
+    parameter int LAYERS_MAX = 4,
+    parameter int LANE_LATENCY = 12,
+    parameter int PHASE_CYCLES = 400,
+    parameter bit FILL_STOP = 1'b0
 );
 
   import anp_pkg::*;
 
   localparam int WATCHDOG = 400000;
   localparam int SEQ_W = 32;
-  localparam int OUT_BITS = out_bits(QAM1024);
-  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam int OUT_BITS = out_bits(QAM1024, LAYERS_MAX);
+  localparam int DEPTH = result_depth(LAYERS_MAX);
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
 
   typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
@@ -38,7 +43,8 @@ module tb_dispatch #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
-      .LLR_W      (LLR_W)
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -68,6 +74,7 @@ module tb_dispatch #(
   int lane_vectors[NUM_LANES];
   int k_down_dispatches;
   int most_outstanding;
+  int most_stored[NUM_LANES];
 
   initial begin
     clk = 1'b0;
@@ -187,7 +194,7 @@ module tb_dispatch #(
           end
           last_k = k;
           next_ready <= cycle + ((blocks(k) > 2) ? blocks(k) : 2);
-          due = cycle + 12 + 9 * lane + (4 + 2 * lane) * blocks(k) + $urandom_range(0, 3);
+          due = cycle + LANE_LATENCY + 9 * lane + (4 + 2 * lane) * blocks(k) + $urandom_range(0, 3);
           if (due <= due_last) begin
             due = due_last + 1;
           end
@@ -247,10 +254,41 @@ module tb_dispatch #(
     end
   end
 
+  // fill level of each result fifo, read from the design
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_fill
+    always @(posedge clk) begin
+      if (rst_n && int'(u_dut.stored_q[lane]) > most_stored[lane]) begin
+        most_stored[lane] <= int'(u_dut.stored_q[lane]);
+      end
+    end
+  end
+
   // the source changes on the falling edge and learns of a handshake from this flag
   logic rot_taken;
   always @(posedge clk) begin
     rot_taken <= rot_disp_valid && disp_rot_ready;
+  end
+
+  // with FILL_STOP, the output stops once halfway until the source has stalled for 1000 cycles,
+  // which only spent credits can do, so that every result fifo fills
+  int   stall_run;
+  logic fill_stop_q;
+  logic fill_stop_done_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_run        <= 0;
+      fill_stop_q      <= 1'b0;
+      fill_stop_done_q <= 1'b0;
+    end else begin
+      stall_run <= (rot_disp_valid && !disp_rot_ready) ? stall_run + 1 : 0;
+      if (FILL_STOP && !fill_stop_done_q && sent == VECTORS / 2) begin
+        fill_stop_q      <= 1'b1;
+        fill_stop_done_q <= 1'b1;
+      end else if (fill_stop_q && stall_run >= 1000) begin
+        fill_stop_q <= 1'b0;
+      end
+    end
   end
 
   // output backpressure in phases: free, random, and long stops
@@ -259,8 +297,10 @@ module tb_dispatch #(
     if (!rst_n) begin
       pack_disp_ready <= 1'b0;
       phase <= 0;
+    end else if (fill_stop_q) begin
+      pack_disp_ready <= 1'b0;
     end else begin
-      if ($urandom_range(0, 399) == 0) begin
+      if ($urandom_range(0, PHASE_CYCLES - 1) == 0) begin
         phase <= $urandom_range(0, 3);
       end
       case (phase)
@@ -308,6 +348,7 @@ module tb_dispatch #(
     most_outstanding  = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_vectors[lane] = 0;
+      most_stored[lane]  = 0;
     end
     rst_n          = 1'b0;
     rot_disp_valid = 1'b0;
@@ -322,7 +363,7 @@ module tb_dispatch #(
       k = pick_k(prev_k);
       prev_k = k;
       vec = '0;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         vec.z[layer].re = Z_W'($urandom);
         vec.z[layer].im = Z_W'($urandom);
       end
@@ -331,7 +372,7 @@ module tb_dispatch #(
       vec.ctx.job_id = JOB_ID_W'(index * 7);
       vec.ctx.last   = $urandom_range(0, 15) == 0;
       vec.ctx.pad    = $urandom_range(0, 31) == 0;
-      vec.ctx.layers = 3'd4;
+      vec.ctx.layers = LAYERS_W'(LAYERS_MAX);
       rot_disp_valid = 1'b1;
       rot_disp_vec   = vec;
       @(negedge clk);
@@ -353,13 +394,18 @@ module tb_dispatch #(
     $display("sent %0d received %0d, source stalled %0d cycles, output held %0d cycles", sent,
              received, stalled_cycles, held_cycles);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      $display("lane %0d took %0d vectors", lane, lane_vectors[lane]);
+      $display("lane %0d took %0d vectors, result fifo held %0d at most", lane, lane_vectors[lane],
+               most_stored[lane]);
     end
     $display("K fell %0d times at a dispatch, at most %0d vectors outstanding", k_down_dispatches,
              most_outstanding);
     // credits cover the lane fifos, and two more results wait at the output
-    if (most_outstanding < 32 * NUM_LANES || most_outstanding > 32 * NUM_LANES + 3) begin
+    if (most_outstanding < DEPTH * NUM_LANES || most_outstanding > DEPTH * NUM_LANES + 3) begin
       $error("%0d vectors outstanding at most, credits not used up or exceeded", most_outstanding);
+      errors++;
+    end
+    if (most_stored[0] != DEPTH) begin
+      $error("result fifo of lane 0 held %0d at most, not its %0d", most_stored[0], DEPTH);
       errors++;
     end
     if (received != VECTORS) begin

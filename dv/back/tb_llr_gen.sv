@@ -2,15 +2,17 @@ module tb_llr_gen #(
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter bit QAM256 = 1'b1,
     parameter bit QAM1024 = 1'b0,
-    parameter int LLR_W = 8
+    parameter int LLR_W = 8,
+    parameter int LAYERS_MAX = 4
 );
 
   import anp_pkg::*;
 
   localparam int WATCHDOG = 200000;
-  localparam int HEAD_FIELDS = 19;
-  localparam int ENTRY_FIELDS = 13;
-  localparam int OUT_BITS = out_bits(QAM1024);
+  localparam int HEAD_FIELDS = 11 + 2 * LAYERS_MAX;
+  localparam int ENTRY_FIELDS = 5 + 2 * LAYERS_MAX;
+  localparam int SCALE_FIELD = 3 + 2 * LAYERS_MAX;
+  localparam int OUT_BITS = out_bits(QAM1024, LAYERS_MAX);
 
   typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
@@ -34,7 +36,8 @@ module tb_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
-      .LLR_W      (LLR_W)
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -51,6 +54,8 @@ module tb_llr_gen #(
   expected_t expected_queue[$];
   int        errors;
   int        checked;
+  int        all_clipped;
+  int        all_clipped_min;
   int        vectors;
   int        cycle;
   int        file;
@@ -88,18 +93,18 @@ module tb_llr_gen #(
     pairs      = head[1];
     ctx        = '0;
     ctx.layers = LAYERS_W'(head[2]);
-    for (int index = 0; index < NUM_LAYERS; index++) begin
+    for (int index = 0; index < LAYERS_MAX; index++) begin
       ctx.modulation[index] = mod_e'(head[3+index]);
-      ctx.perm[index]       = PERM_W'(head[7+index]);
+      ctx.perm[index]       = PERM_W'(head[3+LAYERS_MAX+index]);
     end
-    ctx.llr_scale = LLR_SCALE_W'(head[11]);
-    ctx.llr_clip  = LLR_CLIP_W'(head[12]);
-    ctx.bit_order = head[13][0];
-    ctx.ns_mant   = NSM_W'(head[14]);
-    ctx.ns_exp    = NSE_W'(head[15]);
-    ctx.job_id    = JOB_ID_W'(head[16]);
-    ctx.last      = head[17][0];
-    ctx.pad       = head[18][0];
+    ctx.llr_scale = LLR_SCALE_W'(head[SCALE_FIELD]);
+    ctx.llr_clip  = LLR_CLIP_W'(head[SCALE_FIELD+1]);
+    ctx.bit_order = head[SCALE_FIELD+2][0];
+    ctx.ns_mant   = NSM_W'(head[SCALE_FIELD+3]);
+    ctx.ns_exp    = NSE_W'(head[SCALE_FIELD+4]);
+    ctx.job_id    = JOB_ID_W'(head[SCALE_FIELD+5]);
+    ctx.last      = head[SCALE_FIELD+6][0];
+    ctx.pad       = head[SCALE_FIELD+7][0];
     entries.delete();
     for (int index = 0; index < 2 * pairs; index++) begin
       for (int position = 0; position < ENTRY_FIELDS; position++) begin
@@ -109,7 +114,7 @@ module tb_llr_gen #(
       entry         = '0;
       entry.invalid = field[0][0];
       entry.ped     = PED_W'(field[1]);
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         entry.x[layer].re = SYM_W_MAX'(field[4+2*layer]);
         entry.x[layer].im = SYM_W_MAX'(field[5+2*layer]);
       end
@@ -155,6 +160,9 @@ module tb_llr_gen #(
                    expected.res.job_id, llr_disp_res.last, expected.res.last, llr_disp_res.pad,
                    expected.res.pad);
         end
+        if (expected.res.clip_count == CLIP_COUNT_W'(OUT_BITS)) begin
+          all_clipped++;
+        end
         checked++;
       end
     end
@@ -177,6 +185,7 @@ module tb_llr_gen #(
 
     errors         = 0;
     checked        = 0;
+    all_clipped    = 0;
     cycle          = 0;
     rst_n          = 1'b0;
     lane_llr_valid = 1'b0;
@@ -185,6 +194,10 @@ module tb_llr_gen #(
     lane_llr_entry = '0;
     lane_llr_ctx   = '0;
 
+    // vectors whose every slot must come out clipped
+    if (!$value$plusargs("all_clipped=%d", all_clipped_min)) begin
+      all_clipped_min = 0;
+    end
     if (!$value$plusargs("test_dir=%s", test_dir)) begin
       test_dir = ".";
     end
@@ -226,6 +239,12 @@ module tb_llr_gen #(
     end
     if (checked != vectors) begin
       $error("checked %0d of %0d vectors", checked, vectors);
+      errors++;
+    end
+    $display("%0d vectors checked, %0d with all %0d slots clipped", checked, all_clipped, OUT_BITS);
+    if (all_clipped < all_clipped_min) begin
+      $error("%0d vectors had every slot clipped, %0d expected at least", all_clipped,
+             all_clipped_min);
       errors++;
     end
     if (errors == 0) begin

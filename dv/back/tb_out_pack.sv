@@ -4,16 +4,18 @@ module tb_out_pack #(
     parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8,
     parameter int JOBS = 60,
-    parameter int LONG_JOB = 0
+    parameter int LONG_JOB = 0,
+    parameter int LAYERS_MAX = 4
 );
 
   import anp_pkg::*;
 
-  localparam int OUT_BITS = out_bits(QAM1024);
+  localparam int OUT_BITS = out_bits(QAM1024, LAYERS_MAX);
   localparam int OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS;
   localparam int WATCHDOG = 2000000 + 4 * LONG_JOB;
   localparam int STAT_MAX = (1 << STAT_CNT_W) - 1;
-  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024);
+  localparam int CLIP_MAX = (1 << stat_cnt_width(LAYERS_MAX)) - 1;
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
 
   typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;
 
@@ -42,14 +44,15 @@ module tb_out_pack #(
   logic                     m_out_tready;
   logic                     pack_regs_stat_valid;
   logic    [  JOB_ID_W-1:0] pack_regs_stat_job_id;
-  logic    [STAT_CNT_W-1:0] pack_regs_stat_clip;
+  logic    [STAT_CNT_W_MAX-1:0] pack_regs_stat_clip;
   logic    [STAT_CNT_W-1:0] pack_regs_stat_sat;
 
   anp_out_pack #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
-      .LLR_W      (LLR_W)
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -132,21 +135,22 @@ module tb_out_pack #(
 
   function automatic result_t random_result(input int job_id, input bit last, input bit pad);
     result_t res;
+    logic [95:0] random_hard;
     res = '0;
+    random_hard = '0;
     res.job_id = JOB_ID_W'(job_id);
     res.last = last;
     res.pad = pad;
     if (pad) begin
       return res;
     end
-    if (QAM1024) begin
-      res.hard = {$urandom, $urandom} & SLOT_MASK;
-    end else begin
-      res.hard = $urandom & SLOT_MASK;
+    for (int word = 0; 32 * word < OUT_BITS; word++) begin
+      random_hard[32*word+:32] = $urandom;
     end
+    res.hard = random_hard[NUM_BITS_MAX-1:0] & SLOT_MASK;
     res.ped_sat = $urandom_range(0, 3) == 0;
     if (SOFT_OUTPUT) begin
-      res.clip_count = ($urandom_range(0, 2) == 0) ? 6'd0 : 6'($urandom_range(0, OUT_BITS));
+      res.clip_count = ($urandom_range(0, 2) == 0) ? '0 : CLIP_COUNT_W'($urandom_range(0, OUT_BITS));
     end
     return res;
   endfunction
@@ -198,7 +202,7 @@ module tb_out_pack #(
       end else begin
         stat_t stat;
         stat = stat_queue.pop_front();
-        if (pack_regs_stat_job_id != JOB_ID_W'(stat.job_id) || pack_regs_stat_clip != STAT_CNT_W'(
+        if (pack_regs_stat_job_id != JOB_ID_W'(stat.job_id) || pack_regs_stat_clip != STAT_CNT_W_MAX'(
             stat.clip) || pack_regs_stat_sat != STAT_CNT_W'(stat.sat)) begin
           $error("job %0d statistics: id %0d clip %0d sat %0d, expected %0d %0d %0d", stats_seen,
                  pack_regs_stat_job_id, pack_regs_stat_clip, pack_regs_stat_sat, stat.job_id,
@@ -246,12 +250,12 @@ module tb_out_pack #(
       res = random_result(job_id, !with_pad && index == length - 1, 1'b0);
       if (heavy) begin
         res.ped_sat    = 1'b1;
-        res.clip_count = SOFT_OUTPUT ? 6'(OUT_BITS) : 6'd0;
+        res.clip_count = SOFT_OUTPUT ? CLIP_COUNT_W'(OUT_BITS) : '0;
       end
       stat.clip = stat.clip + int'(res.clip_count);
       stat.sat  = stat.sat + int'(res.ped_sat);
-      if (stat.clip > STAT_MAX) begin
-        stat.clip = STAT_MAX;
+      if (stat.clip > CLIP_MAX) begin
+        stat.clip = CLIP_MAX;
       end
       if (stat.sat > STAT_MAX) begin
         stat.sat = STAT_MAX;

@@ -47,6 +47,52 @@ back_llr_gen_qam1024_hard.seed   := 107
 back_llr_gen_qam1024_hard.params := QAM1024=1 SOFT_OUTPUT=0
 back_llr_gen_qam1024_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 107 --llr-w 8 --soft 0 --qam1024 1 --out $(TEST_DIR)/llr_vectors.txt
 
+# llr generator, 8-layer builds
+TESTS += back_llr_gen_l8
+back_llr_gen_l8.f        := dv/back/tb_llr_gen.f
+back_llr_gen_l8.top      := tb_llr_gen
+back_llr_gen_l8.seed     := 131
+back_llr_gen_l8.params   := LAYERS_MAX=8
+back_llr_gen_l8.plusargs := +all_clipped=8
+back_llr_gen_l8.gen      := python3 dv/back/gen_llr_vectors.py --seed 131 --llr-w 8 --soft 1 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_l8_qam1024
+back_llr_gen_l8_qam1024.f        := dv/back/tb_llr_gen.f
+back_llr_gen_l8_qam1024.top      := tb_llr_gen
+back_llr_gen_l8_qam1024.seed     := 132
+back_llr_gen_l8_qam1024.params   := LAYERS_MAX=8 QAM1024=1
+back_llr_gen_l8_qam1024.plusargs := +all_clipped=8
+back_llr_gen_l8_qam1024.gen      := python3 dv/back/gen_llr_vectors.py --seed 132 --llr-w 8 --soft 1 --qam1024 1 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_l8_qam1024_w4
+back_llr_gen_l8_qam1024_w4.f        := dv/back/tb_llr_gen.f
+back_llr_gen_l8_qam1024_w4.top      := tb_llr_gen
+back_llr_gen_l8_qam1024_w4.seed     := 133
+back_llr_gen_l8_qam1024_w4.params   := LAYERS_MAX=8 QAM1024=1 LLR_W=4
+back_llr_gen_l8_qam1024_w4.plusargs := +all_clipped=8
+back_llr_gen_l8_qam1024_w4.gen      := python3 dv/back/gen_llr_vectors.py --seed 133 --llr-w 4 --soft 1 --qam1024 1 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_l8_hard
+back_llr_gen_l8_hard.f      := dv/back/tb_llr_gen.f
+back_llr_gen_l8_hard.top    := tb_llr_gen
+back_llr_gen_l8_hard.seed   := 134
+back_llr_gen_l8_hard.params := LAYERS_MAX=8 SOFT_OUTPUT=0
+back_llr_gen_l8_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 134 --llr-w 8 --soft 0 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_l8_qam1024_hard
+back_llr_gen_l8_qam1024_hard.f      := dv/back/tb_llr_gen.f
+back_llr_gen_l8_qam1024_hard.top    := tb_llr_gen
+back_llr_gen_l8_qam1024_hard.seed   := 135
+back_llr_gen_l8_qam1024_hard.params := LAYERS_MAX=8 QAM1024=1 SOFT_OUTPUT=0
+back_llr_gen_l8_qam1024_hard.gen    := python3 dv/back/gen_llr_vectors.py --seed 135 --llr-w 8 --soft 0 --qam1024 1 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_l8_no_qam256_w4
+back_llr_gen_l8_no_qam256_w4.f      := dv/back/tb_llr_gen.f
+back_llr_gen_l8_no_qam256_w4.top    := tb_llr_gen
+back_llr_gen_l8_no_qam256_w4.seed   := 136
+back_llr_gen_l8_no_qam256_w4.params := LAYERS_MAX=8 QAM256=0 LLR_W=4
+back_llr_gen_l8_no_qam256_w4.gen    := python3 dv/back/gen_llr_vectors.py --seed 136 --llr-w 4 --soft 1 --qam256 0 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
+
 # dispatch and reorder with behavioural lanes
 TESTS += back_dispatch
 back_dispatch.f      := dv/back/tb_dispatch.f
@@ -96,6 +142,49 @@ back_dispatch_macros.top    := tb_dispatch
 back_dispatch_macros.seed   := 113
 back_dispatch_macros.params := NUM_LANES=2 VECTORS=1500
 
+# dispatch and reorder, 8-layer builds, with lanes as slow as the 16-level lane
+TESTS += back_dispatch_l8
+back_dispatch_l8.f      := dv/back/tb_dispatch.f
+back_dispatch_l8.top    := tb_dispatch
+back_dispatch_l8.seed   := 141
+back_dispatch_l8.params := NUM_LANES=2 LAYERS_MAX=8 LANE_LATENCY=330 FILL_STOP=1
+
+TESTS += back_dispatch_l8_one_lane
+back_dispatch_l8_one_lane.f      := dv/back/tb_dispatch.f
+back_dispatch_l8_one_lane.top    := tb_dispatch
+back_dispatch_l8_one_lane.seed   := 142
+back_dispatch_l8_one_lane.params := NUM_LANES=1 LAYERS_MAX=8 LANE_LATENCY=330 FILL_STOP=1
+
+TESTS += back_dispatch_l8_hard
+back_dispatch_l8_hard.f      := dv/back/tb_dispatch.f
+back_dispatch_l8_hard.top    := tb_dispatch
+back_dispatch_l8_hard.seed   := 143
+back_dispatch_l8_hard.params := NUM_LANES=2 LAYERS_MAX=8 SOFT_OUTPUT=0 FILL_STOP=1
+
+TESTS += back_dispatch_l8_no_qam256_w4
+back_dispatch_l8_no_qam256_w4.f      := dv/back/tb_dispatch.f
+back_dispatch_l8_no_qam256_w4.top    := tb_dispatch
+back_dispatch_l8_no_qam256_w4.seed   := 144
+back_dispatch_l8_no_qam256_w4.params := NUM_LANES=2 LAYERS_MAX=8 QAM256=0 LLR_W=4 FILL_STOP=1
+
+TESTS += back_dispatch_l8_qam1024
+back_dispatch_l8_qam1024.f      := dv/back/tb_dispatch.f
+back_dispatch_l8_qam1024.top    := tb_dispatch
+back_dispatch_l8_qam1024.seed   := 145
+back_dispatch_l8_qam1024.params := NUM_LANES=2 LAYERS_MAX=8 QAM1024=1 LANE_LATENCY=330 FILL_STOP=1
+
+TESTS += back_dispatch_l8_macros
+back_dispatch_l8_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_l8_macros.top    := tb_dispatch
+back_dispatch_l8_macros.seed   := 146
+back_dispatch_l8_macros.params := NUM_LANES=2 LAYERS_MAX=8 LANE_LATENCY=330 VECTORS=2000 FILL_STOP=1
+
+TESTS += back_dispatch_l8_qam1024_macros
+back_dispatch_l8_qam1024_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_l8_qam1024_macros.top    := tb_dispatch
+back_dispatch_l8_qam1024_macros.seed   := 147
+back_dispatch_l8_qam1024_macros.params := NUM_LANES=2 LAYERS_MAX=8 QAM1024=1 VECTORS=2000 FILL_STOP=1
+
 # output packer
 TESTS += back_out_pack
 back_out_pack.f    := dv/back/tb_out_pack.f
@@ -143,3 +232,34 @@ back_out_pack_qam1024_hard.f      := dv/back/tb_out_pack.f
 back_out_pack_qam1024_hard.top    := tb_out_pack
 back_out_pack_qam1024_hard.seed   := 128
 back_out_pack_qam1024_hard.params := QAM1024=1 SOFT_OUTPUT=0
+
+# output packer, 8-layer builds
+TESTS += back_out_pack_l8
+back_out_pack_l8.f      := dv/back/tb_out_pack.f
+back_out_pack_l8.top    := tb_out_pack
+back_out_pack_l8.seed   := 151
+back_out_pack_l8.params := LAYERS_MAX=8 LONG_JOB=300000
+
+TESTS += back_out_pack_l8_qam1024
+back_out_pack_l8_qam1024.f      := dv/back/tb_out_pack.f
+back_out_pack_l8_qam1024.top    := tb_out_pack
+back_out_pack_l8_qam1024.seed   := 152
+back_out_pack_l8_qam1024.params := LAYERS_MAX=8 QAM1024=1 LONG_JOB=4000
+
+TESTS += back_out_pack_l8_saturate
+back_out_pack_l8_saturate.f      := dv/back/tb_out_pack.f
+back_out_pack_l8_saturate.top    := tb_out_pack
+back_out_pack_l8_saturate.seed   := 153
+back_out_pack_l8_saturate.params := LAYERS_MAX=8 QAM1024=1 JOBS=2 LONG_JOB=16777300
+
+TESTS += back_out_pack_l8_hard
+back_out_pack_l8_hard.f      := dv/back/tb_out_pack.f
+back_out_pack_l8_hard.top    := tb_out_pack
+back_out_pack_l8_hard.seed   := 154
+back_out_pack_l8_hard.params := LAYERS_MAX=8 SOFT_OUTPUT=0
+
+TESTS += back_out_pack_l8_no_qam256_w4
+back_out_pack_l8_no_qam256_w4.f      := dv/back/tb_out_pack.f
+back_out_pack_l8_no_qam256_w4.top    := tb_out_pack
+back_out_pack_l8_no_qam256_w4.seed   := 155
+back_out_pack_l8_no_qam256_w4.params := LAYERS_MAX=8 QAM256=0 LLR_W=4
