@@ -319,6 +319,18 @@ bits against 305 in the default build, and with RAM macros the wrapper tiles
 each lane's FIFO with nine 32 x 46 register-file macros instead of seven. The
 lane choice, credits and lane order do not depend on the build.
 
+In the 8-layer build a vector spends about 330 cycles in a lane and its LLR
+generator at K=16, which is about 41 vector slots of 8 cycles, so 32 credits
+would stall dispatch. Each lane's result FIFO therefore holds
+``result_depth(LAYERS_MAX)`` = 64 entries, the credit counters count to 64,
+and the lane-order queue holds 128 lane numbers, enough for both lanes. An
+entry keeps 64 slots (80 with 1024-QAM) and a 7-bit clip count, which makes
+594 bits at 8-bit LLRs (738 with 1024-QAM, 75 in the hard-only build). With
+RAM macros the wrapper tiles each lane's FIFO with ten 64 x 64 register-file
+macros. All of these sizes come from ``LAYERS_MAX`` through generate, so the
+default build keeps its FIFO of 32 entries of 305 bits and its 6-bit clip
+count.
+
 Search lane
 -----------
 
@@ -607,6 +619,21 @@ and hard bit s at ``tdata[40*LLR_W + s]`` for the 40 slots, which makes
 ``m_out_tdata`` 360 bits wide at 8-bit LLRs (40 bits in the hard-only build,
 hard bit s at ``tdata[s]``). ``tuser`` and ``tlast`` are unchanged, and the
 clipped flag and STAT_CLIP count over the 40 LLRs of an RE.
+
+In the 8-layer build the generator labels up to 8 layers, 64 bits a vector or
+80 with 1024-QAM, and reads each permutation entry at 3 bits and the layer
+count at 4. The soft path keeps its three stages and only its label count
+grows. The exponent of the noise scale is ``E - c`` there and can be 0, which
+still leaves the rounding bit because the shift is ``E + 3``. A list of one
+valid entry leaves every bit without a counter-hypothesis, so the clip count
+of a result reaches 64 (80) and is 7 bits wide. The packer places the 64 (80)
+slots as in the 1024-QAM build, with hard bit s at ``tdata[64*LLR_W + s]``
+(``tdata[80*LLR_W + s]``), which makes ``m_out_tdata`` 576 bits wide at
+8-bit LLRs (720 with 1024-QAM). The clip count rides beside the beat in the
+output register, and the per-job clip total has 27 bits, enough for the
+largest job of 8 layers, while the saturated-PED total keeps 24.
+``pack_regs_stat_clip`` has 27 bits in every build, and its top three bits
+are zero in a build with 4 layers.
 
 Widths per build
 ----------------
