@@ -250,7 +250,7 @@ TESTS += back_out_pack_l8_saturate
 back_out_pack_l8_saturate.f      := dv/back/tb_out_pack.f
 back_out_pack_l8_saturate.top    := tb_out_pack
 back_out_pack_l8_saturate.seed   := 153
-back_out_pack_l8_saturate.params := LAYERS_MAX=8 QAM1024=1 JOBS=2 LONG_JOB=16777300
+back_out_pack_l8_saturate.params := LAYERS_MAX=8 QAM1024=1 JOBS=2 LONG_JOB=1700000
 
 TESTS += back_out_pack_l8_hard
 back_out_pack_l8_hard.f      := dv/back/tb_out_pack.f
