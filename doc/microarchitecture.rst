@@ -327,7 +327,7 @@ and the lane-order queue holds 128 lane numbers, enough for both lanes. An
 entry keeps 64 slots (80 with 1024-QAM) and a 7-bit clip count, which makes
 594 bits at 8-bit LLRs (738 with 1024-QAM, 75 in the hard-only build). With
 RAM macros the wrapper tiles each lane's FIFO with ten 64 x 64 register-file
-macros. All of these sizes come from ``LAYERS_MAX`` through generate, so the
+macros (twelve with 1024-QAM). All of these sizes come from ``LAYERS_MAX`` through generate, so the
 default build keeps its FIFO of 32 entries of 305 bits and its 6-bit clip
 count.
 
