@@ -5,19 +5,20 @@ module tb_top #(
     parameter bit QAM1024 = 1'b0,
     parameter int unsigned KMAX = 32,
     parameter int unsigned LLR_W = 8,
-    parameter int unsigned GROUPS_PER_BANK = 1024
+    parameter int unsigned GROUPS_PER_BANK = 1024,
+    parameter int unsigned LAYERS_MAX = 4
 );
 
   import anp_pkg::*;
 
-  localparam int OUT_SLOTS = out_bits(QAM1024);
+  localparam int OUT_SLOTS = out_bits(QAM1024, LAYERS_MAX);
   localparam int OUT_DATA_W = SOFT_OUTPUT ? OUT_SLOTS * LLR_W + OUT_SLOTS : OUT_SLOTS;
   localparam int RESET_CYCLES = 8;
   localparam longint unsigned DRAIN_TIMEOUT = 5000;
   localparam int END_TIMEOUT = 20000;
   localparam longint unsigned TRAFFIC_TIMEOUT = 20000;
-  localparam int CHAN_GROUP_BEATS = 32;
-  localparam longint unsigned QR_INTERVAL = 32;
+  localparam int CHAN_GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam longint unsigned QR_INTERVAL = longint'(CHAN_GROUP_BEATS);
   localparam int BANK_FREE = 0;
   localparam int BANK_FILL = 1;
   localparam int BANK_READY = 2;
@@ -139,6 +140,10 @@ module tb_top #(
   longint unsigned samp_stalls_before[$];
   longint unsigned samp_stall_cycles;
   real interval_limit = 0.0;
+  longint unsigned chan_group_cycle[$];
+  longint unsigned chan_stalls_before[$];
+  longint unsigned chan_stall_cycles;
+  bit chan_stall_free = 1'b0;
 
   // job changes on s_samp
   int unsigned change_min = 0;
@@ -164,7 +169,8 @@ module tb_top #(
       .QAM1024(QAM1024),
       .KMAX(KMAX),
       .LLR_W(LLR_W),
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+      .GROUPS_PER_BANK(GROUPS_PER_BANK),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -241,7 +247,8 @@ module tb_top #(
       .NUM_SLOTS(OUT_SLOTS),
       .USER_W(OUT_USER_W),
       .LLR_W(LLR_W),
-      .SOFT_OUTPUT(SOFT_OUTPUT)
+      .SOFT_OUTPUT(SOFT_OUTPUT),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -260,7 +267,8 @@ module tb_top #(
       .QAM1024(QAM1024),
       .KMAX(KMAX),
       .LLR_W(LLR_W),
-      .GROUPS_PER_BANK(GROUPS_PER_BANK)
+      .GROUPS_PER_BANK(GROUPS_PER_BANK),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -289,6 +297,7 @@ module tb_top #(
     last_progress = 0;
     released_cycles = 32'hFFFF_FFFF;
     samp_stall_cycles = 0;
+    chan_stall_cycles = 0;
     forever begin
       @(posedge clk);
       cycle++;
@@ -360,6 +369,14 @@ module tb_top #(
       end
 
       if (rst_n) track_job_change();
+
+      if (rst_n && s_chan_tvalid) begin
+        if (!s_chan_tready) chan_stall_cycles++;
+        else if (s_chan_tlast) begin
+          chan_group_cycle.push_back(cycle);
+          chan_stalls_before.push_back(chan_stall_cycles);
+        end
+      end
 
       if (rst_n && s_samp_tvalid) begin
         if (s_samp_tready) begin
@@ -463,7 +480,8 @@ module tb_top #(
     int count;
     int header_fields;
     int qam1024_position;
-    int build[7];
+    int layers_position;
+    int build[8];
     event_t item;
     logic [OUT_DATA_W-1:0] out_data;
     logic [OUT_USER_W-1:0] out_user;
@@ -484,10 +502,12 @@ module tb_top #(
       item.line = line_number;
       case (kind)
         "#": begin
-          // qam1024 is named only in that build
+          // qam1024 and layers_max are named only in the builds that set them
           build[6] = 0;
+          build[7] = 4;
           qam1024_position = field_position(line, "qam1024=");
-          header_fields = (qam1024_position < 0) ? 8 : 9;
+          layers_position = field_position(line, "layers_max=");
+          header_fields = 8 + int'(qam1024_position >= 0) + int'(layers_position >= 0);
           count = $sscanf(
               line,
               "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
@@ -503,12 +523,15 @@ module tb_top #(
           if (qam1024_position >= 0) begin
             count += $sscanf(line.substr(qam1024_position, line.len() - 1), "qam1024=%d", build[6]);
           end
+          if (layers_position >= 0) begin
+            count += $sscanf(line.substr(layers_position, line.len() - 1), "layers_max=%d", build[7]);
+          end
           if (count != header_fields || name != case_name) begin
             $fatal(1, "%s:%0d: header not understood", path, line_number);
           end
           if (build[0] != NUM_LANES || build[1] != int'(SOFT_OUTPUT) || build[2] != int'(QAM256) ||
               build[3] != KMAX || build[4] != LLR_W || build[5] != GROUPS_PER_BANK ||
-              build[6] != int'(QAM1024)) begin
+              build[6] != int'(QAM1024) || build[7] != LAYERS_MAX) begin
             $fatal(1, "%s was generated for another build: %s", path, line);
           end
           continue;
@@ -1348,7 +1371,7 @@ module tb_top #(
             2
         ))
           0: addr = REGISTERS[$urandom_range(14)] | 12'($urandom_range(3, 1));
-          1: addr = 12'h034 + 12'(4 * $urandom_range(2));
+          1: addr = 12'h038 + 12'(4 * $urandom_range(1));
           default: addr = 12'h050 + 12'(4 * $urandom_range(1003));
         endcase
       end else if (bg_pop && u_regs.fifo_head_known() && $urandom_range(3) == 0) begin
@@ -1392,6 +1415,28 @@ module tb_top #(
     end
     apb_lock.put(1);
     u_regs.final_check();
+  endtask
+
+  // from the end of the first s_chan group to the end of the last one
+  task automatic report_chan_measures();
+    int groups = chan_group_cycle.size();
+    longint unsigned stalls;
+    if (groups < 2) begin
+      $display("MEASURE chan skipped: %0d groups", groups);
+      if (chan_stall_free) begin
+        $error("too few s_chan groups to measure");
+        errors++;
+      end
+      return;
+    end
+    stalls = chan_stalls_before[groups-1] - chan_stalls_before[0];
+    $display("MEASURE chan_group_interval_cycles=%0.2f",
+             real'(chan_group_cycle[groups-1] - chan_group_cycle[0]) / real'(groups - 1));
+    $display("MEASURE chan_stall_steady_cycles=%0d", stalls);
+    if (chan_stall_free && stalls != 0) begin
+      $error("s_chan refused %0d beats between the first and the last group end", stalls);
+      errors++;
+    end
   endtask
 
   // steady state starts after the first eighth of the vectors
@@ -1476,6 +1521,7 @@ module tb_top #(
     void'($value$plusargs("interval_limit=%f", interval_limit));
     void'($value$plusargs("change_min=%d", change_min));
     stall_free  = $test$plusargs("stall_free");
+    chan_stall_free = $test$plusargs("chan_stall_free");
     samp_rate   = $test$plusargs("samp_rate");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
@@ -1514,7 +1560,10 @@ module tb_top #(
     repeat (200) @(negedge clk);
     if (reg_check && bg_pop) sweep_stats();
 
-    if (measure) report_measures();
+    if (measure) begin
+      report_chan_measures();
+      report_measures();
+    end
     if (change_min != 0) report_job_changes();
     if (release_checks > 0) begin
       $display(

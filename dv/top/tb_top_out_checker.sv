@@ -4,6 +4,7 @@ module tb_top_out_checker #(
     parameter int LLR_W = 8,
     parameter bit SOFT_OUTPUT = 1'b1,
     parameter int NUM_SLOTS = 32,
+    parameter int unsigned LAYERS_MAX = 4,
     parameter int DETAIL_LIMIT = 8
 ) (
     input  logic              clk,
@@ -16,7 +17,7 @@ module tb_top_out_checker #(
     output logic              tready
 );
 
-  localparam int LAYER_SLOTS = NUM_SLOTS / 4;
+  localparam int LAYER_SLOTS = NUM_SLOTS / LAYERS_MAX;
   localparam int HARD_LSB = SOFT_OUTPUT ? NUM_SLOTS * LLR_W : 0;
 
   typedef struct packed {
@@ -104,7 +105,7 @@ module tb_top_out_checker #(
       text = {
         text,
         $sformatf(
-            "\n    hard bits: expected %08h, got %08h (differ %08h)",
+            "\n    hard bits: expected %0h, got %0h (differ %0h)",
             hard_want,
             hard_got,
             hard_want ^ hard_got

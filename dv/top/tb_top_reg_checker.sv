@@ -6,6 +6,7 @@ module tb_top_reg_checker #(
     parameter int unsigned KMAX = 32,
     parameter int unsigned LLR_W = 8,
     parameter int unsigned GROUPS_PER_BANK = 1024,
+    parameter int unsigned LAYERS_MAX = 4,
     parameter int DETAIL_LIMIT = 12
 ) (
     input logic        clk,
@@ -35,11 +36,13 @@ module tb_top_reg_checker #(
   localparam int JOB_DONE = 1;
   localparam int COMMIT_ERR = 2;
   localparam logic [31:0] ID_VALUE = 32'h414E_5001;
-  localparam logic [31:0] CFG_MASK[4] = '{
-      32'h1F3F_FFF7,
+  localparam int NUM_SHADOW = 5;
+  localparam logic [31:0] CFG_MASK[NUM_SHADOW] = '{
+      32'h1F3F_FFFF,
       32'h00FF_0FFF,
       32'h0000_7FFF,
-      32'h0000_0F0F
+      32'h0000_0FFF,
+      32'h0000_00FF
   };
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -104,7 +107,7 @@ module tb_top_reg_checker #(
   int chan_index;
   int samp_index;
   bit enable;
-  logic [31:0] shadow[4];
+  logic [31:0] shadow[NUM_SHADOW];
   logic [6:0] irq_enable;
   logic [9:0] commit_err;
   bit armed;
@@ -190,7 +193,12 @@ module tb_top_reg_checker #(
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
-    return addr[1:0] == 2'b00 && (addr <= 12'h030 || (addr >= 12'h040 && addr <= 12'h04C));
+    return addr[1:0] == 2'b00 && (addr <= 12'h034 || (addr >= 12'h040 && addr <= 12'h04C));
+  endfunction
+
+  // CFG0 to CFG3, then CFG4 past BUILD1
+  function automatic int shadow_index(input logic [11:0] addr);
+    return addr == 12'h034 ? 4 : int'(addr - 12'h020) / 4;
   endfunction
 
   function automatic logic [31:0] build_word();
@@ -285,8 +293,8 @@ module tb_top_reg_checker #(
       12'h014: want = 32'(irq_enable);
       12'h018: want = 32'(commit_err);
       12'h01C: want = job_info;
-      12'h020, 12'h024, 12'h028, 12'h02C: want = shadow[(addr-12'h020)/4];
-      12'h030: want = 32'(QAM1024);
+      12'h020, 12'h024, 12'h028, 12'h02C, 12'h034: want = shadow[shadow_index(addr)];
+      12'h030: want = 32'(QAM1024) | 32'(LAYERS_MAX == 8) << 1;
       12'h040: if (head_seen != 0) want = 32'(head.job_id) | 32'h100;
       12'h044: if (head_seen != 0) want = 32'(head.clip);
       12'h048: if (head_seen != 0) want = 32'(head.sat);
@@ -361,8 +369,8 @@ module tb_top_reg_checker #(
         end
       end
       12'h014: irq_enable = 7'((32'(irq_enable) & ~mask) | (data & mask));
-      12'h020, 12'h024, 12'h028, 12'h02C: begin
-        int index = (addr - 12'h020) / 4;
+      12'h020, 12'h024, 12'h028, 12'h02C, 12'h034: begin
+        int index = shadow_index(addr);
         shadow[index] = ((shadow[index] & ~mask) | (data & mask)) & CFG_MASK[index];
       end
       12'h04C: begin
