@@ -144,6 +144,7 @@ module tb_top #(
   longint unsigned chan_stalls_before[$];
   longint unsigned chan_stall_cycles;
   bit chan_stall_free = 1'b0;
+  int unsigned case_layers_max = LAYERS_MAX;
 
   // job changes on s_samp
   int unsigned change_min = 0;
@@ -483,11 +484,16 @@ module tb_top #(
     int layers_position;
     int build[8];
     event_t item;
+    int case_beats;
+    int case_slots;
+    int beat_index = 0;
     logic [OUT_DATA_W-1:0] out_data;
     logic [OUT_USER_W-1:0] out_user;
     logic out_last;
     logic [7:0] kind;
 
+    case_beats = int'(beats_per_group(case_layers_max));
+    case_slots = int'(out_bits(QAM1024, case_layers_max));
     path = {test_dir, "/", case_name, ".stim"};
     fd   = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -531,7 +537,7 @@ module tb_top #(
           end
           if (build[0] != NUM_LANES || build[1] != int'(SOFT_OUTPUT) || build[2] != int'(QAM256) ||
               build[3] != KMAX || build[4] != LLR_W || build[5] != GROUPS_PER_BANK ||
-              build[6] != int'(QAM1024) || build[7] != LAYERS_MAX) begin
+              build[6] != int'(QAM1024) || build[7] != int'(case_layers_max)) begin
             $fatal(1, "%s was generated for another build: %s", path, line);
           end
           continue;
@@ -643,6 +649,22 @@ module tb_top #(
         default: count = -1;
       endcase
       if (count != 0) $fatal(1, "%s:%0d: line not understood: %s", path, line_number, line);
+
+      // a case written for shorter groups gets zero beats up to the group end of this build
+      if (item.kind == "C" && case_beats < CHAN_GROUP_BEATS) begin
+        if (item.last && beat_index == case_beats - 1) begin
+          item.last = 1'b0;
+          events.push_back(item);
+          for (int n = case_beats; n < CHAN_GROUP_BEATS; n++) begin
+            item.data = '0;
+            item.last = n == CHAN_GROUP_BEATS - 1;
+            events.push_back(item);
+          end
+          beat_index = 0;
+          continue;
+        end
+        beat_index = item.last ? 0 : beat_index + 1;
+      end
       events.push_back(item);
     end
     $fclose(fd);
@@ -661,12 +683,26 @@ module tb_top #(
       if ($sscanf(line, "O %h %h %d", out_data, out_user, out_last) != 3) begin
         $fatal(1, "%s: line not understood: %s", path, line);
       end
+      if (case_slots != OUT_SLOTS) out_data = widened_out(out_data, case_slots);
       u_out.push(out_data, out_user, out_last);
     end
     $fclose(fd);
     $display("case %s, model seed %0d: %0d events, %0d m_out beats expected", case_name,
              model_seed, events.size(), u_out.expected.size());
   endtask
+
+  // LLRs and hard bits of a beat with fewer slots, placed at the same slots of this build's beat
+  function automatic logic [OUT_DATA_W-1:0] widened_out(input logic [OUT_DATA_W-1:0] data,
+                                                        input int slots);
+    logic [OUT_DATA_W-1:0] wide = '0;
+    int hard_from = SOFT_OUTPUT ? slots * LLR_W : 0;
+    int hard_to = SOFT_OUTPUT ? OUT_SLOTS * LLR_W : 0;
+    for (int slot = 0; slot < slots; slot++) begin
+      if (SOFT_OUTPUT) wide[slot*LLR_W+:LLR_W] = data[slot*LLR_W+:LLR_W];
+      wide[hard_to+slot] = data[hard_from+slot];
+    end
+    return wide;
+  endfunction
 
   function automatic void check_reset_outputs(input string when);
     if (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0 || m_out_tvalid !== 1'b0 ||
@@ -1522,6 +1558,8 @@ module tb_top #(
     void'($value$plusargs("change_min=%d", change_min));
     stall_free  = $test$plusargs("stall_free");
     chan_stall_free = $test$plusargs("chan_stall_free");
+    void'($value$plusargs("case_layers_max=%d", case_layers_max));
+    if (case_layers_max > LAYERS_MAX) $fatal(1, "+case_layers_max above LAYERS_MAX");
     samp_rate   = $test$plusargs("samp_rate");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
