@@ -71,12 +71,20 @@ class TrackedBlock(m.Block):
 
 
 def cfg_words(cfg, build):
-    # CFG3 is written in the 1024-qam build and wherever a case asks for its fields
+    # CFG3 is written in the 1024-qam build and wherever a case asks for its fields, and CFG4
+    # for a job of 5 to 8 layers and wherever a case asks for its fields
     words = list(zip((m.REG_CFG0, m.REG_CFG1, m.REG_CFG2), m.pack_cfg(cfg)))
     cfg3 = m.pack_cfg3(cfg)
     if build['qam1024'] or cfg3 or cfg.get('write_cfg3'):
         words.append((m.REG_CFG3, cfg3))
+    cfg4 = cfg.get('cfg4', m.pack_cfg4(cfg))
+    if cfg4 or 'cfg4' in cfg or (build['layers_max'] > 4 and cfg['layers'] > 4):
+        words.append((m.REG_CFG4, cfg4))
     return words
+
+
+def group_beats(build):
+    return m.beats_per_group(build['layers_max'])
 
 
 def is_commit(addr, data, strb):
@@ -91,6 +99,8 @@ class Scenario:
         self.run.block = TrackedBlock(self.run.block.build)
         self.annotate = False
         self.notes = {}
+        self.width = self.run.block.build['layers_max']
+        self.beats = group_beats(self.run.block.build)
 
     # registers
 
@@ -202,7 +212,7 @@ class Scenario:
     # channel and samples
 
     def channel(self, n_lay, n_ant, kind='rayleigh'):
-        h = np.zeros((8, 4), complex)
+        h = np.zeros((8, self.width), complex)
         if kind == 'rayleigh':
             std = np.sqrt(RX_POWER / n_lay / 2)
             h[:n_ant, :n_lay] = std * (self.rng.standard_normal((n_ant, n_lay))
@@ -221,10 +231,10 @@ class Scenario:
 
     @staticmethod
     def h_ints(h):
-        return [[(q16(h[a, l].real), q16(h[a, l].imag)) for l in range(4)] for a in range(8)]
+        return [[(q16(h[a, l].real), q16(h[a, l].imag)) for l in range(h.shape[1])] for a in range(8)]
 
     def symbols(self, cfg):
-        x = np.zeros(4, complex)
+        x = np.zeros(self.width, complex)
         for l in range(cfg['layers']):
             points = m.AXIS_POINTS[cfg['modulation'][l]]
             re, im = self.rng.integers(0, points, 2) * 2 - (points - 1)
@@ -239,12 +249,21 @@ class Scenario:
         y[cfg['antennas']:] = 0
         return [(q16(v.real), q16(v.imag)) for v in y]
 
-    def chan_group(self, h, noise, slot, last_group, beats=32, tlast_at=31):
+    # beats past the group carry a count, and columns that h lacks are sent as zero
+    def chan_group(self, h, noise, slot, last_group, beats=None, tlast_at=None):
+        beats = self.beats if beats is None else beats
+        tlast_at = self.beats - 1 if tlast_at is None else tlast_at
         for b in range(beats):
-            re, im = h[b % 8][b // 8] if b < 32 else (b, -b)
+            if b >= self.beats:
+                re, im = b, -b
+            else:
+                re, im = h[b % 8][b // 8] if b // 8 < len(h[b % 8]) else (0, 0)
             data = (re & 0xFFFF) | (im & 0xFFFF) << 16
             user = noise | last_group << 16 | slot << 17
             self.run.do(('chan', data, user, int(b == tlast_at)))
+
+    def chan_beats(self, h, noise, slot, last_group):
+        return m.chan_beats(h, noise, slot, last_group, self.width)
 
     def job_channels(self, cfg, kind='rayleigh'):
         groups = -(-cfg['subcarriers'] // cfg['group_size'])
@@ -286,8 +305,8 @@ def cfg_of(**fields):
     base = dict(layers=4, antennas=8, modulation=[1, 1, 1, 1], k=8, group_size=4, subcarriers=8,
                 symbols=2, llr_scale=3, llr_clip=clip, bit_order=0, qam1024=m.DEFAULT_BUILD['qam1024'])
     base.update(fields)
-    extra = {key: base.pop(key) for key in ('q1024', 'mod_field', 'write_cfg3') if key in base}
-    cfg = m.make_cfg(**base)
+    extra = {key: base.pop(key) for key in ('q1024', 'mod_field', 'write_cfg3', 'cfg4') if key in base}
+    cfg = m.make_cfg(layers_max=m.DEFAULT_BUILD['layers_max'], **base)
     cfg.update(extra)
     return cfg
 
@@ -365,7 +384,7 @@ def weak_limit(mod):
 def weak_channels(sc, cfg, least=1):
     channels = []
     for _ in range(-(-cfg['subcarriers'] // cfg['group_size'])):
-        h = np.zeros((8, 4), complex)
+        h = np.zeros((8, sc.width), complex)
         for l in range(cfg['layers']):
             top = weak_limit(cfg['modulation'][l])
             parts = sc.rng.integers(least, top + 1, (cfg['antennas'], 2))
@@ -644,8 +663,8 @@ def case_frame_commit(sc):
 
 def case_frame_apb(sc):
     sc.start()
-    # 0x02c and 0x030 hold CFG3 and BUILD1 since the 1024-qam build was defined
-    for addr in (0x034, 0x038, 0x050, 0x100, 0xFFC):
+    # 0x02c, 0x030 and 0x034 hold CFG3, BUILD1 and CFG4 since the later builds were defined
+    for addr in (0x038, 0x03C, 0x050, 0x100, 0xFFC):
         sc.read(addr)
         sc.write(addr, 0x12345678)
     for addr in (m.REG_ID, m.REG_BUILD, m.REG_STATUS, m.REG_COMMIT_ERR, m.REG_JOB_INFO):
@@ -788,10 +807,8 @@ def reset_in_traffic(sc, start, chan=0, samp=0, stall=0, irq=0):
 
 
 def chan_tail(sc, h, noise, slot, last_group, start):
-    for b in range(start, 32):
-        re, im = h[b % 8][b // 8]
-        user = noise | last_group << 16 | slot << 17
-        sc.run.do(('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, user, int(b == 31)))
+    for beat in sc.chan_beats(h, noise, slot, last_group)[start:]:
+        sc.run.do(beat)
 
 
 def read_after_reset(sc):
@@ -1211,7 +1228,7 @@ def case_apb_error_traffic(sc):
         # unmapped and misaligned writes whose data would disable, commit, clear or pop if decoded
         for addr, data in ((0x009, 0x00000002), (0x00A, 0x00000000), (0x00B, 0xFFFFFFFF),
                            (0x011, m.IRQ_MASK), (0x015, 0x00000000), (0x021, 0xFFFFFFFF),
-                           (0x04D, 0x00000000), (0x04E, 0x00000001), (0x034, 0x00000003),
+                           (0x04D, 0x00000000), (0x04E, 0x00000001), (0x038, 0x00000003),
                            (0x03C, 0x00000001), (0x050, 0x00000000), (0x808, 0x00000003),
                            (0xFFC, 0xFFFFFFFF))[n::len(cfgs)]:
             sc.pwrite(addr, data)
@@ -1224,7 +1241,7 @@ def case_apb_error_traffic(sc):
 
 def send_chan_aligned(sc, cfg, slot, channels, noise, access, access_first):
     last = len(channels) - 1
-    beats = m.chan_beats(sc.h_ints(channels[0]), noise, slot, int(last == 0))
+    beats = sc.chan_beats(sc.h_ints(channels[0]), noise, slot, int(last == 0))
     sc.aligned(access, beats[0], access_first)
     for beat in beats[1:]:
         sc.run.do(beat)
@@ -1540,7 +1557,7 @@ def case_bank_release(sc):
         sc.send_chan(cfg, n + 1, jobs[n], noise)
     sc.send_samp(cfg, 1, jobs[0], 22)
     for n in range(2, len(jobs)):
-        beats = m.chan_beats(sc.h_ints(jobs[n][0]), noise, n + 1, 1)
+        beats = sc.chan_beats(sc.h_ints(jobs[n][0]), noise, n + 1, 1)
         for beat in beats[:2]:
             sc.run.do(beat)
         sc.run.log.append((('release', n % 2, n // 2 % 2), None))
@@ -1587,7 +1604,7 @@ def case_enable_edges(sc):
     second = sc.job_channels(cfg)
     sc.send_chan(cfg, 1, first, noise)
     samples = samp_beats(sc, cfg, 1, first, 22)
-    chan = m.chan_beats(sc.h_ints(second[0]), noise, 2, 1)
+    chan = sc.chan_beats(sc.h_ints(second[0]), noise, 2, 1)
     for beat in samples[:2]:
         sc.run.do(beat)
     sc.run.do(('drain',))
@@ -1794,7 +1811,7 @@ def case_reset_access_enable_held(sc):
         sc.send_chan(cfg, slot, running, noise)
         samples = samp_beats(sc, cfg, slot, running, 20)
         chan = [beat for g, h in enumerate(later)
-                for beat in m.chan_beats(sc.h_ints(h), noise, slot + 1, int(g == len(later) - 1))]
+                for beat in sc.chan_beats(sc.h_ints(h), noise, slot + 1, int(g == len(later) - 1))]
         for beat in samples[:samp_count] + chan[:chan_count]:
             sc.run.do(beat)
         enable_edge(sc, 0, [chan[chan_count], samples[samp_count]])
@@ -2035,7 +2052,7 @@ def case_enable_pause(sc):
 # beat but the first, channel rows of unused antennas, columns of unused layers and samples of
 # unused antennas
 def chan_group_fields(sc, h, noise, slot, last_group, cfg):
-    for b in range(32):
+    for b in range(sc.beats):
         layer, antenna = b // 8, b % 8
         if layer < cfg['layers'] and antenna < cfg['antennas']:
             re, im = h[antenna][layer]
@@ -2046,7 +2063,7 @@ def chan_group_fields(sc, h, noise, slot, last_group, cfg):
             user = noise | last_group << 16 | slot << 17
         else:
             user = int(sc.rng.integers(0, 1 << 16)) | (1 - last_group) << 16 | slot << 17
-        sc.run.do(('chan', data, user, int(b == 31)))
+        sc.run.do(('chan', data, user, int(b == sc.beats - 1)))
 
 
 def samp_fields(sc, cfg, slot, channels, snr_db):
@@ -2464,7 +2481,7 @@ def finding_channel():
 
 def ml_symbols(entry, samples, cfg, width):
     saved = m.z_width, m.u_width
-    m.z_width = m.u_width = lambda qam1024: width
+    m.z_width = m.u_width = lambda *args: width
     try:
         ctx = m.context(entry, cfg, 0, 0, 0)
         final = m.search(ctx, m.det_order(m.rotate(entry, samples, cfg), cfg['layers']))
@@ -2510,7 +2527,7 @@ def case_q1024_correlated(sc):
                 sent = [(int(v.real), int(v.imag)) for v in vectors[n]]
                 if sliced_zf(sc.h_ints(h), samples, antennas, 4) != sent:
                     raise m.ScenarioError('zero forcing misses the sent vector %d' % n)
-                if ml_symbols(entry, samples, cfg, m.z_width(1)) != sent:
+                if ml_symbols(entry, samples, cfg, m.z_width(1, sc.width)) != sent:
                     raise m.ScenarioError('the model misses the sent vector %d' % n)
                 if ml_symbols(entry, samples, cfg, 22) == sent:
                     raise m.ScenarioError('vector %d is found with 22-bit z and u as well' % n)
@@ -2627,10 +2644,10 @@ def release_read(sc, addr, value):
         raise m.ScenarioError('model reads %08x at 0x%03x where release 1.0 gives %08x' % (got, addr, value))
 
 
-# a release 1.0 register sequence in the default build, which never touches CFG3 or BUILD1
+# a release 1.0 register sequence in the default build, which never touches CFG3, BUILD1 or CFG4
 def case_release_regs(sc):
-    if sc.run.block.build['qam1024']:
-        raise m.ScenarioError('release_regs is a case of the build without 1024-QAM')
+    if sc.run.block.build['qam1024'] or sc.width != 4:
+        raise m.ScenarioError('release_regs is a case of the default build')
     release_read(sc, m.REG_ID, RELEASE_ID)
     release_read(sc, m.REG_BUILD, RELEASE_BUILD)
     for addr in (m.REG_CTRL, m.REG_STATUS, m.REG_IRQ_STATUS, m.REG_IRQ_ENABLE, m.REG_COMMIT_ERR,
@@ -2647,7 +2664,7 @@ def case_release_regs(sc):
     sc.read(m.REG_CFG1)
     sc.write(m.REG_CFG2, 0xFFFFFFFF)
     sc.read(m.REG_CFG2)
-    for addr in (0x034, 0x03C, 0x050, 0x0FC, 0x021):
+    for addr in (0x038, 0x03C, 0x050, 0x0FC, 0x021):
         sc.write(addr, 0xFFFFFFFF)
         sc.read(addr)
     sc.write(m.REG_STAT_POP, 0)
@@ -2688,9 +2705,442 @@ def case_release_regs(sc):
     sc.read(m.REG_STATUS)
 
     touched = {event[1] for event, _ in sc.run.log if event[0] in ('read', 'write')}
-    if touched & {m.REG_CFG3, m.REG_BUILD1}:
-        raise m.ScenarioError('release_regs accessed CFG3 or BUILD1')
+    if touched & {m.REG_CFG3, m.REG_BUILD1, m.REG_CFG4}:
+        raise m.ScenarioError('release_regs accessed CFG3, BUILD1 or CFG4')
 
+
+
+# 8-layer build. A case of that build stops unless the model runs it with LAYERS_MAX 8.
+
+def require_layers_max(sc, layers_max):
+    if sc.width != layers_max:
+        raise m.ScenarioError('a case of the build with LAYERS_MAX %d' % layers_max)
+
+
+def top_modulations(sc):
+    mods = list(range(top_modulation(sc) + 1))
+    return mods if mods[-1] != Q else [0, 1, 2, 3, Q]
+
+
+def noise_exp_of(modulation):
+    return 6 if Q in modulation else 0
+
+
+SNR_8X8 = {0: 10, 1: 18, 2: 24, 3: 32, Q: 38}
+
+
+def l8_cfg(modulation, **fields):
+    plan = dict(layers=len(modulation), antennas=8, modulation=modulation,
+                noise_exp=noise_exp_of(modulation))
+    plan.update(fields)
+    return cfg_of(**plan)
+
+
+def l8_snr(cfg):
+    return max(SNR_8X8[mod] for mod in cfg['modulation'][:cfg['layers']])
+
+
+def l8_random(sc, k):
+    require_layers_max(sc, 8)
+    sc.start()
+    for n, mod in enumerate(top_modulations(sc)):
+        cfg = l8_cfg([mod] * 8, k=k, group_size=3, subcarriers=6, symbols=2, bit_order=n % 2)
+        sc.job(cfg, slot=1 + n, snr_db=SNR_8X8[mod])
+    sc.check()
+
+
+def case_l8_random_k16(sc):
+    l8_random(sc, 16)
+
+
+def case_l8_random_k32(sc):
+    l8_random(sc, 32)
+
+
+# the build's largest modulation replaces T
+T = -1
+
+
+def fitted(sc, modulation):
+    return [top_modulation(sc) if mod == T else mod for mod in modulation]
+
+
+def case_l8_mixed(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    plans = (dict(modulation=[0, 1, 2, T, T, 2, 1, 0], k=16),
+             dict(modulation=[T, 0, 2, 1, 1, T, 0, 2], k=16, bit_order=1),
+             dict(modulation=[2, 2, 0, 0, T, 1, 1, T], k=32, antennas=8))
+    for n, plan in enumerate(plans):
+        cfg = l8_cfg(**dict(plan, modulation=fitted(sc, plan['modulation']), group_size=3, subcarriers=6,
+                            symbols=2))
+        sc.job(cfg, slot=3 + n, snr_db=l8_snr(cfg))
+    sc.check()
+
+
+# 5 to 7 layers over 5 to 8 antennas, and 8 over 8
+def case_l8_layers(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    for n, (layers, antennas) in enumerate(((5, 5), (5, 7), (6, 6), (6, 8), (7, 7), (7, 8), (8, 8))):
+        modulation = [min(top, (n + l) % 4) for l in range(layers)]
+        cfg = l8_cfg(modulation, antennas=antennas, k=16, group_size=2, subcarriers=4, symbols=2,
+                     bit_order=n % 2)
+        sc.job(cfg, slot=20 + n, snr_db=l8_snr(cfg))
+    sc.check()
+
+
+# At K=1 no bit has a counter-hypothesis, so every LLR of a vector of 8 layers of the largest
+# modulation is clipped, 64 or 80 of them, which the per-RE count must hold.
+def case_l8_k1_clip(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    for slot, (layers, antennas) in enumerate(((8, 8), (5, 6)), start=1):
+        cfg = l8_cfg([top] * layers, antennas=antennas, k=1, group_size=4, subcarriers=8, symbols=2)
+        first = len(sc.run.block.out)
+        sc.job(cfg, slot=slot, snr_db=l8_snr(cfg))
+        if sc.run.block.build['soft']:
+            want = layers * m.bits_per_layer(top == Q)
+            counts = {beat['clip_count'] for beat in sc.run.block.out[first:]}
+            if counts != {want}:
+                raise m.ScenarioError('clip counts %s at K=1, %d wanted' % (sorted(counts), want))
+    sc.check()
+
+
+# lane 0 takes a vector every 2 cycles, so each context FIFO holds as many records as its own
+# level's latency allows
+def l8_full_rate(sc, k):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    cfg = l8_cfg([top, 2, 1, 0, top, 2, 1, 0], k=k, group_size=12, subcarriers=48, symbols=4)
+    sc.job(cfg, slot=1, snr_db=l8_snr(cfg))
+    cfg = l8_cfg([1] * 6, antennas=7, k=k, group_size=12, subcarriers=24, symbols=2, bit_order=1)
+    sc.job(cfg, slot=2, snr_db=l8_snr(cfg))
+    sc.check()
+
+
+def case_l8_full_rate_k3(sc):
+    l8_full_rate(sc, 3)
+
+
+def case_l8_full_rate_k4(sc):
+    l8_full_rate(sc, 4)
+
+
+def case_l8_rank_deficient(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    for slot, cfg in ((60, l8_cfg([1] * 8, k=16, subcarriers=4)),
+                      (61, l8_cfg([top, 0, 1, 2, 0], antennas=6, k=32, subcarriers=4))):
+        channels = sc.job(cfg, slot=slot, kind='rank1', noise=0, snr_db=None)
+        for steps in null_steps(sc, cfg, channels):
+            if not 1 <= steps < cfg['layers']:
+                raise m.ScenarioError('rank-one channel with %d null column steps' % steps)
+    sc.check()
+
+
+def case_l8_zero_channel(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    for slot, cfg in ((50, l8_cfg([top] * 8, k=8, subcarriers=4)),
+                      (51, l8_cfg([0, 1, top, 2, 0, 1], antennas=6, k=32, subcarriers=4))):
+        channels = sc.job(cfg, slot=slot, kind='zero', noise=0, snr_db=None)
+        if null_steps(sc, cfg, channels) != [cfg['layers']] * len(channels):
+            raise m.ScenarioError('zero channel with a column step that is not null')
+    sc.check()
+
+
+# Noise free, column 0 alone on antenna 0 and every other column j on antennas 0 and j, with
+# correlation 0.9 to column 0 and its antenna 0 part turned by -45 degrees, so that the symbols
+# S+Si of all layers add up in Re z of column 0's step. Parallel columns would make the channel
+# rank one, so 0.9 is the largest correlation that still lets the sent vector be found. Column 0
+# is a little shorter than the others, so the column steps take it first. Of a fixed list of
+# channel scales, the one whose directed vectors give the largest |z| is taken.
+def correlated_channel(width, scale):
+    h = np.zeros((8, width), complex)
+    h[0, 0] = 0.48
+    for j in range(1, width):
+        h[0, j] = 0.49 * 0.9 * np.exp(-1j * np.pi / 4)
+        h[j, j] = 0.49 * np.sqrt(1 - 0.9 ** 2)
+    return h * scale
+
+
+def sliced_zf_grid(h_ints, samples, antennas, layers, modulation):
+    hf = np.array([[complex(*h_ints[a][l]) for l in range(layers)] for a in range(antennas)])
+    yf = np.array([complex(*samples[a]) for a in range(antennas)])
+    x = np.linalg.lstsq(hf, yf, rcond=None)[0] * np.sqrt(ENERGY[modulation])
+    top = m.AXIS_POINTS[modulation] - 1
+    axis = [np.clip(2 * np.round((v - 1) / 2) + 1, -top, top) for v in (x.real, x.imag)]
+    return [(int(re), int(im)) for re, im in zip(*axis)]
+
+
+def port_samples(h, x, antennas):
+    y = h @ x
+    y[antennas:] = 0
+    if max(max(abs(v.real), abs(v.imag)) for v in y) >= 1.0:
+        return None
+    return [(q16(v.real), q16(v.imag)) for v in y]
+
+
+def case_l8_correlated(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    mod = top_modulation(sc)
+    s_max = m.AXIS_POINTS[mod] - 1
+    width = m.z_width(mod == Q, 8)
+    layers = 8
+    vectors = ([complex(s_max, s_max)] * layers, [complex(-s_max, -s_max)] * layers,
+               [complex(s_max, -s_max)] + [complex(s_max, s_max)] * (layers - 1),
+               [complex(-s_max, s_max)] + [complex(-s_max, -s_max)] * (layers - 1))
+    cfg = l8_cfg([mod] * layers, k=16, group_size=4, subcarriers=4, symbols=2)
+    chosen = None
+    for scale in np.linspace(0.02, 0.2, 91):
+        h = correlated_channel(sc.width, scale)
+        entry = m.qr_group(sc.h_ints(h), 0, cfg)
+        rows = [port_samples(h, np.array(x) / np.sqrt(ENERGY[mod]), 8) for x in vectors]
+        if None in rows:
+            continue
+        peak = min(max(abs(c) for c in m.rotate(entry, y, cfg)[0]) for y in rows)
+        if chosen is None or peak > chosen[0]:
+            chosen = (peak, h, entry, rows)
+    peak, h, entry, rows = chosen
+    if not (1 << (width - 2)) <= peak < (1 << (width - 1)) - 1 or entry['perm'][0] != 0:
+        raise m.ScenarioError('|z| %d is not between %d and %d bits, or column 0 is not taken first'
+                              % (peak, width - 1, width))
+    sc.commit(cfg)
+    sc.send_chan(cfg, 1, [h], 0)
+    for n, samples in enumerate(rows):
+        sent = [(int(v.real), int(v.imag)) for v in vectors[n]]
+        if sliced_zf_grid(sc.h_ints(h), samples, 8, layers, mod) != sent:
+            raise m.ScenarioError('zero forcing misses the sent vector %d' % n)
+        if ml_symbols(entry, samples, cfg, width) != sent:
+            raise m.ScenarioError('the model misses the sent vector %d' % n)
+        if ml_symbols(entry, samples, cfg, width - 1) == sent:
+            raise m.ScenarioError('vector %d is found with %d-bit z and u as well' % (n, width - 1))
+    rows += [sc.sample(h, cfg, None) for _ in range(4)]
+    for n, samples in enumerate(rows):
+        sc.run.do(('samp', samples, 1, int(n == len(rows) - 1)))
+    sc.check()
+
+
+# jobs alternate between 8 and 2 layers, each committed while the previous one runs, with m_out
+# held so that vectors of both kinds are in flight at every change
+def case_l8_job_change(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    plans = (dict(k=16, layers=8, modulation=[top] * 8),
+             dict(k=16, layers=2, antennas=4, modulation=[0, 0]),
+             dict(k=32, layers=8, modulation=[2, 1, 0, top, 1, 2, 0, 1]),
+             dict(k=4, layers=2, antennas=2, modulation=[1, 1], bit_order=1),
+             dict(k=8, layers=8, modulation=[0] * 8, bit_order=1, symbols=6),
+             dict(k=1, layers=2, antennas=8, modulation=[2, 2]))
+    cfgs = [l8_cfg(**dict(dict(subcarriers=8, symbols=2, group_size=4), **plan)) for plan in plans]
+    snrs = [l8_snr(cfg) for cfg in cfgs]
+    overlapped_jobs(sc, cfgs, 90, snrs, settle_last=True)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# framing of the 64-beat group: tlast at beat 31 and at 62, beat 63 without tlast, a slot change
+# inside a group and a last-group flag one group early
+def case_l8_frame_group(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    cfg = l8_cfg([top, 1, 0, 2, 1, 0, 2, 1], k=8, group_size=2, subcarriers=6, symbols=1)
+    sc.commit(cfg)
+    noise = noise_field(l8_snr(cfg))
+    snr = l8_snr(cfg)
+    jobs = [sc.job_channels(cfg) for _ in range(5)]
+    h = [[sc.h_ints(group) for group in job] for job in jobs]
+
+    sc.chan_group(h[0][0], noise, 1, 0, tlast_at=31)
+    sc.chan_group(h[0][1], noise, 1, 0)
+    sc.chan_group(h[0][2], noise, 1, 1, beats=70, tlast_at=69)
+    sc.send_samp(cfg, 1, jobs[0], snr)
+    sc.check(irq_enable=m.IRQ_CHAN_FRAME)
+
+    sc.chan_group(h[1][0], noise, 2, 0)
+    sc.chan_group(h[1][1], noise, 2, 0, beats=50, tlast_at=-1)
+    sc.send_chan(cfg, 3, jobs[2], noise)
+    sc.send_samp(cfg, 2, jobs[1], snr)
+    sc.send_samp(cfg, 3, jobs[2], snr)
+    sc.check(irq_enable=m.IRQ_CHAN_FRAME)
+
+    sc.chan_group(h[3][0], noise, 4, 0, beats=63, tlast_at=62)
+    sc.chan_group(h[3][1], noise, 4, 1)
+    sc.send_samp(cfg, 4, jobs[3], snr)
+    sc.check(irq_enable=m.IRQ_CHAN_FRAME)
+    clean_job(sc, 5, cfg)
+    sc.check()
+
+
+# a reset with the channel 12 beats into the second group of a job of 8 layers
+def case_l8_reset_chan(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    cfg = l8_cfg([1] * 8, subcarriers=12, symbols=2)
+    sc.commit(cfg)
+    for slot in (1, 2):
+        clean_job(sc, slot, cfg)
+    sc.check()
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, running, noise_field(20))
+    sc.send_samp(cfg, 3, running, 20)
+    cut = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, cut, noise_field(20))
+    reset_in_traffic(sc, start, chan=len(running) * sc.beats + sc.beats + 12)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    sc.commit(cfg)
+    chan_tail(sc, sc.h_ints(cut[1]), noise_field(20), 4, 0, 12)
+    sc.chan_group(sc.h_ints(cut[2]), noise_field(20), 4, 1)
+    sc.send_samp(cfg, 3, running, 20, start=12)
+    sc.send_samp(cfg, 4, cut, 20)
+    clean_job(sc, 5, cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE | m.IRQ_CHAN_FRAME)
+
+
+# a reset with both lanes full of 8-layer vectors behind a held m_out
+def case_l8_reset_samp(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    small = l8_cfg([1] * 8, subcarriers=4, symbols=1)
+    sc.commit(small)
+    for slot in (1, 2):
+        clean_job(sc, slot, small)
+    sc.check()
+    cfg = l8_cfg([1] * 8, k=32, subcarriers=12, symbols=20)
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, running, noise_field(20))
+    sc.send_samp(cfg, 3, running, 20)
+    later = sc.job_channels(cfg)
+    sc.send_chan(cfg, 4, later, noise_field(20))
+    reset_in_traffic(sc, start, samp=60, stall=32)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    fresh_cfg = l8_cfg([2, 2, 2, 2, 1, 1], antennas=6, k=16, subcarriers=8, symbols=2)
+    sc.commit(fresh_cfg)
+    fresh = sc.job_channels(fresh_cfg)
+    sc.send_chan(fresh_cfg, 4, fresh, noise_field(24))
+    sc.send_samp(cfg, 3, running, 20, count=200, start=180)
+    sc.send_samp(fresh_cfg, 4, fresh, 24)
+    clean_job(sc, 5, fresh_cfg)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# Commits of more layers than the build takes, with MOD4 to MOD7 written, are refused with
+# COMMIT_ERR bit 1 and leave the armed set to the job. In the default build that is 5 to 8
+# layers, in the 8-layer build 9 to 15 and 0, and 8 layers over 7 antennas give bit 2 there.
+def case_layers_commit(sc):
+    sc.start()
+    good = cfg_of(k=8, modulation=[2, 1, 0, 3], subcarriers=4, symbols=2)
+    sc.commit(good)
+    sc.read(m.REG_STATUS)
+    refused = (5, 6, 7, 8) if sc.width == 4 else (9, 12, 15, 0)
+    for n, layers in enumerate(refused):
+        sc.set_cfg(cfg_of(layers=layers, antennas=8, subcarriers=4, symbols=1, cfg4=0x55 << (n % 2)))
+        if not sc.shadow_reasons() & 2:
+            raise m.ScenarioError('%d layers not refused for the layer count' % layers)
+        sc.write(m.REG_CTRL, 3)
+        for addr in (m.REG_COMMIT_ERR, m.REG_STATUS, m.REG_CFG0, m.REG_CFG4):
+            sc.read(addr)
+    sc.commit(cfg_of(layers=8, antennas=7, subcarriers=4, symbols=1, cfg4=0xFF))
+    sc.read(m.REG_COMMIT_ERR)
+    sc.read(m.REG_STATUS)
+    channels = sc.job_channels(good)
+    sc.send_chan(good, 1, channels, noise_field(26))
+    sc.send_samp(good, 1, channels, 26)
+    sc.check(irq_enable=m.IRQ_COMMIT_ERR)
+    sc.read(m.REG_CFG4)
+    sc.job(cfg_of(k=16, layers=2, antennas=4, modulation=[3, 1, 0, 0], subcarriers=4, cfg4=0), slot=2,
+           snr_db=26)
+    sc.read(m.REG_CFG4)
+    sc.check()
+
+
+# Jobs of 1 to 4 layers that both builds must run alike, written for the build without the
+# 8-layer option. The case writer runs them on both and compares the files (gen_case.py
+# --same-as). Unclipped LLRs at high SNR show the PED unit, and the saturated job STAT_SAT.
+def case_same_jobs(sc):
+    sc.start()
+    rng = sc.rng
+    mods = top_modulations(sc)
+    cfgs = []
+    snrs = []
+    for _ in range(8):
+        layers = int(rng.integers(1, 5))
+        modulation = [int(rng.choice(mods)) for _ in range(4)]
+        snr_db = int(rng.integers(14, 41))
+        noise_exp = noise_exp_of(modulation[:layers]) if sc.run.block.build['qam1024'] else 0
+        cfgs.append(cfg_of(layers=layers, antennas=int(rng.integers(layers, 9)), modulation=modulation,
+                           k=int(rng.integers(1, 33)), group_size=int(rng.integers(1, 13)),
+                           subcarriers=int(rng.integers(1, 13)), symbols=int(rng.integers(1, 3)),
+                           llr_scale=int(rng.integers(1, 4)), llr_clip=llr_clip_max(sc),
+                           bit_order=int(rng.integers(0, 2)), noise_exp=noise_exp))
+        snrs.append(snr_db)
+    overlapped_jobs(sc, cfgs, 140, snrs)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+    fine = cfg_of(k=16, modulation=[1] * 4, subcarriers=8, symbols=2, llr_scale=1, llr_clip=llr_clip_max(sc))
+    sc.job(fine, slot=160, snr_db=40)
+    sc.job(cfg_of(k=8, modulation=[0] * 4, subcarriers=4), slot=161, kind='diagonal', snr_db=40, scale=4.0)
+    sc.check()
+
+
+def l8_throughput_cfg(sc, layers=8, symbols=8):
+    require_layers_max(sc, 8)
+    return l8_cfg([3] * layers, k=16, group_size=12, subcarriers=96, symbols=symbols)
+
+
+def case_l8_throughput(sc):
+    cfg = l8_throughput_cfg(sc)
+    sc.start()
+    sc.job(cfg, slot=1, snr_db=32)
+    sc.check()
+
+
+# both channels go in back to back, 16 groups of 64 beats, ahead of the first job's samples
+def case_l8_throughput_two_jobs(sc):
+    cfg = l8_throughput_cfg(sc, symbols=2)
+    sc.start()
+    sc.commit(cfg)
+    jobs = [sc.job_channels(cfg) for _ in range(2)]
+    for slot, channels in zip((1, 2), jobs):
+        sc.send_chan(cfg, slot, channels, noise_field(32))
+    for slot, channels in zip((1, 2), jobs):
+        sc.send_samp(cfg, slot, channels, 32)
+    sc.check()
+
+
+def case_l8_latency_4layer(sc):
+    cfg = l8_throughput_cfg(sc, layers=4, symbols=4)
+    sc.start()
+    sc.job(cfg, slot=1, snr_db=30)
+    sc.check()
+
+
+# two 8-layer jobs and a 5-layer one at the build's largest modulation and K
+def case_l8_basic(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    top = top_modulation(sc)
+    k = min(16, kmax_of(sc))
+    for n, (layers, antennas) in enumerate(((8, 8), (5, 6), (8, 8))):
+        modulation = [top if l % 3 == n else l % 3 for l in range(layers)]
+        cfg = l8_cfg(modulation, antennas=antennas, k=k, group_size=3, subcarriers=6, symbols=2,
+                     bit_order=n % 2, llr_clip=llr_clip_max(sc))
+        sc.job(cfg, slot=30 + n, snr_db=l8_snr(cfg))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
@@ -2702,10 +3152,12 @@ def write_case(name, folder, seed):
     CASES[name](sc)
     sc.run.barrier('end')
     build = sc.run.block.build
-    slots = m.out_bits(build['qam1024'])
+    slots = m.out_bits(build['qam1024'], build['layers_max'])
     digits = ((slots * build['llr_w'] + slots) if build['soft'] else slots + 3) // 4
-    # qam1024 is named only where it is set, so the files of other builds stay as they were
-    shown = [(key, value) for key, value in build.items() if key != 'qam1024' or value]
+    # qam1024 and layers_max are named only where they are set, so the files of other builds stay
+    # as they were
+    shown = [(key, value) for key, value in build.items()
+             if (key != 'qam1024' or value) and (key != 'layers_max' or value != 4)]
     stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in shown))]
     if sc.annotate:
         for job in sc.run.block.jobs:
