@@ -1079,3 +1079,349 @@ top_release_regs.seed     := 922
 top_release_regs.dut      := anp_top
 top_release_regs.plusargs := +case=release_regs +gap_pct=20 +ready_pct=70 +idle_zero
 top_release_regs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case release_regs
+
+# 8-layer build
+TESTS += top_l8_random_k16
+top_l8_random_k16.f        := dv/top/tb_top.f
+top_l8_random_k16.top      := tb_top
+top_l8_random_k16.seed     := 1001
+top_l8_random_k16.dut      := anp_top
+top_l8_random_k16.params   := LAYERS_MAX=8
+top_l8_random_k16.plusargs := +case=l8_random_k16 +gap_pct=20 +ready_pct=70
+top_l8_random_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_random_k16 --build LAYERS_MAX=8
+
+TESTS += top_l8_random_k32
+top_l8_random_k32.f        := dv/top/tb_top.f
+top_l8_random_k32.top      := tb_top
+top_l8_random_k32.seed     := 1002
+top_l8_random_k32.dut      := anp_top
+top_l8_random_k32.params   := LAYERS_MAX=8
+top_l8_random_k32.plusargs := +case=l8_random_k32 +gap_pct=0 +ready_pct=100
+top_l8_random_k32.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_random_k32 --build LAYERS_MAX=8
+
+TESTS += top_l8_mixed
+top_l8_mixed.f        := dv/top/tb_top.f
+top_l8_mixed.top      := tb_top
+top_l8_mixed.seed     := 1003
+top_l8_mixed.dut      := anp_top
+top_l8_mixed.params   := LAYERS_MAX=8
+top_l8_mixed.plusargs := +case=l8_mixed +gap_pct=10 +ready_pct=90
+top_l8_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_mixed --build LAYERS_MAX=8
+
+TESTS += top_l8_layers
+top_l8_layers.f        := dv/top/tb_top.f
+top_l8_layers.top      := tb_top
+top_l8_layers.seed     := 1004
+top_l8_layers.dut      := anp_top
+top_l8_layers.params   := LAYERS_MAX=8
+top_l8_layers.plusargs := +case=l8_layers +gap_pct=20 +ready_pct=70
+top_l8_layers.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_layers --build LAYERS_MAX=8
+
+TESTS += top_l8_k1_clip
+top_l8_k1_clip.f        := dv/top/tb_top.f
+top_l8_k1_clip.top      := tb_top
+top_l8_k1_clip.seed     := 1005
+top_l8_k1_clip.dut      := anp_top
+top_l8_k1_clip.params   := LAYERS_MAX=8
+top_l8_k1_clip.plusargs := +case=l8_k1_clip +gap_pct=10 +ready_pct=90 +idle_zero
+top_l8_k1_clip.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_k1_clip --build LAYERS_MAX=8
+
+TESTS += top_l8_rank_deficient
+top_l8_rank_deficient.f        := dv/top/tb_top.f
+top_l8_rank_deficient.top      := tb_top
+top_l8_rank_deficient.seed     := 1006
+top_l8_rank_deficient.dut      := anp_top
+top_l8_rank_deficient.params   := LAYERS_MAX=8
+top_l8_rank_deficient.plusargs := +case=l8_rank_deficient +gap_pct=20 +ready_pct=70
+top_l8_rank_deficient.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_rank_deficient --build LAYERS_MAX=8
+
+TESTS += top_l8_zero_channel
+top_l8_zero_channel.f        := dv/top/tb_top.f
+top_l8_zero_channel.top      := tb_top
+top_l8_zero_channel.seed     := 1007
+top_l8_zero_channel.dut      := anp_top
+top_l8_zero_channel.params   := LAYERS_MAX=8
+top_l8_zero_channel.plusargs := +case=l8_zero_channel +gap_pct=10 +ready_pct=90
+top_l8_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_zero_channel --build LAYERS_MAX=8
+
+TESTS += top_l8_correlated
+top_l8_correlated.f        := dv/top/tb_top.f
+top_l8_correlated.top      := tb_top
+top_l8_correlated.seed     := 1008
+top_l8_correlated.dut      := anp_top
+top_l8_correlated.params   := LAYERS_MAX=8
+top_l8_correlated.plusargs := +case=l8_correlated +gap_pct=10 +ready_pct=90
+top_l8_correlated.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_correlated --build LAYERS_MAX=8
+
+TESTS += top_l8_job_change
+top_l8_job_change.f        := dv/top/tb_top.f
+top_l8_job_change.top      := tb_top
+top_l8_job_change.seed     := 1009
+top_l8_job_change.dut      := anp_top
+top_l8_job_change.params   := LAYERS_MAX=8
+top_l8_job_change.plusargs := +case=l8_job_change +gap_pct=0 +ready_pct=25 +change_min=8
+top_l8_job_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_job_change --build LAYERS_MAX=8
+
+TESTS += top_l8_frame_group
+top_l8_frame_group.f        := dv/top/tb_top.f
+top_l8_frame_group.top      := tb_top
+top_l8_frame_group.seed     := 1010
+top_l8_frame_group.dut      := anp_top
+top_l8_frame_group.params   := LAYERS_MAX=8
+top_l8_frame_group.plusargs := +case=l8_frame_group +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_l8_frame_group.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_frame_group --build LAYERS_MAX=8
+
+TESTS += top_l8_frame_mix
+top_l8_frame_mix.f        := dv/top/tb_top.f
+top_l8_frame_mix.top      := tb_top
+top_l8_frame_mix.seed     := 1011
+top_l8_frame_mix.dut      := anp_top
+top_l8_frame_mix.params   := LAYERS_MAX=8
+top_l8_frame_mix.plusargs := +case=frame_mix +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_l8_frame_mix.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case frame_mix --build LAYERS_MAX=8
+
+TESTS += top_l8_reset_chan
+top_l8_reset_chan.f        := dv/top/tb_top.f
+top_l8_reset_chan.top      := tb_top
+top_l8_reset_chan.seed     := 1012
+top_l8_reset_chan.dut      := anp_top
+top_l8_reset_chan.params   := LAYERS_MAX=8
+top_l8_reset_chan.plusargs := +case=l8_reset_chan +gap_pct=20 +ready_pct=70
+top_l8_reset_chan.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_reset_chan --build LAYERS_MAX=8
+
+TESTS += top_l8_reset_samp
+top_l8_reset_samp.f        := dv/top/tb_top.f
+top_l8_reset_samp.top      := tb_top
+top_l8_reset_samp.seed     := 1013
+top_l8_reset_samp.dut      := anp_top
+top_l8_reset_samp.params   := LAYERS_MAX=8
+top_l8_reset_samp.plusargs := +case=l8_reset_samp +gap_pct=10 +ready_pct=80
+top_l8_reset_samp.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_reset_samp --build LAYERS_MAX=8
+
+TESTS += top_l8_layers_commit
+top_l8_layers_commit.f        := dv/top/tb_top.f
+top_l8_layers_commit.top      := tb_top
+top_l8_layers_commit.seed     := 1014
+top_l8_layers_commit.dut      := anp_top
+top_l8_layers_commit.params   := LAYERS_MAX=8
+top_l8_layers_commit.plusargs := +case=layers_commit +gap_pct=10 +ready_pct=90 +idle_zero
+top_l8_layers_commit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case layers_commit --build LAYERS_MAX=8
+
+TESTS += top_l8_apb_read_traffic
+top_l8_apb_read_traffic.f        := dv/top/tb_top.f
+top_l8_apb_read_traffic.top      := tb_top
+top_l8_apb_read_traffic.seed     := 1015
+top_l8_apb_read_traffic.dut      := anp_top
+top_l8_apb_read_traffic.params   := LAYERS_MAX=8
+top_l8_apb_read_traffic.plusargs := +case=apb_read_traffic +gap_pct=30 +ready_pct=50 +reg_check +bg_pct=60 +bg_error_pct=10 +bg_pop
+top_l8_apb_read_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic --build LAYERS_MAX=8
+
+TESTS += top_l8_basic_one_lane
+top_l8_basic_one_lane.f        := dv/top/tb_top.f
+top_l8_basic_one_lane.top      := tb_top
+top_l8_basic_one_lane.seed     := 1016
+top_l8_basic_one_lane.dut      := anp_top
+top_l8_basic_one_lane.params   := NUM_LANES=1 LAYERS_MAX=8
+top_l8_basic_one_lane.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
+top_l8_basic_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build NUM_LANES=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_basic_hard
+top_l8_basic_hard.f        := dv/top/tb_top.f
+top_l8_basic_hard.top      := tb_top
+top_l8_basic_hard.seed     := 1017
+top_l8_basic_hard.dut      := anp_top
+top_l8_basic_hard.params   := SOFT_OUTPUT=0 LAYERS_MAX=8
+top_l8_basic_hard.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
+top_l8_basic_hard.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build SOFT_OUTPUT=0 --build LAYERS_MAX=8
+
+TESTS += top_l8_basic_no_qam256
+top_l8_basic_no_qam256.f        := dv/top/tb_top.f
+top_l8_basic_no_qam256.top      := tb_top
+top_l8_basic_no_qam256.seed     := 1018
+top_l8_basic_no_qam256.dut      := anp_top
+top_l8_basic_no_qam256.params   := QAM256=0 LAYERS_MAX=8
+top_l8_basic_no_qam256.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
+top_l8_basic_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build QAM256=0 --build LAYERS_MAX=8
+
+TESTS += top_l8_basic_llr_w4
+top_l8_basic_llr_w4.f        := dv/top/tb_top.f
+top_l8_basic_llr_w4.top      := tb_top
+top_l8_basic_llr_w4.seed     := 1019
+top_l8_basic_llr_w4.dut      := anp_top
+top_l8_basic_llr_w4.params   := LLR_W=4 LAYERS_MAX=8
+top_l8_basic_llr_w4.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
+top_l8_basic_llr_w4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build LLR_W=4 --build LAYERS_MAX=8
+
+TESTS += top_l8_basic_kmax4
+top_l8_basic_kmax4.f        := dv/top/tb_top.f
+top_l8_basic_kmax4.top      := tb_top
+top_l8_basic_kmax4.seed     := 1020
+top_l8_basic_kmax4.dut      := anp_top
+top_l8_basic_kmax4.params   := KMAX=4 LAYERS_MAX=8
+top_l8_basic_kmax4.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
+top_l8_basic_kmax4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build KMAX=4 --build LAYERS_MAX=8
+
+# K=3 and K=4 at the rotation unit's rate, group size 12, with the issue interval printed
+TESTS += top_l8_full_rate_k3
+top_l8_full_rate_k3.f        := dv/top/tb_top.f
+top_l8_full_rate_k3.top      := tb_top
+top_l8_full_rate_k3.seed     := 1021
+top_l8_full_rate_k3.dut      := anp_top
+top_l8_full_rate_k3.params   := LAYERS_MAX=8
+top_l8_full_rate_k3.plusargs := +case=l8_full_rate_k3 +gap_pct=0 +ready_pct=100 +measure
+top_l8_full_rate_k3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k3 --build LAYERS_MAX=8
+
+TESTS += top_l8_full_rate_k4
+top_l8_full_rate_k4.f        := dv/top/tb_top.f
+top_l8_full_rate_k4.top      := tb_top
+top_l8_full_rate_k4.seed     := 1022
+top_l8_full_rate_k4.dut      := anp_top
+top_l8_full_rate_k4.params   := LAYERS_MAX=8
+top_l8_full_rate_k4.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure
+top_l8_full_rate_k4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k4 --build LAYERS_MAX=8
+
+# 8 layers of 256-QAM at K=16 with one RE offered every 4 cycles, and a 4-layer job in the same build
+TESTS += top_l8_throughput_paced
+top_l8_throughput_paced.f        := dv/top/tb_top.f
+top_l8_throughput_paced.top      := tb_top
+top_l8_throughput_paced.seed     := 1023
+top_l8_throughput_paced.dut      := anp_top
+top_l8_throughput_paced.params   := LAYERS_MAX=8
+top_l8_throughput_paced.plusargs := +case=l8_throughput +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_l8_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_throughput --build LAYERS_MAX=8
+
+TESTS += top_l8_throughput_two_jobs
+top_l8_throughput_two_jobs.f        := dv/top/tb_top.f
+top_l8_throughput_two_jobs.top      := tb_top
+top_l8_throughput_two_jobs.seed     := 1024
+top_l8_throughput_two_jobs.dut      := anp_top
+top_l8_throughput_two_jobs.params   := LAYERS_MAX=8
+top_l8_throughput_two_jobs.plusargs := +case=l8_throughput_two_jobs +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free +chan_stall_free
+top_l8_throughput_two_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_throughput_two_jobs --build LAYERS_MAX=8
+
+TESTS += top_l8_latency_4layer
+top_l8_latency_4layer.f        := dv/top/tb_top.f
+top_l8_latency_4layer.top      := tb_top
+top_l8_latency_4layer.seed     := 1025
+top_l8_latency_4layer.dut      := anp_top
+top_l8_latency_4layer.params   := LAYERS_MAX=8
+top_l8_latency_4layer.plusargs := +case=l8_latency_4layer +gap_pct=0 +samp_period=4 +ready_pct=100 +measure +latency_limit=380 +stall_free
+top_l8_latency_4layer.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_latency_4layer --build LAYERS_MAX=8
+
+# jobs of 1 to 4 layers, one case file and one expected file for both builds of each pair
+TESTS += top_same_jobs
+top_same_jobs.f        := dv/top/tb_top.f
+top_same_jobs.top      := tb_top
+top_same_jobs.seed     := 1026
+top_same_jobs.dut      := anp_top
+top_same_jobs.plusargs := +case=same_jobs +gap_pct=20 +ready_pct=70
+top_same_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs --same-as LAYERS_MAX=8
+
+TESTS += top_l8_same_jobs
+top_l8_same_jobs.f        := dv/top/tb_top.f
+top_l8_same_jobs.top      := tb_top
+top_l8_same_jobs.seed     := 1027
+top_l8_same_jobs.dut      := anp_top
+top_l8_same_jobs.params   := LAYERS_MAX=8
+top_l8_same_jobs.plusargs := +case=same_jobs +gap_pct=20 +ready_pct=70 +case_layers_max=4
+top_l8_same_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs --same-as LAYERS_MAX=8
+
+TESTS += top_q1024_same_jobs
+top_q1024_same_jobs.f        := dv/top/tb_top.f
+top_q1024_same_jobs.top      := tb_top
+top_q1024_same_jobs.seed     := 1028
+top_q1024_same_jobs.dut      := anp_top
+top_q1024_same_jobs.params   := QAM1024=1
+top_q1024_same_jobs.plusargs := +case=same_jobs +gap_pct=10 +ready_pct=80
+top_q1024_same_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs --build QAM1024=1 --same-as LAYERS_MAX=8
+
+TESTS += top_l8_q1024_same_jobs
+top_l8_q1024_same_jobs.f        := dv/top/tb_top.f
+top_l8_q1024_same_jobs.top      := tb_top
+top_l8_q1024_same_jobs.seed     := 1029
+top_l8_q1024_same_jobs.dut      := anp_top
+top_l8_q1024_same_jobs.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_same_jobs.plusargs := +case=same_jobs +gap_pct=10 +ready_pct=80 +case_layers_max=4
+top_l8_q1024_same_jobs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs --build QAM1024=1 --same-as LAYERS_MAX=8
+
+# more than 4 layers refused in the default build
+TESTS += top_layers_commit
+top_layers_commit.f        := dv/top/tb_top.f
+top_layers_commit.top      := tb_top
+top_layers_commit.seed     := 1030
+top_layers_commit.dut      := anp_top
+top_layers_commit.plusargs := +case=layers_commit +gap_pct=10 +ready_pct=90 +idle_zero
+top_layers_commit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case layers_commit
+
+# 8-layer build with 1024-QAM
+TESTS += top_l8_q1024_random_k16
+top_l8_q1024_random_k16.f        := dv/top/tb_top.f
+top_l8_q1024_random_k16.top      := tb_top
+top_l8_q1024_random_k16.seed     := 1031
+top_l8_q1024_random_k16.dut      := anp_top
+top_l8_q1024_random_k16.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_random_k16.plusargs := +case=l8_random_k16 +gap_pct=20 +ready_pct=70
+top_l8_q1024_random_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_random_k16 --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_mixed
+top_l8_q1024_mixed.f        := dv/top/tb_top.f
+top_l8_q1024_mixed.top      := tb_top
+top_l8_q1024_mixed.seed     := 1032
+top_l8_q1024_mixed.dut      := anp_top
+top_l8_q1024_mixed.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_mixed.plusargs := +case=l8_mixed +gap_pct=10 +ready_pct=90
+top_l8_q1024_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_mixed --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_layers
+top_l8_q1024_layers.f        := dv/top/tb_top.f
+top_l8_q1024_layers.top      := tb_top
+top_l8_q1024_layers.seed     := 1033
+top_l8_q1024_layers.dut      := anp_top
+top_l8_q1024_layers.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_layers.plusargs := +case=l8_layers +gap_pct=20 +ready_pct=70
+top_l8_q1024_layers.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_layers --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_k1_clip
+top_l8_q1024_k1_clip.f        := dv/top/tb_top.f
+top_l8_q1024_k1_clip.top      := tb_top
+top_l8_q1024_k1_clip.seed     := 1034
+top_l8_q1024_k1_clip.dut      := anp_top
+top_l8_q1024_k1_clip.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_k1_clip.plusargs := +case=l8_k1_clip +gap_pct=10 +ready_pct=90 +idle_zero
+top_l8_q1024_k1_clip.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_k1_clip --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_correlated
+top_l8_q1024_correlated.f        := dv/top/tb_top.f
+top_l8_q1024_correlated.top      := tb_top
+top_l8_q1024_correlated.seed     := 1035
+top_l8_q1024_correlated.dut      := anp_top
+top_l8_q1024_correlated.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_correlated.plusargs := +case=l8_correlated +gap_pct=10 +ready_pct=90
+top_l8_q1024_correlated.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_correlated --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_job_change
+top_l8_q1024_job_change.f        := dv/top/tb_top.f
+top_l8_q1024_job_change.top      := tb_top
+top_l8_q1024_job_change.seed     := 1036
+top_l8_q1024_job_change.dut      := anp_top
+top_l8_q1024_job_change.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_job_change.plusargs := +case=l8_job_change +gap_pct=0 +ready_pct=25 +change_min=8
+top_l8_q1024_job_change.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_job_change --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_frame_group
+top_l8_q1024_frame_group.f        := dv/top/tb_top.f
+top_l8_q1024_frame_group.top      := tb_top
+top_l8_q1024_frame_group.seed     := 1037
+top_l8_q1024_frame_group.dut      := anp_top
+top_l8_q1024_frame_group.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_frame_group.plusargs := +case=l8_frame_group +gap_pct=20 +ready_pct=70 +idle_zero +samp_rate
+top_l8_q1024_frame_group.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_frame_group --build QAM1024=1 --build LAYERS_MAX=8
+
+TESTS += top_l8_q1024_rank_deficient
+top_l8_q1024_rank_deficient.f        := dv/top/tb_top.f
+top_l8_q1024_rank_deficient.top      := tb_top
+top_l8_q1024_rank_deficient.seed     := 1038
+top_l8_q1024_rank_deficient.dut      := anp_top
+top_l8_q1024_rank_deficient.params   := QAM1024=1 LAYERS_MAX=8
+top_l8_q1024_rank_deficient.plusargs := +case=l8_rank_deficient +gap_pct=20 +ready_pct=70
+top_l8_q1024_rank_deficient.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_rank_deficient --build QAM1024=1 --build LAYERS_MAX=8
