@@ -245,7 +245,8 @@ DUT starts from a random state, and a cycle watchdog fails a hung test. The
 cases cover the corner cases of the requirements and every framing row of the
 interface specification, and they run on the default build, on one lane, on
 the hard-output build, with 4-bit LLRs and without 256-QAM. The cases of the
-1024-QAM build are listed under 1024-QAM build.
+1024-QAM build are listed under 1024-QAM build, and those of the 8-layer
+build under 8-layer build.
 
 ``top_weak_channel`` runs five jobs on weak channels with noise 0 (every
 used port value of the channel from 1 to the largest that keeps A24 at 255
@@ -307,7 +308,7 @@ read-only registers, the shadow set with partial strobes and unmapped
 addresses, makes commits refused for each release 1.0 reason and a
 combination of them, and runs four jobs. The case writer checks the model's
 ID, BUILD and COMMIT_ERR values against the release 1.0 values written out in
-the case, and stops if the case touches CFG3 or BUILD1.
+the case, and stops if the case touches CFG3, BUILD1 or CFG4.
 
 The stream drivers and ``m_out_tready`` change one time unit after the rising
 edge, and the APB signals at the falling edge. A stream with ``tvalid`` low
@@ -1115,6 +1116,179 @@ The per-landing run covers the build as follows.
        mutants also run against its tests of the build (Mutants below)
    * - ``test``
      - Every test above, including the known failing one
+
+8-layer build
+-------------
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The testbench takes ``LAYERS_MAX`` and passes it to ``anp_top``. The width of
+``m_out``, the layer slots of the output checker, the group length on
+``s_chan`` and the QR interval that the reset states use follow from it. The
+register checker decodes CFG4 at 0x034, CFG0 bit 3 and CFG3 bits 4 to 7 in
+every build and expects BUILD1 bit 1 in the 8-layer build. Its background
+accesses to unmapped addresses use 0x038 and 0x03C, and the cases that wrote
+0x034 as an unmapped address (``frame_apb``, ``apb_error_traffic`` and
+``release_regs``) now use 0x038 or 0x03C.
+
+``gen_case.py --build LAYERS_MAX=8`` sets ``layers_max`` in the model, and the
+case files of that build name it in their header. A configuration of 5 to 8
+layers writes CFG4, and a case of 1 to 4 layers writes it only where it sets
+its fields, so such a case writes the same registers in both builds. Each
+case of the build stops unless the model runs it with ``layers_max`` 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - ``l8_random_k16``
+     - One 8x8 job for each modulation from QPSK to the build's largest, 12
+       REs each in groups of 3, at 10, 18, 24, 32 and 38 dB, alternating bit
+       orders, K=16
+   * - ``l8_random_k32``
+     - The same at K=32
+   * - ``l8_mixed``
+     - Three 8x8 jobs in which every vector mixes every modulation of the
+       build across its layers, at K=16 and 32, one in bit order 1
+   * - ``l8_layers``
+     - 5, 6 and 7 layers over as many antennas and over more, and 8 over 8,
+       K=16
+   * - ``l8_k1_clip``
+     - K=1 on 8 layers over 8 antennas and 5 over 6, all of the largest
+       modulation. The case writer requires every RE's clip count to be
+       that of all its LLRs (64 and 40, or 80 and 50 with 1024-QAM), which
+       STAT_CLIP and the clipped flag then show
+   * - ``l8_full_rate_k3``, ``l8_full_rate_k4``
+     - 192 REs of an 8x8 mixed job with group size 12 and a 6x7 job, with
+       ``s_samp`` offered in every cycle and ``m_out`` always ready (design
+       review case 19)
+   * - ``l8_rank_deficient``
+     - Rank-one channels with noise 0 on 8 layers and on 5. Every group must
+       have a null column step and one that is not
+   * - ``l8_zero_channel``
+     - Zero channels with noise 0 on 8 layers and on 6. Every column step must
+       be null
+   * - ``l8_correlated``
+     - The noise-free channel of design review case 20 (see below)
+   * - ``l8_job_change``
+     - Six overlapping jobs that alternate between 8 and 2 layers, run with
+       ``+change_min=8`` and ``m_out`` ready in 25% of cycles
+   * - ``l8_frame_group``
+     - Groups that end with ``tlast`` at beat 31 and at beat 62, a group of 70
+       beats with no ``tlast`` at beat 63, a slot change at beat 50 and a
+       last-group flag one group early
+   * - ``l8_reset_chan``
+     - A reset 12 beats into the second group of an 8-layer job, after which
+       the source carries on in mid-group
+   * - ``l8_reset_samp``
+     - A reset with 8-layer vectors at K=32 held behind ``m_out``
+   * - ``layers_commit``
+     - Commits with MOD4 to MOD7 written and more layers than the build
+       takes (5 to 8 in the default build, 0, 9, 12 and 15 in the 8-layer
+       build), each refused with COMMIT_ERR bit 1, then 8 layers over 7
+       antennas. The jobs after them run on the armed set
+   * - ``l8_basic``
+     - Two 8x8 jobs and a 5x6 job at the build's largest modulation and K
+   * - ``l8_throughput``
+     - 768 REs of 8x8 256-QAM at K=16 in groups of 12
+   * - ``l8_throughput_two_jobs``
+     - Two such jobs of 192 REs whose 16 channel groups go in back to back
+       ahead of the samples
+   * - ``l8_latency_4layer``
+     - 384 REs of 4x8 256-QAM at K=16 in the 8-layer build
+   * - ``same_jobs``
+     - Eight overlapping jobs of 1 to 4 layers drawn at random over every
+       modulation of the build, K from 1 to 32, group sizes, bit orders and
+       LLR scales from 1 to 3, then a 16-QAM job at 40 dB with LLR_SCALE 1
+       and a job with saturated PEDs
+
+The case of design review case 20 puts column 0 on antenna 0 alone and each
+other column j on antennas 0 and j, with correlation 0.9 to column 0 and its
+antenna 0 part turned by -45 degrees. Parallel columns, as the review states
+the case, would make the noise-free channel rank one, so that no detector
+could find the sent vector. The directed vectors carry S+Si (15+15i, or
+31+31i with 1024-QAM) on every layer, and their signs flipped. Of 91 channel
+scales from 0.02 to 0.2, the case writer takes the one that gives the largest
+``|z|`` without clipping a sample. It stops unless that ``|z|`` lies beyond
+the range of one bit less than the build's z (22 bits, or 23 with 1024-QAM)
+and inside the build's own, column 0 is taken by the first column step, and
+the model's ML candidate and a floating-point zero-forcing detector on the
+port values both give the sent symbols while the same search with one bit
+less in z and u misses them.
+
+``same_jobs`` is written for the build without the 8-layer option.
+``gen_case.py --same-as LAYERS_MAX=8`` then runs the case on the model of the
+8-layer build as well and stops unless every register read and every
+``m_out`` beat is the same, with the groups padded to 64 beats and the LLRs
+and hard bits at the same slots of the wider beat. With a PED unit one bit
+coarser for every job of that build, 73 of the 93 beats differ. The same
+case and expected file then run in both builds. With ``+case_layers_max=4``
+the testbench of the 8-layer build accepts the file, pads each group with
+zero beats up to beat 63, which carries ``tlast``, and places the expected
+LLRs and hard bits at the slots of its own ``m_out``.
+
+With ``+measure`` the testbench also prints the mean interval between the
+ends of ``s_chan`` groups and the cycles in which ``s_chan`` refused a beat
+between the end of the first group and the end of the last. With
+``+chan_stall_free`` a refusal there fails the test. In
+``top_l8_throughput_two_jobs`` both banks are free and no group is padded,
+so only a QR unit slower than one group every 64 cycles can refuse a beat,
+and without a refusal the interval comes out at 64 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 54
+
+   * - Test
+     - Build
+     - Plusargs and what they check
+   * - ``top_l8_random_k16`` to ``top_l8_layers_commit``, ``top_l8_frame_mix``, ``top_l8_apb_read_traffic``
+     - 8-layer
+     - The cases above, and ``frame_mix`` and ``apb_read_traffic`` of the
+       default build on 64-beat groups
+   * - ``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4``, ``_kmax4``
+     - 8-layer with one other option
+     - ``l8_basic`` with ``NUM_LANES=1``, ``SOFT_OUTPUT=0``, ``QAM256=0``,
+       ``LLR_W=4`` and ``KMAX=4``
+   * - ``top_l8_full_rate_k3``, ``top_l8_full_rate_k4``
+     - 8-layer
+     - ``+measure``, which prints the issue interval. The bound checkers,
+       those of the search lane among them, run in every top-level test
+   * - ``top_l8_throughput_paced``
+     - 8-layer
+     - A sample every 4 cycles, ``+interval_limit=4 +stall_free
+       +latency_limit=380``
+   * - ``top_l8_throughput_two_jobs``
+     - 8-layer
+     - The same, and ``+chan_stall_free``
+   * - ``top_l8_latency_4layer``
+     - 8-layer
+     - A sample every 4 cycles, ``+stall_free +latency_limit=380``
+   * - ``top_same_jobs``, ``top_l8_same_jobs``
+     - default, 8-layer
+     - One case file, the second with ``+case_layers_max=4``
+   * - ``top_q1024_same_jobs``, ``top_l8_q1024_same_jobs``
+     - 1024-QAM, both options
+     - The same pair with 1024-QAM among the modulations
+   * - ``top_layers_commit``
+     - default
+     - The refusal of 5 to 8 layers
+   * - ``top_l8_q1024_random_k16`` to ``top_l8_q1024_rank_deficient``
+     - both options
+     - ``random_k16``, ``mixed``, ``layers``, ``k1_clip``, ``correlated``,
+       ``job_change``, ``frame_group`` and ``rank_deficient`` with 1024-QAM as
+       the largest modulation
+
+Until the units of the 8-layer build are in place, none of these tests has
+run in the simulator. Every case file of the list was generated with the
+model of the 8-layer build and checked for its own consistency: the header
+names the build, each ``m_out`` line has the width of that build, every group
+not cut on purpose has 64 beats (32 in the case files of ``same_jobs``), and
+the jobs of 5 to 8 layers have LLRs or hard bits in the slots of layers 4 to
+7.
 
 Mutants
 -------
