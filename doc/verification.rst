@@ -1228,7 +1228,10 @@ coarser for every job of that build, 73 of the 93 beats differ. The same
 case and expected file then run in both builds. With ``+case_layers_max=4``
 the testbench of the 8-layer build accepts the file, pads each group with
 zero beats up to beat 63, which carries ``tlast``, and places the expected
-LLRs and hard bits at the slots of its own ``m_out``.
+LLRs and hard bits at the slots of its own ``m_out``. For both pairs, the
+``s_chan`` beats and expected beats that the testbench builds this way were
+written out and found equal to the files that the model of the 8-layer build
+writes for the same case.
 
 With ``+measure`` the testbench also prints the mean interval between the
 ends of ``s_chan`` groups and the cycles in which ``s_chan`` refused a beat

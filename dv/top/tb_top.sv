@@ -1470,7 +1470,7 @@ module tb_top #(
              real'(chan_group_cycle[groups-1] - chan_group_cycle[0]) / real'(groups - 1));
     $display("MEASURE chan_stall_steady_cycles=%0d", stalls);
     if (chan_stall_free && stalls != 0) begin
-      $error("s_chan refused %0d beats between the first and the last group end", stalls);
+      $error("s_chan refused beats in %0d cycles between the first and the last group end", stalls);
       errors++;
     end
   endtask
