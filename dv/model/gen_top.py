@@ -2928,17 +2928,19 @@ def case_l8_correlated(sc):
     sc.check()
 
 
-# jobs alternate between 8 and 2 layers, each committed while the previous one runs, with m_out
-# held so that vectors of both kinds are in flight at every change
+# Jobs alternate between 8 and 2 layers, each committed while the previous one runs, with m_out
+# held so that vectors of both kinds are in flight at every change. A job's channel goes into
+# the bank that the job two before frees, and its groups take several hundred cycles through the
+# QR unit of this build, so the jobs ahead of a change run for longer than that.
 def case_l8_job_change(sc):
     require_layers_max(sc, 8)
     sc.start()
     top = top_modulation(sc)
     plans = (dict(k=16, layers=8, modulation=[top] * 8),
-             dict(k=16, layers=2, antennas=4, modulation=[0, 0]),
+             dict(k=16, layers=2, antennas=4, modulation=[0, 0], symbols=14),
              dict(k=32, layers=8, modulation=[2, 1, 0, top, 1, 2, 0, 1]),
-             dict(k=4, layers=2, antennas=2, modulation=[1, 1], bit_order=1),
-             dict(k=8, layers=8, modulation=[0] * 8, bit_order=1, symbols=6),
+             dict(k=4, layers=2, antennas=2, modulation=[1, 1], bit_order=1, symbols=14),
+             dict(k=8, layers=8, modulation=[0] * 8, bit_order=1, symbols=16),
              dict(k=1, layers=2, antennas=8, modulation=[2, 2]))
     cfgs = [l8_cfg(**dict(dict(subcarriers=8, symbols=2, group_size=4), **plan)) for plan in plans]
     snrs = [l8_snr(cfg) for cfg in cfgs]
