@@ -1175,7 +1175,10 @@ case of the build stops unless the model runs it with ``layers_max`` 8.
      - The noise-free channel of design review case 20 (see below)
    * - ``l8_job_change``
      - Six overlapping jobs that alternate between 8 and 2 layers, run with
-       ``+change_min=8`` and ``m_out`` ready in 25% of cycles
+       ``+change_min=8`` and ``m_out`` ready in 25% of cycles. The jobs ahead
+       of the second, fourth and fifth change have 112 to 128 REs, because
+       the next job's channel spends several hundred cycles in the QR unit
+       and shorter jobs leave no vector in flight when it starts
    * - ``l8_frame_group``
      - Groups that end with ``tlast`` at beat 31 and at beat 62, a group of 70
        beats with no ``tlast`` at beat 63, a slot change at beat 50 and a
@@ -1285,9 +1288,8 @@ and without a refusal the interval comes out at 64 cycles.
        ``job_change``, ``frame_group`` and ``rank_deficient`` with 1024-QAM as
        the largest modulation
 
-Until the units of the 8-layer build are in place, none of these tests has
-run in the simulator. Every case file of the list was generated with the
-model of the 8-layer build and checked for its own consistency: the header
+Every case file of the list was generated with the model of its build and
+checked for its own consistency: the header
 names the build, each ``m_out`` line has the width of that build, every group
 not cut on purpose has 64 beats (32 in the case files of ``same_jobs``), and
 the jobs of 5 to 8 layers have LLRs or hard bits in the slots of layers 4 to
