@@ -3,9 +3,10 @@
 
 Writes into the test folder:
   qr_stim.hex    per group a header line (bank group noise noise_exp layers
-                 antennas mod0 mod1 mod2 mod3) and 32 beat lines (Q << 16 | I)
+                 antennas mod0 to mod7) and 8 x LAYERS_MAX beat lines
+                 (Q << 16 | I)
   qr_expect.hex  per group one line: bank group entry, the entry packed as
-                 grp_entry_t
+                 grp_entry_t, which has room for 8 steps in every build
   qr_cases.txt   the name of every group, in order
 Expected values come from the reference model. A NumPy check then rebuilds the
 normalized augmented matrix from the model's Q and R, and a floating-point check
@@ -28,14 +29,17 @@ import anp_model as model  # noqa: E402
 
 NUM_ANT = 8
 NUM_LAYERS = 4
+NUM_LAYERS_MAX = 8
 GROUP_W = 10
 BOUND = 2.0 ** -9
 MOD_QAM1024 = 4
 PED_UNIT_MAX = 15
 
 
-# entry packing, most significant field first as in grp_entry_t
-ENTRY_FIELDS = []
+# entry packing, most significant field first as in grp_entry_t, steps and
+# off-diagonals past the build's size are zero
+PERM_W = 3
+NUM_OFFDIAG_MAX = NUM_LAYERS_MAX * (NUM_LAYERS_MAX - 1) // 2
 
 
 def pack_entry(entry):
@@ -47,23 +51,27 @@ def pack_entry(entry):
         value = (value << bits) | (field & ((1 << bits) - 1))
         width += bits
 
-    for k in reversed(range(NUM_LAYERS)):
+    def padded(values, count, zero):
+        values = list(values)
+        return values + [zero] * (count - len(values))
+
+    qh = padded(entry["qh"], NUM_LAYERS_MAX, [(0, 0)] * NUM_ANT)
+    for k in reversed(range(NUM_LAYERS_MAX)):
         for a in reversed(range(NUM_ANT)):
-            re, im = entry["qh"][k][a]
+            re, im = qh[k][a]
             put(im, 16)
             put(re, 16)
-    for k in reversed(range(NUM_LAYERS)):
-        put(entry["r_diag"][k], 16)
-    for n in reversed(range(6)):
-        re, im = entry["r_off"][n]
+    for diag in reversed(padded(entry["r_diag"], NUM_LAYERS_MAX, 0)):
+        put(diag, 16)
+    for re, im in reversed(padded(entry["r_off"], NUM_OFFDIAG_MAX, (0, 0))):
         put(im, 16)
         put(re, 16)
-    for k in reversed(range(NUM_LAYERS)):
-        put(entry["perm"][k], 2)
-    for k in reversed(range(NUM_LAYERS)):
-        put(entry["beta"][k], 30)
-    for k in reversed(range(NUM_LAYERS)):
-        put(entry["rho"][k], 30)
+    for perm in reversed(padded(entry["perm"], NUM_LAYERS_MAX, 0)):
+        put(perm, PERM_W)
+    for beta in reversed(padded(entry["beta"], NUM_LAYERS_MAX, 0)):
+        put(beta, 30)
+    for rho in reversed(padded(entry["rho"], NUM_LAYERS_MAX, 0)):
+        put(rho, 30)
     put(entry["ns_mant"], 16)
     put(entry["ns_exp"], 6)
     put(entry["exponent"], 5)
@@ -767,10 +775,11 @@ def main():
         for case in cases:
             cfg = case.cfg
             mods = cfg["modulation"]
+            mods = list(mods) + [0] * (NUM_LAYERS_MAX - len(mods))
             stim.write(f"{case.bank:x} {case.group:x} {case.noise:x} {cfg['noise_exp']:x} "
                        f"{cfg['layers']:x} {cfg['antennas']:x} "
-                       f"{mods[0]:x} {mods[1]:x} {mods[2]:x} {mods[3]:x}\n")
-            for beat in range(32):
+                       + " ".join(f"{mod:x}" for mod in mods) + "\n")
+            for beat in range(NUM_ANT * NUM_LAYERS):
                 re, im = case.h[beat % 8][beat // 8]
                 stim.write(f"{((im & 0xFFFF) << 16) | (re & 0xFFFF):08x}\n")
             value, width = pack_entry(case.entry)

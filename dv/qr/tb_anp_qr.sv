@@ -1,10 +1,12 @@
 module tb_anp_qr
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter bit          QAM1024    = QAM1024_DEF,
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF
 );
 
-  localparam int unsigned GROUP_BEATS = NUM_ANT * NUM_LAYERS;
+  localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX);
   localparam int unsigned MAX_GROUPS = 1024;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned DRAIN = 400;
@@ -16,7 +18,7 @@ module tb_anp_qr
     logic [NEXP_W-1:0] noise_exp;
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
-    mod_e [NUM_LAYERS-1:0] modulation;
+    mod_e [NUM_LAYERS_MAX-1:0] modulation;
     cplx16_t beat[GROUP_BEATS];
   } stim_t;
 
@@ -25,7 +27,7 @@ module tb_anp_qr
   logic ingest_qr_valid;
   logic qr_ingest_ready;
   cplx16_t ingest_qr_data;
-  logic [4:0] ingest_qr_beat;
+  logic [BEAT_PORT_W-1:0] ingest_qr_beat;
   logic [NOISE_W-1:0] ingest_qr_noise;
   mtag_t ingest_qr_tag;
   desc_t [NUM_BANKS-1:0] store_qr_desc;
@@ -35,7 +37,8 @@ module tb_anp_qr
   grp_entry_t qr_store_entry;
 
   anp_qr #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -93,9 +96,10 @@ module tb_anp_qr
 
   function automatic desc_t random_desc();
     desc_t desc;
-    desc.cfg.layers   = LAYERS_W'($urandom_range(1, NUM_LAYERS));
+    desc.cfg.layers = LAYERS_W'($urandom_range(1, LAYERS_MAX));
     desc.cfg.antennas = ANT_W'($urandom_range(1, NUM_ANT));
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    desc.cfg.modulation = '0;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       desc.cfg.modulation[layer] = mod_e'($urandom_range(0, QAM1024 ? 4 : 3));
     end
     desc.cfg.noise_exp = QAM1024 ? NEXP_W'($urandom) : '0;
@@ -124,7 +128,7 @@ module tb_anp_qr
   task automatic read_cases();
     int fd;
     int count;
-    logic [31:0] fields[10];
+    logic [31:0] fields[14];
     logic [31:0] word;
     logic [31:0] bank;
     logic [31:0] group;
@@ -136,7 +140,7 @@ module tb_anp_qr
     while (num_groups < MAX_GROUPS) begin
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           fields[0],
           fields[1],
           fields[2],
@@ -146,9 +150,13 @@ module tb_anp_qr
           fields[6],
           fields[7],
           fields[8],
-          fields[9]
+          fields[9],
+          fields[10],
+          fields[11],
+          fields[12],
+          fields[13]
       );
-      if (count != 10) begin
+      if (count != 14) begin
         break;
       end
       stim[num_groups].bank = fields[0][0];
@@ -157,13 +165,17 @@ module tb_anp_qr
       stim[num_groups].noise_exp = NEXP_W'(fields[3]);
       stim[num_groups].layers = LAYERS_W'(fields[4]);
       stim[num_groups].antennas = ANT_W'(fields[5]);
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
         stim[num_groups].modulation[layer] = mod_e'(fields[6+layer][MOD_CODE_W-1:0]);
+        if (!QAM1024 && stim[num_groups].modulation[layer][MOD_W]) begin
+          $fatal(1, "group %0d needs the 1024-QAM build", num_groups);
+        end
       end
-      if (!QAM1024 && (stim[num_groups].noise_exp != '0
-          || stim[num_groups].modulation[0][MOD_W] || stim[num_groups].modulation[1][MOD_W]
-          || stim[num_groups].modulation[2][MOD_W] || stim[num_groups].modulation[3][MOD_W])) begin
+      if (!QAM1024 && stim[num_groups].noise_exp != '0) begin
         $fatal(1, "group %0d needs the 1024-QAM build", num_groups);
+      end
+      if (stim[num_groups].layers > LAYERS_W'(LAYERS_MAX)) begin
+        $fatal(1, "group %0d needs the 8-layer build", num_groups);
       end
       for (int beat = 0; beat < GROUP_BEATS; beat++) begin
         if ($fscanf(fd, "%h", word) != 1) begin
@@ -189,7 +201,7 @@ module tb_anp_qr
   endtask
 
   task automatic report_entry(input grp_entry_t got, input grp_entry_t want);
-    for (int step = 0; step < NUM_LAYERS; step++) begin
+    for (int step = 0; step < NUM_LAYERS_MAX; step++) begin
       for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
         if (got.qh[step][antenna] !== want.qh[step][antenna]) begin
           $display("  qh[%0d][%0d] got (%0d, %0d) expected (%0d, %0d)", step, antenna,
@@ -210,7 +222,7 @@ module tb_anp_qr
         $display("  rho[%0d] got %0d expected %0d", step, got.rho[step], want.rho[step]);
       end
     end
-    for (int pair = 0; pair < NUM_OFFDIAG; pair++) begin
+    for (int pair = 0; pair < NUM_OFFDIAG_MAX; pair++) begin
       if (got.r_off[pair] !== want.r_off[pair]) begin
         $display("  r_off[%0d] got (%0d, %0d) expected (%0d, %0d)", pair, got.r_off[pair].re,
                  got.r_off[pair].im, want.r_off[pair].re, want.r_off[pair].im);
@@ -292,7 +304,7 @@ module tb_anp_qr
       idle_gap();
       ingest_qr_valid <= 1'b1;
       ingest_qr_data  <= stim[index].beat[beat];
-      ingest_qr_beat  <= 5'(beat);
+      ingest_qr_beat  <= BEAT_PORT_W'(beat);
       ingest_qr_noise <= stim[index].noise;
       ingest_qr_tag   <= '{bank: stim[index].bank, group: stim[index].group};
       @(posedge clk);

@@ -2,38 +2,63 @@ module anp_qr
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       ingest_qr_valid,
-    output logic                       qr_ingest_ready,
-    input  cplx16_t                    ingest_qr_data,
-    input  logic       [          4:0] ingest_qr_beat,
-    input  logic       [  NOISE_W-1:0] ingest_qr_noise,
-    input  mtag_t                      ingest_qr_tag,
-    input  desc_t      [NUM_BANKS-1:0] store_qr_desc,
-    output logic                       qr_store_valid,
-    output logic                       qr_store_bank,
-    output logic       [  GROUP_W-1:0] qr_store_group,
-    output grp_entry_t                 qr_store_entry
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         ingest_qr_valid,
+    output logic                         qr_ingest_ready,
+    input  cplx16_t                      ingest_qr_data,
+    input  logic       [BEAT_PORT_W-1:0] ingest_qr_beat,
+    input  logic       [    NOISE_W-1:0] ingest_qr_noise,
+    input  mtag_t                        ingest_qr_tag,
+    input  desc_t      [  NUM_BANKS-1:0] store_qr_desc,
+    output logic                         qr_store_valid,
+    output logic                         qr_store_bank,
+    output logic       [    GROUP_W-1:0] qr_store_group,
+    output grp_entry_t                   qr_store_entry
 );
 
-  // stage 0 is the scaling, stages 1 to 4 the column steps
-  logic step_valid[NUM_LAYERS+1];
-  logic [ROW_W-1:0] step_row[NUM_LAYERS+1];
-  row_t step_data[NUM_LAYERS+1];
-  logic [step_ctx_width(QAM1024)-1:0] step_ctx[NUM_LAYERS+1];
-  qr_res_all_t step_res[NUM_LAYERS+1];
-  // without 1024-qam the ped unit of the scaling is not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  qr_ctx_t scale_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  step_ctx_t scale_state;
-  logic [PU_W-1:0] final_unit;
+  localparam int unsigned CTX_W = step_ctx_width(QAM1024, LAYERS_MAX);
+  localparam int unsigned RES_W = step_res_width(LAYERS_MAX);
+  localparam int unsigned PERM_BITS = perm_width(LAYERS_MAX);
+
+  if (!layers_max_valid(LAYERS_MAX)) begin : g_layers_max_check
+    $error("anp_qr: LAYERS_MAX must be 4 or 8");
+  end
+
+  typedef struct packed {
+    mtag_t tag;
+    logic [LAYERS_W-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [LAYERS_MAX-1:0] remaining;
+    logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
+  } step_ctx_t;
+
+  typedef struct packed {
+    cplx16_t [NUM_ANT-1:0] q;
+    logic [R_W-1:0] r_diag;
+    cplx16_t [LAYERS_MAX-1:0] r_layer;
+    logic [PERM_BITS-1:0] perm;
+    logic [BETA_W-1:0] beta;
+    logic [RHO_W-1:0] rho;
+  } qr_res_t;
+
+  // stage 0 is the scaling, stages 1 to LAYERS_MAX the column steps
+  logic step_valid[LAYERS_MAX+1];
+  logic [ROW_W-1:0] step_row[LAYERS_MAX+1];
+  cplxa_t [LAYERS_MAX-1:0] step_data[LAYERS_MAX+1];
+  logic [CTX_W-1:0] step_ctx[LAYERS_MAX+1];
+  logic [LAYERS_MAX-1:0][RES_W-1:0] step_res[LAYERS_MAX+1];
 
   anp_qr_scale #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_scale (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -47,35 +72,16 @@ module anp_qr
       .scale_step_valid(step_valid[0]),
       .scale_step_row  (step_row[0]),
       .scale_step_data (step_data[0]),
-      .scale_step_ctx  (scale_ctx)
+      .scale_step_ctx  (step_ctx[0])
   );
-
-  // the ped unit rides on top of the step state with 1024-qam
-  always_comb begin
-    scale_state.tag       = scale_ctx.tag;
-    scale_state.layers    = scale_ctx.layers;
-    scale_state.exponent  = scale_ctx.exponent;
-    scale_state.ns_mant   = scale_ctx.ns_mant;
-    scale_state.ns_exp    = scale_ctx.ns_exp;
-    scale_state.remaining = scale_ctx.remaining;
-    scale_state.nu        = scale_ctx.nu;
-    scale_state.bias      = scale_ctx.bias;
-  end
-
-  if (QAM1024) begin : g_unit
-    assign step_ctx[0] = {scale_ctx.ped_unit, scale_state};
-    assign final_unit  = step_ctx[NUM_LAYERS][$bits(step_ctx_t)+:PU_W];
-  end else begin : g_state
-    assign step_ctx[0] = scale_state;
-    assign final_unit  = '0;
-  end
 
   assign step_res[0] = '0;
 
-  for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_step
+  for (genvar step = 0; step < LAYERS_MAX; step++) begin : g_step
     anp_qr_step #(
-        .QAM1024(QAM1024),
-        .STEP   (step)
+        .QAM1024   (QAM1024),
+        .LAYERS_MAX(LAYERS_MAX),
+        .STEP      (step)
     ) u_step (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -97,27 +103,32 @@ module anp_qr
   /* verilator lint_off UNUSEDSIGNAL */
   step_ctx_t final_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  qr_res_all_t final_res;
+  qr_res_t [LAYERS_MAX-1:0] final_res;
+  logic [PU_W-1:0] final_unit;
   logic final_first;
   grp_entry_t entry;
 
-  assign final_ctx   = step_ctx[NUM_LAYERS][$bits(step_ctx_t)-1:0];
-  assign final_res   = step_res[NUM_LAYERS];
-  assign final_first = step_valid[NUM_LAYERS] && (step_row[NUM_LAYERS] == '0);
+  assign final_ctx   = step_ctx[LAYERS_MAX][$bits(step_ctx_t)-1:0];
+  assign final_res   = step_res[LAYERS_MAX];
+  assign final_first = step_valid[LAYERS_MAX] && (step_row[LAYERS_MAX] == '0);
+
+  if (QAM1024) begin : g_unit
+    assign final_unit = step_ctx[LAYERS_MAX][$bits(step_ctx_t)+:PU_W];
+  end else begin : g_no_unit
+    assign final_unit = '0;
+  end
 
   always_comb begin
-    int pair;
     entry = '0;
-    pair  = 0;
-    for (int step = 0; step < NUM_LAYERS; step++) begin
+    for (int step = 0; step < LAYERS_MAX; step++) begin
       entry.qh[step]     = final_res[step].q;
       entry.r_diag[step] = final_res[step].r_diag;
-      entry.perm[step]   = final_res[step].perm;
+      entry.perm[step]   = PERM_W'(final_res[step].perm);
       entry.beta[step]   = final_res[step].beta;
       entry.rho[step]    = final_res[step].rho;
-      for (int column = step + 1; column < NUM_LAYERS; column++) begin
-        entry.r_off[pair] = final_res[step].r_layer[final_res[column].perm];
-        pair++;
+      for (int column = step + 1; column < LAYERS_MAX; column++) begin
+        entry.r_off[offdiag_index(step, column, LAYERS_MAX)] =
+            final_res[step].r_layer[final_res[column].perm];
       end
     end
     entry.ns_mant  = final_ctx.ns_mant;

@@ -1,7 +1,11 @@
-bind anp_qr anp_qr_chk #(.QAM1024(QAM1024)) u_qr_chk (.*);
+bind anp_qr anp_qr_chk #(
+    .QAM1024   (QAM1024),
+    .LAYERS_MAX(LAYERS_MAX)
+) u_qr_chk (.*);
 
 bind anp_qr_step anp_qr_step_chk #(
-    .QAM1024(QAM1024)
+    .QAM1024   (QAM1024),
+    .LAYERS_MAX(LAYERS_MAX)
 ) u_qr_step_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -16,5 +20,5 @@ bind anp_qr_step anp_qr_step_chk #(
     .diag_valid_q    (diag_valid_q),
     .t_re            (t_re),
     .t_im            (t_im),
-    .own_q           (own_q)
+    .own_r_layer     (own_q.r_layer)
 );

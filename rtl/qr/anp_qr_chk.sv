@@ -1,21 +1,23 @@
 module anp_qr_chk
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX)
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       ingest_qr_valid,
-    input logic                       qr_ingest_ready,
-    input cplx16_t                    ingest_qr_data,
-    input logic       [          4:0] ingest_qr_beat,
-    input logic       [  NOISE_W-1:0] ingest_qr_noise,
-    input mtag_t                      ingest_qr_tag,
-    input desc_t      [NUM_BANKS-1:0] store_qr_desc,
-    input logic                       qr_store_valid,
-    input logic                       qr_store_bank,
-    input logic       [  GROUP_W-1:0] qr_store_group,
-    input grp_entry_t                 qr_store_entry
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         ingest_qr_valid,
+    input logic                         qr_ingest_ready,
+    input cplx16_t                      ingest_qr_data,
+    input logic       [BEAT_PORT_W-1:0] ingest_qr_beat,
+    input logic       [    NOISE_W-1:0] ingest_qr_noise,
+    input mtag_t                        ingest_qr_tag,
+    input desc_t      [  NUM_BANKS-1:0] store_qr_desc,
+    input logic                         qr_store_valid,
+    input logic                         qr_store_bank,
+    input logic       [    GROUP_W-1:0] qr_store_group,
+    input grp_entry_t                   qr_store_entry
 );
 
   logic chk_rst_n;
@@ -26,13 +28,17 @@ module anp_qr_chk
       .chk_rst_n(chk_rst_n)
   );
 
-  localparam int unsigned GROUP_BEATS = NUM_ANT * NUM_LAYERS;
-  localparam int unsigned MAX_LATENCY = 300;
+  localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int unsigned BEAT_W = $clog2(GROUP_BEATS);
+  localparam int unsigned LAYER_W = $clog2(LAYERS_MAX);
+  localparam int unsigned PERM_BITS = perm_width(LAYERS_MAX);
+  localparam logic [BEAT_PORT_W-1:0] LAST_BEAT = BEAT_PORT_W'(GROUP_BEATS - 1);
+  localparam int unsigned MAX_LATENCY = (LAYERS_MAX > NUM_LAYERS) ? 700 : 300;
   localparam int unsigned MAX_PENDING = 16;
 
   localparam int unsigned PTR_W = $clog2(MAX_PENDING);
-  localparam logic [NSE_W-1:0] NS_EXP_MIN = NSE_W'(1);
-  localparam logic [NSE_W-1:0] NS_EXP_MAX = NSE_W'(49);
+  localparam int unsigned NS_EXP_MIN = 1;
+  localparam int unsigned NS_EXP_MAX = 49;
   localparam logic signed [EXP_W-1:0] EXPONENT_WEAK = EXP_W'(13);
   localparam int unsigned A24_PROD_W = SAMPLE_W + 17;
   localparam int unsigned SIGMA_W = 32;
@@ -40,7 +46,7 @@ module anp_qr_chk
   // group tracking, a ring of outstanding tags with their start cycle
   logic beat_accept;
   logic group_done;
-  logic [4:0] beat_expected_q;
+  logic [BEAT_PORT_W-1:0] beat_expected_q;
   logic [NOISE_W-1:0] group_noise_q;
   mtag_t group_tag_q;
   logic [31:0] cycle_q;
@@ -49,6 +55,7 @@ module anp_qr_chk
   logic [NOISE_W-1:0] pending_noise_q[MAX_PENDING];
   logic pending_weak_q[MAX_PENDING];
   logic pending_zero_q[MAX_PENDING];
+  logic pending_coarse_q[MAX_PENDING];
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W:0] count_q;
@@ -60,15 +67,17 @@ module anp_qr_chk
   desc_t group_desc_q;
   logic group_weak;
   logic group_zero;
+  logic group_coarse;
+  logic entry_beyond_zero;
 
   assign beat_accept = ingest_qr_valid && qr_ingest_ready;
-  assign group_done  = beat_accept && (ingest_qr_beat == 5'(GROUP_BEATS - 1));
+  assign group_done  = beat_accept && (ingest_qr_beat == LAST_BEAT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_expected_q <= '0;
     end else if (beat_accept) begin
-      beat_expected_q <= (ingest_qr_beat == 5'(GROUP_BEATS - 1)) ? '0 : ingest_qr_beat + 1'b1;
+      beat_expected_q <= (ingest_qr_beat == LAST_BEAT) ? '0 : ingest_qr_beat + 1'b1;
     end
   end
 
@@ -95,7 +104,7 @@ module anp_qr_chk
   endfunction
 
   desc_t beat_desc;
-  logic [1:0] beat_layer;
+  logic [LAYER_W-1:0] beat_layer;
   logic [2:0] beat_antenna;
   logic beat_used;
   logic signed [A24_PROD_W-1:0] beat_a24_re;
@@ -110,7 +119,7 @@ module anp_qr_chk
   logic noise_t_nonzero;
 
   assign beat_desc = (ingest_qr_beat == '0) ? store_qr_desc[ingest_qr_tag.bank] : group_desc_q;
-  assign beat_layer = ingest_qr_beat[4:3];
+  assign beat_layer = ingest_qr_beat[BEAT_W-1:3];
   assign beat_antenna = ingest_qr_beat[2:0];
   assign beat_used = (LAYERS_W'(beat_layer) < beat_desc.cfg.layers)
       && (ANT_W'(beat_antenna) < beat_desc.cfg.antennas);
@@ -146,7 +155,7 @@ module anp_qr_chk
     noise_row = '0;
     noise_a24_nonzero = 1'b0;
     noise_t_nonzero = 1'b0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if (LAYERS_W'(layer) < group_desc_q.cfg.layers) begin
         noise_row = ((2 * SIGMA_W)'(sigma) * norm_const(group_desc_q.cfg.modulation[layer]) +
                      (2 * SIGMA_W)'(1 << 15)) >> 16;
@@ -158,6 +167,7 @@ module anp_qr_chk
 
   assign group_zero = !antenna_a24_nonzero && !noise_a24_nonzero;
   assign group_weak = !group_zero && !antenna_t_nonzero && !noise_t_nonzero;
+  assign group_coarse = (LAYERS_MAX > NUM_LAYERS) && (group_desc_q.cfg.layers > LAYERS_W'(NUM_LAYERS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,6 +183,7 @@ module anp_qr_chk
         pending_noise_q[tail_q] <= group_noise_q;
         pending_weak_q[tail_q] <= group_weak;
         pending_zero_q[tail_q] <= group_zero;
+        pending_coarse_q[tail_q] <= group_coarse;
         tail_q <= (tail_q == PTR_W'(MAX_PENDING - 1)) ? '0 : tail_q + 1'b1;
       end
       if (qr_store_valid && (count_q != '0)) begin
@@ -192,7 +203,7 @@ module anp_qr_chk
     desc_t desc;
     desc = store_qr_desc[ingest_qr_tag.bank];
     desc_narrow = (desc.cfg.noise_exp == '0);
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if ((LAYERS_W'(layer) < desc.cfg.layers) && (desc.cfg.modulation[layer] > MOD_QAM256)) begin
         desc_narrow = 1'b0;
       end
@@ -201,11 +212,32 @@ module anp_qr_chk
 
   always_comb begin
     perm_unique = 1'b1;
-    for (int first = 0; first < NUM_LAYERS; first++) begin
-      for (int second = first + 1; second < NUM_LAYERS; second++) begin
+    for (int first = 0; first < LAYERS_MAX; first++) begin
+      for (int second = first + 1; second < LAYERS_MAX; second++) begin
         if (qr_store_entry.perm[first] == qr_store_entry.perm[second]) begin
           perm_unique = 1'b0;
         end
+      end
+    end
+  end
+
+  // steps, off-diagonals and perm bits past the build's size stay zero
+  always_comb begin
+    entry_beyond_zero = 1'b1;
+    for (int step = 0; step < NUM_LAYERS_MAX; step++) begin
+      if (step >= LAYERS_MAX) begin
+        if (qr_store_entry.qh[step] != '0 || qr_store_entry.r_diag[step] != '0
+            || qr_store_entry.perm[step] != '0 || qr_store_entry.beta[step] != '0
+            || qr_store_entry.rho[step] != '0) begin
+          entry_beyond_zero = 1'b0;
+        end
+      end else if (int'(qr_store_entry.perm[step]) >= (1 << PERM_BITS)) begin
+        entry_beyond_zero = 1'b0;
+      end
+    end
+    for (int pair = offdiag_count(LAYERS_MAX); pair < NUM_OFFDIAG_MAX; pair++) begin
+      if (qr_store_entry.r_off[pair] != '0) begin
+        entry_beyond_zero = 1'b0;
       end
     end
   end
@@ -235,10 +267,10 @@ module anp_qr_chk
   a_desc_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       beat_accept && (ingest_qr_beat == '0) |->
-      store_qr_desc[ingest_qr_tag.bank].cfg.layers inside {[1 : NUM_LAYERS]}
+      store_qr_desc[ingest_qr_tag.bank].cfg.layers inside {[1 : LAYERS_MAX]}
       && store_qr_desc[ingest_qr_tag.bank].cfg.antennas inside {[1 : NUM_ANT]});
 
-  // the unit never stalls the ingest, so a group can follow every 32 cycles
+  // the unit never stalls the ingest, so a group can follow every group of beats
   a_ready_held :
   assert property (@(posedge clk) disable iff (!chk_rst_n) qr_ingest_ready);
 
@@ -259,11 +291,14 @@ module anp_qr_chk
   a_pending_bounded :
   assert property (@(posedge clk) disable iff (!chk_rst_n) count_q < (PTR_W + 1)'(MAX_PENDING));
 
-  a_diag_positive :
-  assert property (@(posedge clk) disable iff (!chk_rst_n)
-      qr_store_valid |-> qr_store_entry.r_diag[0][R_W-1] == 1'b0
-      && qr_store_entry.r_diag[1][R_W-1] == 1'b0 && qr_store_entry.r_diag[2][R_W-1] == 1'b0
-      && qr_store_entry.r_diag[3][R_W-1] == 1'b0);
+  for (genvar step = 0; step < LAYERS_MAX; step++) begin : g_diag
+    a_diag_positive :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        qr_store_valid |-> qr_store_entry.r_diag[step][R_W-1] == 1'b0);
+  end
+
+  a_entry_beyond_zero :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) qr_store_valid |-> entry_beyond_zero);
 
   // noise scale and ped unit
   a_noise_zero_scale :
@@ -275,7 +310,8 @@ module anp_qr_chk
   a_noise_scale_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid && tag_match && !oldest_noise_zero |->
-      qr_store_entry.ns_exp inside {[NS_EXP_MIN : NS_EXP_MAX]});
+      qr_store_entry.ns_exp inside {[NSE_W'(NS_EXP_MIN - int'(pending_coarse_q[head_q]))
+      : NSE_W'(NS_EXP_MAX - int'(pending_coarse_q[head_q]))]});
 
   if (!QAM1024) begin : g_default_build
     a_desc_narrow :

@@ -2,9 +2,8 @@ package anp_qr_pkg;
 
   import anp_pkg::*;
 
-  // working matrix
-  localparam int unsigned NUM_ROWS = NUM_ANT + NUM_LAYERS;
-  localparam int unsigned ROW_W = $clog2(NUM_ROWS);
+  // working matrix, 16 rows need no wider row index than 12
+  localparam int unsigned ROW_W = 4;
   localparam int unsigned A24_W = 24;
   localparam int unsigned NOISE_ROW_W = 22;
 
@@ -33,49 +32,21 @@ package anp_qr_pkg;
     logic signed [A_W-1:0] re;
   } cplxa_t;
 
-  // one row of the working matrix, all layers
-  typedef cplxa_t [NUM_LAYERS-1:0] row_t;
-
-  // group state out of the scaling
-  typedef struct packed {
-    mtag_t tag;
-    logic [LAYERS_W-1:0] layers;
-    logic signed [EXP_W-1:0] exponent;
-    logic [NSM_W-1:0] ns_mant;
-    logic [NSE_W-1:0] ns_exp;
-    logic [PU_W-1:0] ped_unit;
-    logic [NUM_LAYERS-1:0] remaining;
-    logic [NUM_LAYERS-1:0][NORM_W-1:0] nu;
-    logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias;
-  } qr_ctx_t;
-
-  // group state handed from step to step
-  typedef struct packed {
-    mtag_t tag;
-    logic [LAYERS_W-1:0] layers;
-    logic signed [EXP_W-1:0] exponent;
-    logic [NSM_W-1:0] ns_mant;
-    logic [NSE_W-1:0] ns_exp;
-    logic [NUM_LAYERS-1:0] remaining;
-    logic [NUM_LAYERS-1:0][NORM_W-1:0] nu;
-    logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias;
-  } step_ctx_t;
-
-  // step state bits of a build, the ped unit on top only with 1024-qam
-  function automatic int unsigned step_ctx_width(input bit qam1024);
-    return $bits(step_ctx_t) + (qam1024 ? PU_W : 0);
+  // checks a unit's LAYERS_MAX, the only sizes the units are written for
+  function automatic bit layers_max_valid(input int unsigned layers_max);
+    return (layers_max == NUM_LAYERS) || (layers_max == NUM_LAYERS_MAX);
   endfunction
 
-  // results of one column step, r by layer
-  typedef struct packed {
-    cplx16_t [NUM_ANT-1:0] q;
-    logic [R_W-1:0] r_diag;
-    cplx16_t [NUM_LAYERS-1:0] r_layer;
-    logic [PERM_W-1:0] perm;
-    logic [BETA_W-1:0] beta;
-    logic [RHO_W-1:0] rho;
-  } qr_res_t;
+  // group state handed from the scaling to the first step and on from step to step,
+  // the ped unit on top only with 1024-qam
+  function automatic int unsigned step_ctx_width(input bit qam1024, input int unsigned layers_max);
+    return $bits(mtag_t) + LAYERS_W + EXP_W + NSM_W + NSE_W + layers_max * (1 + NORM_W + BIAS_W) +
+        (qam1024 ? PU_W : 0);
+  endfunction
 
-  typedef qr_res_t [NUM_LAYERS-1:0] qr_res_all_t;
+  // results of one column step
+  function automatic int unsigned step_res_width(input int unsigned layers_max);
+    return NUM_ANT * CPLX_W + R_W + layers_max * CPLX_W + perm_width(layers_max) + BETA_W + RHO_W;
+  endfunction
 
 endpackage

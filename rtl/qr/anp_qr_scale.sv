@@ -2,22 +2,34 @@ module anp_qr_scale
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX),
+    localparam int unsigned CTX_W       = step_ctx_width(QAM1024, LAYERS_MAX)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    ingest_qr_valid,
-    output logic                    qr_ingest_ready,
-    input  cplx16_t                 ingest_qr_data,
-    input  logic    [          4:0] ingest_qr_beat,
-    input  logic    [  NOISE_W-1:0] ingest_qr_noise,
-    input  mtag_t                   ingest_qr_tag,
-    input  desc_t   [NUM_BANKS-1:0] store_qr_desc,
-    output logic                    scale_step_valid,
-    output logic    [    ROW_W-1:0] scale_step_row,
-    output row_t                    scale_step_data,
-    output qr_ctx_t                 scale_step_ctx
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ingest_qr_valid,
+    output logic                      qr_ingest_ready,
+    input  cplx16_t                   ingest_qr_data,
+    // the default build counts 32 beats a group and leaves the top bit at zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [BEAT_PORT_W-1:0] ingest_qr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [    NOISE_W-1:0] ingest_qr_noise,
+    input  mtag_t                     ingest_qr_tag,
+    input  desc_t   [  NUM_BANKS-1:0] store_qr_desc,
+    output logic                      scale_step_valid,
+    output logic    [      ROW_W-1:0] scale_step_row,
+    output cplxa_t  [ LAYERS_MAX-1:0] scale_step_data,
+    output logic    [      CTX_W-1:0] scale_step_ctx
 );
+
+  localparam int unsigned NUM_ROWS = qr_rows(LAYERS_MAX);
+  localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int unsigned BEAT_W = $clog2(GROUP_BEATS);
+  localparam int unsigned LAYER_W = $clog2(LAYERS_MAX);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(GROUP_BEATS - 1);
 
   localparam int unsigned PROD_W = SAMPLE_W + 17;
   localparam int unsigned T_W = A24_W - 8;
@@ -37,7 +49,22 @@ module anp_qr_scale
   localparam int unsigned SHIFT_W = 5;
   localparam logic signed [EXP_W-1:0] WEAK_EXPONENT = EXP_W'(13);
 
+  if (!layers_max_valid(LAYERS_MAX)) begin : g_layers_max_check
+    $error("anp_qr_scale: LAYERS_MAX must be 4 or 8");
+  end
+
   typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef struct packed {
+    mtag_t tag;
+    logic [LAYERS_W-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [LAYERS_MAX-1:0] remaining;
+    logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
+  } step_ctx_t;
 
   function automatic logic signed [A_W-1:0] sat_a(input wide_t value);
     if (value > wide_t'((1 <<< (A_W - 1)) - 1)) begin
@@ -58,7 +85,7 @@ module anp_qr_scale
   logic beat_accept;
   logic group_start;
   logic in_valid_q;
-  logic [4:0] in_beat_q;
+  logic [BEAT_W-1:0] in_beat_q;
   cplx16_t in_data_q;
 
   assign qr_ingest_ready = ready_q;
@@ -77,7 +104,7 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (beat_accept) begin
-      in_beat_q <= ingest_qr_beat;
+      in_beat_q <= ingest_qr_beat[BEAT_W-1:0];
       in_data_q <= ingest_qr_data;
     end
   end
@@ -92,7 +119,7 @@ module anp_qr_scale
   logic [NOISE_W-1:0] group_noise_q;
   logic [LAYERS_W-1:0] group_layers_q;
   logic [ANT_W-1:0] group_antennas_q;
-  mod_e [NUM_LAYERS-1:0] group_mod_q;
+  mod_e [LAYERS_MAX-1:0] group_mod_q;
 
   assign group_desc = store_qr_desc[ingest_qr_tag.bank];
 
@@ -110,24 +137,24 @@ module anp_qr_scale
       group_noise_q    <= ingest_qr_noise;
       group_layers_q   <= group_desc.cfg.layers;
       group_antennas_q <= group_desc.cfg.antennas;
-      group_mod_q      <= group_desc.cfg.modulation;
+      group_mod_q      <= group_desc.cfg.modulation[LAYERS_MAX-1:0];
     end
   end
 
   // scale by the constellation constant
-  logic [1:0] in_layer;
+  logic [LAYER_W-1:0] in_layer;
   logic [2:0] in_antenna;
   logic in_used;
   logic signed [16:0] in_coef;
   logic signed [SAMPLE_W-1:0] in_re;
   logic signed [SAMPLE_W-1:0] in_im;
   logic prod_valid_q;
-  logic [4:0] prod_beat_q;
+  logic [BEAT_W-1:0] prod_beat_q;
   logic prod_bank_q;
   logic signed [PROD_W-1:0] prod_re_q;
   logic signed [PROD_W-1:0] prod_im_q;
 
-  assign in_layer = in_beat_q[4:3];
+  assign in_layer = in_beat_q[BEAT_W-1:3];
   assign in_antenna = in_beat_q[2:0];
   assign in_used = (LAYERS_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
   assign in_coef = $signed({1'b0, norm_const(layer_mod(group_mod_q[in_layer]))});
@@ -153,7 +180,7 @@ module anp_qr_scale
 
   // round to A24
   logic a24_valid_q;
-  logic [4:0] a24_beat_q;
+  logic [BEAT_W-1:0] a24_beat_q;
   logic a24_bank_q;
   logic signed [A24_W-1:0] a24_re_q;
   logic signed [A24_W-1:0] a24_im_q;
@@ -184,16 +211,16 @@ module anp_qr_scale
   end
 
   // channel store, one ram per layer
-  logic [NUM_LAYERS-1:0] ram_write_en;
+  logic [LAYERS_MAX-1:0] ram_write_en;
   logic [RAM_ADDR_W-1:0] ram_write_addr;
   logic ram_read_en;
   logic [RAM_ADDR_W-1:0] ram_read_addr;
-  logic [RAM_W-1:0] ram_read_data[NUM_LAYERS];
+  logic [RAM_W-1:0] ram_read_data[LAYERS_MAX];
 
   assign ram_write_addr = {a24_bank_q, a24_beat_q[2:0]};
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_ram
-    assign ram_write_en[layer] = a24_valid_q && (a24_beat_q[4:3] == 2'(layer));
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_ram
+    assign ram_write_en[layer] = a24_valid_q && (a24_beat_q[BEAT_W-1:3] == LAYER_W'(layer));
 
     anp_ram_1r1w #(
         .WIDTH(RAM_W),
@@ -213,12 +240,12 @@ module anp_qr_scale
   logic signed [T_W-1:0] t_re;
   logic signed [T_W-1:0] t_im;
   logic square_valid_q;
-  logic [4:0] square_beat_q;
+  logic [BEAT_W-1:0] square_beat_q;
   logic [SQUARE_W-1:0] square_re_q;
   logic [SQUARE_W-1:0] square_im_q;
   logic [POWER_W-1:0] power_sum;
   logic [POWER_W-1:0] power_acc_q;
-  logic [NUM_LAYERS-1:0][POWER_W-1:0] power_data_q;
+  logic [LAYERS_MAX-1:0][POWER_W-1:0] power_data_q;
   logic power_last_q;
   logic square_nonzero_q;
   logic power_nonzero_q;
@@ -232,7 +259,7 @@ module anp_qr_scale
       power_last_q   <= 1'b0;
     end else begin
       square_valid_q <= a24_valid_q;
-      power_last_q   <= square_valid_q && (square_beat_q == 5'd31);
+      power_last_q   <= square_valid_q && (square_beat_q == LAST_BEAT);
     end
   end
 
@@ -265,18 +292,18 @@ module anp_qr_scale
     if (square_valid_q) begin
       power_acc_q <= power_sum;
       if (square_beat_q[2:0] == 3'd7) begin
-        power_data_q[square_beat_q[4:3]] <= power_sum;
+        power_data_q[square_beat_q[BEAT_W-1:3]] <= power_sum;
       end
     end
   end
 
-  // settings of the group in flight, taken with beat 31
+  // settings of the group in flight, taken with the last beat
   logic [LAYERS_W-1:0] final_layers_q;
   mtag_t final_tag_q;
   logic final_bank_q;
 
   always_ff @(posedge clk) begin
-    if (in_valid_q && (in_beat_q == 5'd31)) begin
+    if (in_valid_q && (in_beat_q == LAST_BEAT)) begin
       final_layers_q <= group_layers_q;
       final_tag_q    <= group_tag_q;
       final_bank_q   <= group_bank_q;
@@ -288,10 +315,10 @@ module anp_qr_scale
   logic sigma_valid;
   logic [SIGMA_W-1:0] sigma;
   logic noise_prod_valid_q;
-  logic [NUM_LAYERS-1:0][NOISE_PROD_W-1:0] noise_prod_q;
+  logic [LAYERS_MAX-1:0][NOISE_PROD_W-1:0] noise_prod_q;
   logic noise_row_valid_q;
-  logic [NUM_LAYERS-1:0][NOISE_ROW_W-1:0] noise_row_q;
-  logic [NUM_LAYERS-1:0][NOISE_SQUARE_W-1:0] noise_power_q;
+  logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] noise_row_q;
+  logic [LAYERS_MAX-1:0][NOISE_SQUARE_W-1:0] noise_power_q;
   logic noise_nonzero_q;
   logic noise_start;
 
@@ -367,7 +394,7 @@ module anp_qr_scale
     end
   end
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_noise
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_noise
     // the rounded noise row fits 22 bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic [NOISE_PROD_W-1:0] row_round;
@@ -400,7 +427,7 @@ module anp_qr_scale
   always_ff @(posedge clk) begin
     if (noise_row_valid_q) begin
       noise_nonzero_q <= 1'b0;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         if (noise_row_q[layer][7:0] != '0) begin
           noise_nonzero_q <= 1'b1;
         end
@@ -447,16 +474,20 @@ module anp_qr_scale
 
   // exponent from the largest column power
   logic sum_valid_q;
-  logic [NUM_LAYERS-1:0][POWER_W-1:0] power_total_q;
+  logic [LAYERS_MAX-1:0][POWER_W-1:0] power_total_q;
   logic max_pair_valid_q;
-  logic [1:0][POWER_W-1:0] power_pair_q;
+  logic [LAYERS_MAX/2-1:0][POWER_W-1:0] power_pair_q;
   logic max_valid_q;
   logic [POWER_W-1:0] power_max_q;
   logic group_nonzero_q;
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
   logic [NSE_W-1:0] ns_exp;
+  // without 1024-qam the ped unit is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PU_W-1:0] ped_unit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic coarse;
   logic emit_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -475,24 +506,40 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (power_last_q) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
-      // held for the exponent two stages on, as the next group comes 32 cycles later
+      // held for the exponent two stages on, as the next group comes a group of beats later
       group_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_valid_q) begin
-      power_pair_q[0] <= (power_total_q[1] > power_total_q[0]) ? power_total_q[1] : power_total_q[0];
-      power_pair_q[1] <= (power_total_q[3] > power_total_q[2]) ? power_total_q[3] : power_total_q[2];
+      for (int pair = 0; pair < LAYERS_MAX / 2; pair++) begin
+        power_pair_q[pair] <= (power_total_q[2*pair+1] > power_total_q[2*pair])
+            ? power_total_q[2*pair+1] : power_total_q[2*pair];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (max_pair_valid_q) begin
-      power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_max_tree
+    logic [POWER_W-1:0] power_low;
+    logic [POWER_W-1:0] power_high;
+
+    assign power_low  = (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+    assign power_high = (power_pair_q[3] > power_pair_q[2]) ? power_pair_q[3] : power_pair_q[2];
+
+    always_ff @(posedge clk) begin
+      if (max_pair_valid_q) begin
+        power_max_q <= (power_high > power_low) ? power_high : power_low;
+      end
+    end
+  end else begin : g_max_pair
+    always_ff @(posedge clk) begin
+      if (max_pair_valid_q) begin
+        power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+      end
     end
   end
 
@@ -552,24 +599,48 @@ module anp_qr_scale
       end
     end
 
-    assign ns_exp = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit));
+    assign ns_exp = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit)
+        - TERM_W'(coarse));
   end else begin : g_no_ped_unit
     assign ped_unit = '0;
-    assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
+    assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1) - 8'(coarse));
   end
+
+  // a job of 5 to 8 layers has a ped lsb one bit coarser, which the noise scale takes out
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_coarse
+    assign coarse = (final_layers_q > LAYERS_W'(NUM_LAYERS));
+  end else begin : g_fine
+    assign coarse = 1'b0;
+  end
+
+  step_ctx_t ctx_q;
 
   always_ff @(posedge clk) begin
     if (max_valid_q) begin
-      scale_step_ctx.tag       <= final_tag_q;
-      scale_step_ctx.layers    <= final_layers_q;
-      scale_step_ctx.exponent  <= exponent;
-      scale_step_ctx.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
-      scale_step_ctx.ns_exp    <= ns_zero_q ? '0 : ns_exp;
-      scale_step_ctx.ped_unit  <= ns_zero_q ? '0 : ped_unit;
-      scale_step_ctx.remaining <= NUM_LAYERS'((1 << final_layers_q) - 1);
-      scale_step_ctx.nu        <= '0;
-      scale_step_ctx.bias      <= '0;
+      ctx_q.tag       <= final_tag_q;
+      ctx_q.layers    <= final_layers_q;
+      ctx_q.exponent  <= exponent;
+      ctx_q.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
+      ctx_q.ns_exp    <= ns_zero_q ? '0 : ns_exp;
+      ctx_q.remaining <= LAYERS_MAX'((1 << final_layers_q) - 1);
+      ctx_q.nu        <= '0;
+      ctx_q.bias      <= '0;
     end
+  end
+
+  // the ped unit rides on top of the step state with 1024-qam
+  if (QAM1024) begin : g_unit
+    logic [PU_W-1:0] unit_q;
+
+    always_ff @(posedge clk) begin
+      if (max_valid_q) begin
+        unit_q <= ns_zero_q ? '0 : ped_unit;
+      end
+    end
+
+    assign scale_step_ctx = {unit_q, ctx_q};
+  end else begin : g_state
+    assign scale_step_ctx = ctx_q;
   end
 
   // rows out, shifted by the exponent
@@ -581,7 +652,7 @@ module anp_qr_scale
   logic round_valid_q;
   logic [ROW_W-1:0] round_row_q;
   logic [SHIFT_W-1:0] round_shift_q;
-  logic signed [NUM_LAYERS-1:0][1:0][WIDE_W-1:0] round_sum_q;
+  logic signed [LAYERS_MAX-1:0][1:0][WIDE_W-1:0] round_sum_q;
   logic signed [WIDE_W-1:0] emit_half;
 
   assign ram_read_en   = emit_active_q && (emit_row_q < ROW_W'(NUM_ANT));
@@ -608,7 +679,7 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (emit_start_q) begin
-      emit_shift_q <= SHIFT_W'(5'sd13 - scale_step_ctx.exponent);
+      emit_shift_q <= SHIFT_W'(5'sd13 - ctx_q.exponent);
     end
   end
 
@@ -625,7 +696,7 @@ module anp_qr_scale
     if (fetch_valid_q) begin
       round_row_q   <= fetch_row_q;
       round_shift_q <= emit_shift_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         logic signed [A24_W-1:0] raw_re;
         logic signed [A24_W-1:0] raw_im;
         if (fetch_row_q < ROW_W'(NUM_ANT)) begin
@@ -652,7 +723,7 @@ module anp_qr_scale
   always_ff @(posedge clk) begin
     if (round_valid_q) begin
       scale_step_row <= round_row_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         scale_step_data[layer].re <= sat_a($signed(round_sum_q[layer][0]) >>> round_shift_q);
         scale_step_data[layer].im <= sat_a($signed(round_sum_q[layer][1]) >>> round_shift_q);
       end

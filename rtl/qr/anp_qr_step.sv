@@ -2,32 +2,38 @@ module anp_qr_step
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter bit          QAM1024 = QAM1024_DEF,
-    parameter int unsigned STEP    = 0
+    parameter  bit          QAM1024    = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter  int unsigned STEP       = 0,
+    localparam int unsigned CTX_W      = step_ctx_width(QAM1024, LAYERS_MAX),
+    localparam int unsigned RES_W      = step_res_width(LAYERS_MAX)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      prev_step_valid,
-    input  logic        [                  ROW_W-1:0] prev_step_row,
-    input  row_t                                      prev_step_data,
-    input  logic        [step_ctx_width(QAM1024)-1:0] prev_step_ctx,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               prev_step_valid,
+    input  logic   [     ROW_W-1:0]            prev_step_row,
+    input  cplxa_t [LAYERS_MAX-1:0]            prev_step_data,
+    input  logic   [     CTX_W-1:0]            prev_step_ctx,
     // results of this and later steps arrive as zero
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qr_res_all_t                               prev_step_res,
+    input  logic   [LAYERS_MAX-1:0][RES_W-1:0] prev_step_res,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                      step_next_valid,
-    output logic        [                  ROW_W-1:0] step_next_row,
-    output row_t                                      step_next_data,
-    output logic        [step_ctx_width(QAM1024)-1:0] step_next_ctx,
-    output qr_res_all_t                               step_next_res
+    output logic                               step_next_valid,
+    output logic   [     ROW_W-1:0]            step_next_row,
+    output cplxa_t [LAYERS_MAX-1:0]            step_next_data,
+    output logic   [     CTX_W-1:0]            step_next_ctx,
+    output logic   [LAYERS_MAX-1:0][RES_W-1:0] step_next_res
 );
 
+  localparam int unsigned NUM_ROWS = qr_rows(LAYERS_MAX);
+  localparam int unsigned PERM_BITS = perm_width(LAYERS_MAX);
+  localparam int unsigned PAIRS = LAYERS_MAX / 2;
   localparam int unsigned LAST_ROW = NUM_ROWS - 1;
   localparam int unsigned SQUARE_W = 2 * A_W - 1;
-  localparam int unsigned RAM_W = $bits(row_t);
+  localparam int unsigned RAM_W = LAYERS_MAX * $bits(cplxa_t);
   localparam int unsigned ANT_RAM_DEPTH = 2 * NUM_ANT;
   localparam int unsigned ANT_ADDR_W = $clog2(ANT_RAM_DEPTH);
-  localparam int unsigned NOISE_RAM_DEPTH = 2 * NUM_LAYERS;
+  localparam int unsigned NOISE_RAM_DEPTH = 2 * LAYERS_MAX;
   localparam int unsigned NOISE_ADDR_W = $clog2(NOISE_RAM_DEPTH);
   localparam int unsigned QPROD_W = A_W + Y_W + 1;
   localparam int unsigned PROD_W = QH_W + A_W;
@@ -44,7 +50,33 @@ module anp_qr_step
   localparam logic signed [ACC_W-1:0] R_OFFSET = ACC_W'(1 << 15) - R_HALF;
   localparam logic signed [ACC_W-1:0] PROJ_HALF = ACC_W'(1) <<< (PROJ_SHIFT - 1);
 
+  if (!layers_max_valid(LAYERS_MAX)) begin : g_layers_max_check
+    $error("anp_qr_step: LAYERS_MAX must be 4 or 8");
+  end
+
   typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef cplxa_t [LAYERS_MAX-1:0] row_t;
+
+  typedef struct packed {
+    mtag_t tag;
+    logic [LAYERS_W-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [LAYERS_MAX-1:0] remaining;
+    logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
+  } step_ctx_t;
+
+  typedef struct packed {
+    cplx16_t [NUM_ANT-1:0] q;
+    logic [R_W-1:0] r_diag;
+    cplx16_t [LAYERS_MAX-1:0] r_layer;
+    logic [PERM_BITS-1:0] perm;
+    logic [BETA_W-1:0] beta;
+    logic [RHO_W-1:0] rho;
+  } qr_res_t;
 
   function automatic logic signed [QH_W-1:0] sat_q(input acc_t value);
     if (value > acc_t'((1 <<< (QH_W - 1)) - 1)) begin
@@ -180,9 +212,9 @@ module anp_qr_step
   // exact column norms of the rows in
   logic square_valid_q;
   logic [ROW_W-1:0] square_row_q;
-  logic [NUM_LAYERS-1:0][SQUARE_W-1:0] square_re_q;
-  logic [NUM_LAYERS-1:0][SQUARE_W-1:0] square_im_q;
-  logic [NUM_LAYERS-1:0][NORM_W-1:0] norm_q;
+  logic [LAYERS_MAX-1:0][SQUARE_W-1:0] square_re_q;
+  logic [LAYERS_MAX-1:0][SQUARE_W-1:0] square_im_q;
+  logic [LAYERS_MAX-1:0][NORM_W-1:0] norm_q;
   logic norm_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,7 +230,7 @@ module anp_qr_step
   always_ff @(posedge clk) begin
     if (prev_step_valid) begin
       square_row_q <= prev_step_row;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         square_re_q[layer] <= SQUARE_W'(prev_step_data[layer].re * prev_step_data[layer].re);
         square_im_q[layer] <= SQUARE_W'(prev_step_data[layer].im * prev_step_data[layer].im);
       end
@@ -207,7 +239,7 @@ module anp_qr_step
 
   always_ff @(posedge clk) begin
     if (square_valid_q) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         norm_q[layer] <= ((square_row_q == '0) ? '0 : norm_q[layer])
             + NORM_W'(square_re_q[layer]) + NORM_W'(square_im_q[layer]);
       end
@@ -215,13 +247,13 @@ module anp_qr_step
   end
 
   // norms and bias terms of the first step come from the rows in
-  logic [NUM_LAYERS-1:0][NORM_W-1:0] nu_in;
-  logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias_in;
+  logic [LAYERS_MAX-1:0][NORM_W-1:0] nu_in;
+  logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias_in;
 
   if (STEP == 0) begin : g_first
-    logic [NUM_LAYERS-1:0][BIAS_W-1:0] bias_q;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias_q;
 
-    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_bias
+    for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_bias
       always_ff @(posedge clk) begin
         if (square_valid_q && (square_row_q == ROW_W'(NUM_ANT + layer))) begin
           bias_q[layer] <= BIAS_W'(square_re_q[layer] >> 4);
@@ -238,13 +270,13 @@ module anp_qr_step
 
   // pivot, least nu among the remaining layers, lower layer on a tie
   logic pair_valid_q;
-  logic [1:0] pair_any_q;
-  logic [1:0] pair_pick_q;
-  logic [1:0][NORM_W-1:0] pair_nu_q;
+  logic [PAIRS-1:0] pair_any_q;
+  logic [PAIRS-1:0] pair_pick_q;
+  logic [PAIRS-1:0][NORM_W-1:0] pair_nu_q;
   logic pivot_valid_q;
   logic pivot_active_q;
-  logic [PERM_W-1:0] pivot_q;
-  logic pivot_upper;
+  logic [PERM_BITS-1:0] pivot_q;
+  logic [PERM_BITS-1:0] pivot_choice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,7 +290,7 @@ module anp_qr_step
 
   always_ff @(posedge clk) begin
     if (norm_done_q) begin
-      for (int pair = 0; pair < 2; pair++) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
         logic take_upper;
         take_upper = ctx_in_q.remaining[2*pair+1]
             && (!ctx_in_q.remaining[2*pair] || (nu_in[2*pair+1] < nu_in[2*pair]));
@@ -269,17 +301,49 @@ module anp_qr_step
     end
   end
 
-  assign pivot_upper = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_pivot_tree
+    logic [1:0] half_any;
+    logic [1:0] half_upper;
+    logic [1:0][NORM_W-1:0] half_nu;
+    logic pivot_upper;
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      assign half_any[half] = pair_any_q[2*half] || pair_any_q[2*half+1];
+      assign half_upper[half] = pair_any_q[2*half+1]
+          && (!pair_any_q[2*half] || (pair_nu_q[2*half+1] < pair_nu_q[2*half]));
+      assign half_nu[half] = half_upper[half] ? pair_nu_q[2*half+1] : pair_nu_q[2*half];
+    end
+
+    assign pivot_upper = half_any[1] && (!half_any[0] || (half_nu[1] < half_nu[0]));
+
+    always_comb begin
+      if (pivot_upper) begin
+        pivot_choice = {1'b1, half_upper[1], pair_pick_q[{1'b1, half_upper[1]}]};
+      end else begin
+        pivot_choice = {1'b0, half_upper[0], pair_pick_q[{1'b0, half_upper[0]}]};
+      end
+    end
+  end else begin : g_pivot_pair
+    logic pivot_upper;
+
+    assign pivot_upper = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
+
+    always_comb begin
+      if (pivot_upper) begin
+        pivot_choice = {1'b1, pair_pick_q[1]};
+      end else begin
+        pivot_choice = {1'b0, pair_pick_q[0]};
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (pair_valid_q) begin
       pivot_active_q <= |pair_any_q;
       if (!(|pair_any_q)) begin
-        pivot_q <= PERM_W'(STEP);
-      end else if (pivot_upper) begin
-        pivot_q <= {1'b1, pair_pick_q[1]};
+        pivot_q <= PERM_BITS'(STEP);
       end else begin
-        pivot_q <= {1'b0, pair_pick_q[0]};
+        pivot_q <= pivot_choice;
       end
     end
   end
@@ -317,7 +381,7 @@ module anp_qr_step
   // group state out, passed on at the pivot and completed at the end of pass 1
   step_ctx_t ctx_out_q;
   qr_res_t own_q;
-  logic [NUM_LAYERS-1:0] remaining_out;
+  logic [LAYERS_MAX-1:0] remaining_out;
 
   always_comb begin
     remaining_out = ctx_in_q.remaining;
@@ -326,7 +390,7 @@ module anp_qr_step
     end
   end
 
-  for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_res
+  for (genvar step = 0; step < LAYERS_MAX; step++) begin : g_res
     if (step < STEP) begin : g_pass
       qr_res_t in_q;
       qr_res_t out_q;
@@ -353,7 +417,7 @@ module anp_qr_step
 
   // pass 1 reads the rows for q and r, pass 2 for the projection. Both share one
   // read port and one multiplier set, so pass 2 must end before the next group's
-  // pass 1 starts, 32 cycles after this one.
+  // pass 1 starts, one group of beats (32 or 64 cycles) after this one.
   logic p1_active_q;
   logic [ROW_W-1:0] p1_row_q;
   logic p2_mul_active_q;
@@ -477,25 +541,25 @@ module anp_qr_step
   // shared products: conj(q) * a in pass 1, q * t in pass 2
   logic signed [QH_W-1:0] mul_q_re;
   logic signed [QH_W:0] mul_q_im;
-  cplxa_t mul_operand[NUM_LAYERS];
+  cplxa_t mul_operand[LAYERS_MAX];
   logic prod_valid_q;
   logic prod_pass2_q;
   // one keep flag a layer and part, to split its fanout over the sums
-  logic [NUM_LAYERS-1:0][1:0] prod_keep_q;
+  logic [LAYERS_MAX-1:0][1:0] prod_keep_q;
   acc_t prod_half_q;
   logic prod_last_q;
   logic [ROW_W-1:0] prod_row_q;
-  logic signed [PROD_W-1:0] prod_rr_q[NUM_LAYERS];
-  logic signed [PROD_W-1:0] prod_ii_q[NUM_LAYERS];
-  logic signed [PROD_W-1:0] prod_ri_q[NUM_LAYERS];
-  logic signed [PROD_W-1:0] prod_ir_q[NUM_LAYERS];
-  logic [NUM_LAYERS-1:0][T_W-1:0] t_re;
-  logic [NUM_LAYERS-1:0][T_W-1:0] t_im;
+  logic signed [PROD_W-1:0] prod_rr_q[LAYERS_MAX];
+  logic signed [PROD_W-1:0] prod_ii_q[LAYERS_MAX];
+  logic signed [PROD_W-1:0] prod_ri_q[LAYERS_MAX];
+  logic signed [PROD_W-1:0] prod_ir_q[LAYERS_MAX];
+  logic [LAYERS_MAX-1:0][T_W-1:0] t_re;
+  logic [LAYERS_MAX-1:0][T_W-1:0] t_im;
 
   assign mul_q_re = p2_mul_active_q ? q_list_q[0].re : q_q.re;
   assign mul_q_im = p2_mul_active_q ? (QH_W + 1)'(q_list_q[0].im) : q_conj_im_q;
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_operand
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_operand
     assign mul_operand[layer].re = p2_mul_active_q ? A_W'($signed(
         t_re[layer]
     )) : row_delay_q[1][layer].re;
@@ -516,10 +580,10 @@ module anp_qr_step
     if (q_valid_q || p2_mul_active_q) begin
       prod_pass2_q <= p2_mul_active_q;
       prod_row_q   <= p2_mul_active_q ? p2_mul_row_q : q_row_q;
-      prod_keep_q  <= {(2 * NUM_LAYERS) {!p2_mul_active_q && (q_row_q != '0)}};
+      prod_keep_q  <= {(2 * LAYERS_MAX) {!p2_mul_active_q && (q_row_q != '0)}};
       prod_half_q  <= p2_mul_active_q ? PROJ_HALF : R_HALF;
       prod_last_q  <= !p2_mul_active_q && (q_row_q == ROW_W'(LAST_ROW));
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         prod_rr_q[layer] <= mul_q_re * mul_operand[layer].re;
         prod_ii_q[layer] <= mul_q_im * mul_operand[layer].im;
         prod_ri_q[layer] <= mul_q_re * mul_operand[layer].im;
@@ -531,8 +595,8 @@ module anp_qr_step
   // sums: accumulate r over the rows in pass 1, round q * t in pass 2
   logic sum_valid_q;
   logic [ROW_W-1:0] sum_row_q;
-  acc_t sum_re_q[NUM_LAYERS];
-  acc_t sum_im_q[NUM_LAYERS];
+  acc_t sum_re_q[LAYERS_MAX];
+  acc_t sum_im_q[LAYERS_MAX];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,7 +611,7 @@ module anp_qr_step
   always_ff @(posedge clk) begin
     if (prod_valid_q) begin
       sum_row_q <= prod_row_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         sum_re_q[layer] <= (prod_keep_q[layer][0] ? sum_re_q[layer] : prod_half_q)
             + acc_t'(prod_rr_q[layer]) - acc_t'(prod_ii_q[layer]);
         sum_im_q[layer] <= (prod_keep_q[layer][1] ? sum_im_q[layer] : prod_half_q)
@@ -559,7 +623,7 @@ module anp_qr_step
   // r of the remaining layers, R diagonal from the pivot column, q of the antennas
   logic diag_valid_q;
   logic [DIAG_SQUARE_W-1:0] diag_square_q;
-  logic [NUM_LAYERS-1:0][R_SQUARE_W-1:0] r_square_q;
+  logic [LAYERS_MAX-1:0][R_SQUARE_W-1:0] r_square_q;
   logic signed [ACC_W-17:0] diag_round;
 
   assign diag_round = (ACC_W - 16)'((sum_re_q[pivot_q] + R_OFFSET) >>> 16);
@@ -580,7 +644,7 @@ module anp_qr_step
 
   always_ff @(posedge clk) begin
     if (r_done_q) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         if (ctx_out_q.remaining[layer]) begin
           own_q.r_layer[layer].re <= sat_q((sum_re_q[layer] + R_OFFSET) >>> 16);
           own_q.r_layer[layer].im <= sat_q((sum_im_q[layer] + R_OFFSET) >>> 16);
@@ -603,14 +667,14 @@ module anp_qr_step
 
   // t for pass 2 and the norm downdate, the stored r itself without extra bits
   if (EXTRA_T == 0) begin : g_t_stored
-    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+    for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_layer
       assign t_re[layer] = own_q.r_layer[layer].re;
       assign t_im[layer] = own_q.r_layer[layer].im;
     end
   end else begin : g_t_own
     always_ff @(posedge clk) begin
       if (r_done_q) begin
-        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        for (int layer = 0; layer < LAYERS_MAX; layer++) begin
           if (ctx_out_q.remaining[layer]) begin
             t_re[layer] <= sat_t(sum_re_q[layer] >>> T_SHIFT);
             t_im[layer] <= sat_t(sum_im_q[layer] >>> T_SHIFT);
@@ -627,7 +691,7 @@ module anp_qr_step
   always_ff @(posedge clk) begin
     if (diag_valid_q) begin
       diag_square_q <= own_q.r_diag[R_W-2:0] * own_q.r_diag[R_W-2:0];
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         r_square_q[layer] <= R_SQUARE_W'(($signed(t_re[layer]) * $signed(t_re[layer])) +
                                          ($signed(t_im[layer]) * $signed(t_im[layer])));
       end
@@ -672,7 +736,7 @@ module anp_qr_step
   end
 
   // nu = max(0, nu - (|t|^2 << NU_SHIFT))
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_downdate
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_downdate
     logic [NORM_W:0] nu_next;
 
     assign nu_next = (NORM_W + 1)'(ctx_out_q.nu[layer]) - ((NORM_W + 1)'(r_square_q[layer]) << NU_SHIFT);
@@ -720,7 +784,7 @@ module anp_qr_step
   always_ff @(posedge clk) begin
     if (sum_valid_q) begin
       step_next_row <= sum_row_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         step_next_data[layer].re <= sat_a(
             acc_t'(ram_read_data[layer].re) - (sum_re_q[layer] >>> PROJ_SHIFT)
         );

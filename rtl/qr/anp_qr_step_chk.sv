@@ -2,8 +2,9 @@ module anp_qr_step_chk
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter  bit          QAM1024 = QAM1024_DEF,
-    localparam int unsigned T_W     = R_W + t_extra_bits(QAM1024)
+    parameter  bit          QAM1024    = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int unsigned T_W        = R_W + t_extra_bits(QAM1024)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -16,9 +17,9 @@ module anp_qr_step_chk
     input logic                              prod_pass2_q,
     input logic                              prod_last_q,
     input logic                              diag_valid_q,
-    input logic    [NUM_LAYERS-1:0][T_W-1:0] t_re,
-    input logic    [NUM_LAYERS-1:0][T_W-1:0] t_im,
-    input qr_res_t                           own_q
+    input logic    [LAYERS_MAX-1:0][T_W-1:0] t_re,
+    input logic    [LAYERS_MAX-1:0][T_W-1:0] t_im,
+    input cplx16_t [LAYERS_MAX-1:0]          own_r_layer
 );
 
   logic chk_rst_n;
@@ -29,9 +30,9 @@ module anp_qr_step_chk
       .chk_rst_n(chk_rst_n)
   );
 
-  localparam int unsigned GROUP_BEATS = 32;
+  localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
 
-  // the schedule holds when groups come at most every 32 cycles
+  // the schedule holds when groups come at most once a group of beats
   a_group_spacing :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       group_first |=> !group_first [* GROUP_BEATS - 1]);
@@ -58,12 +59,12 @@ module anp_qr_step_chk
     return (gap >= -1) && (gap <= 1);
   endfunction
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_layer
     a_r_near_t :
     assert property (@(posedge clk) disable iff (!chk_rst_n) diag_valid_q |-> near_t(
-        t_re[layer], own_q.r_layer[layer].re
+        t_re[layer], own_r_layer[layer].re
     ) && near_t(
-        t_im[layer], own_q.r_layer[layer].im
+        t_im[layer], own_r_layer[layer].im
     ));
   end
 
