@@ -9,7 +9,7 @@ module tb_anp_qr
   localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX);
   localparam int unsigned MAX_GROUPS = 1024;
   localparam int unsigned WATCHDOG = 400000;
-  localparam int unsigned DRAIN = 400;
+  localparam int unsigned DRAIN = (LAYERS_MAX > NUM_LAYERS) ? 800 : 400;
 
   typedef struct {
     logic bank;

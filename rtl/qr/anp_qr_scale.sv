@@ -643,6 +643,24 @@ module anp_qr_scale
     assign scale_step_ctx = ctx_q;
   end
 
+  // noise rows as the rows out read them. With 16 rows the last noise rows leave after the
+  // next group has formed its own, so the 8-layer build reads a copy taken with the last beat.
+  logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] emit_noise_row;
+
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_noise_hold
+    logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] noise_hold_q;
+
+    always_ff @(posedge clk) begin
+      if (power_last_q) begin
+        noise_hold_q <= noise_row_q;
+      end
+    end
+
+    assign emit_noise_row = noise_hold_q;
+  end else begin : g_noise_direct
+    assign emit_noise_row = noise_row_q;
+  end
+
   // rows out, shifted by the exponent
   logic emit_active_q;
   logic [ROW_W-1:0] emit_row_q;
@@ -703,7 +721,7 @@ module anp_qr_scale
           raw_re = ram_read_data[layer][A24_W-1:0];
           raw_im = ram_read_data[layer][RAM_W-1:A24_W];
         end else begin
-          raw_re = (fetch_row_q == ROW_W'(NUM_ANT + layer)) ? A24_W'(noise_row_q[layer]) : '0;
+          raw_re = (fetch_row_q == ROW_W'(NUM_ANT + layer)) ? A24_W'(emit_noise_row[layer]) : '0;
           raw_im = '0;
         end
         round_sum_q[layer][0] <= (WIDE_W'(raw_re) <<< 7) + emit_half;
