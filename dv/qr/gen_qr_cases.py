@@ -90,9 +90,9 @@ def random_channel(rng, amplitude):
              for _ in range(NUM_LAYERS)] for _ in range(NUM_ANT)]
 
 
-def gauss_channel(rng, sigma, column_scale=(1, 1, 1, 1)):
-    return [[(clip16(rng.gauss(0, sigma) * column_scale[l]),
-              clip16(rng.gauss(0, sigma) * column_scale[l]))
+def gauss_channel(rng, sigma, column_scale=None):
+    scale = column_scale or [1] * NUM_LAYERS
+    return [[(clip16(rng.gauss(0, sigma) * scale[l]), clip16(rng.gauss(0, sigma) * scale[l]))
              for l in range(NUM_LAYERS)] for _ in range(NUM_ANT)]
 
 
@@ -120,8 +120,9 @@ class Case:
         self.name = name
         self.h = h
         self.noise = noise
+        wide = {"layers_max": NUM_LAYERS} if NUM_LAYERS > 4 else {}
         self.cfg = model.make_cfg(layers=layers, antennas=antennas, modulation=mods,
-                                  noise_exp=noise_exp, qam1024=qam1024)
+                                  noise_exp=noise_exp, qam1024=qam1024, **wide)
         self.bank = bank
         self.group = 0
         self.entry = model.qr_group(h, noise, self.cfg)
@@ -544,6 +545,199 @@ def set_q1024_banks(rng):
     return cases
 
 
+# 8-layer build, 16 x 8 working matrix
+
+def any_mods(rng, qam1024=False):
+    top = MOD_QAM1024 if qam1024 else 3
+    return [rng.randint(0, top) for _ in range(NUM_LAYERS)]
+
+
+def set_l8_random(rng):
+    cases = []
+    for layers in range(1, NUM_LAYERS + 1):
+        for antennas in range(layers, NUM_ANT + 1):
+            for rep in range(2):
+                amp = rng.choice((32767, 16384, 3000, 300, 40))
+                cases.append((f"l8 random n{layers} m{antennas} amp{amp}",
+                              random_channel(rng, amp), random_noise(rng), layers, antennas,
+                              any_mods(rng)))
+
+    # every modulation on every layer of every layer count
+    for layers in range(1, NUM_LAYERS + 1):
+        for mod in range(4):
+            for shift in range(2):
+                mods = [(mod + shift * l) % 4 for l in range(NUM_LAYERS)]
+                antennas = rng.randint(layers, NUM_ANT)
+                sigma = rng.choice((8000, 2000, 200))
+                cases.append((f"l8 mix n{layers} m{antennas} mods{mods[:layers]}",
+                              gauss_channel(rng, sigma), random_noise(rng), layers, antennas, mods))
+        for rep in range(6):
+            mods = any_mods(rng)
+            antennas = rng.randint(layers, NUM_ANT)
+            cases.append((f"l8 mix n{layers} m{antennas} mods{mods[:layers]}",
+                          gauss_channel(rng, rng.choice((8000, 2000, 200))), random_noise(rng),
+                          layers, antennas, mods))
+    return cases
+
+
+def set_l8_corner(rng):
+    cases = []
+
+    # sorted columns, the pivot order from every end
+    scales = [4.0 ** -index for index in range(NUM_LAYERS)]
+    for rep in range(4):
+        scale = scales[:]
+        rng.shuffle(scale)
+        for noise in (0, 40, 0xFFFF):
+            cases.append((f"l8 sorted {rep} noise {noise}", gauss_channel(rng, 6000, scale), noise,
+                          8, 8, any_mods(rng)))
+    for layers in (5, 6, 7):
+        scale = [1.0, 1 / 256, 1 / 16, 1 / 4, 1 / 64, 1 / 2, 1 / 8, 1 / 32]
+        cases.append((f"l8 sorted n{layers}", gauss_channel(rng, 9000, scale), 3, layers, 8,
+                      any_mods(rng)))
+
+    # rank deficient, 8 columns over 8 antennas and 5 to 7 columns over fewer
+    for noise in (0, 2, 500):
+        for layers, antennas in ((8, 8), (6, 6), (5, 8)):
+            h = gauss_channel(rng, 7000)
+            for a in range(NUM_ANT):
+                h[a][4] = h[a][0]
+            cases.append((f"l8 equal columns 0 4 n{layers} m{antennas} noise {noise}", h, noise,
+                          layers, antennas, any_mods(rng)))
+            h = gauss_channel(rng, 7000)
+            for a in range(NUM_ANT):
+                h[a][layers - 1] = (0, 0)
+                h[a][1] = (0, 0)
+            cases.append((f"l8 zero columns 1 {layers - 1} n{layers} m{antennas} noise {noise}",
+                          h, noise, layers, antennas, any_mods(rng)))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            re, im = h[a][7]
+            h[a][5] = (clip16(-im), clip16(re))
+        cases.append((f"l8 column 5 = j column 7 noise {noise}", h, noise, 8, 8, [2] * 8))
+        h = gauss_channel(rng, 7000)
+        for a in range(NUM_ANT):
+            h[a][0] = h[a][3] = h[a][6] = h[a][2]
+        cases.append((f"l8 four equal columns noise {noise}", h, noise, 7, 7, any_mods(rng)))
+    # more layers than antennas leave the noise rows to fill the rank
+    for noise in (0, 100):
+        cases.append((f"l8 8 layers over 5 antennas noise {noise}", gauss_channel(rng, 7000),
+                      noise, 8, 5, any_mods(rng)))
+
+    # zero channel and noise extremes
+    for noise in (0, 1, 1000, 0xFFFF):
+        for layers, antennas in ((8, 8), (5, 3), (1, 1)):
+            cases.append((f"l8 zero channel n{layers} m{antennas} noise {noise}", zero_channel(),
+                          noise, layers, antennas, any_mods(rng)))
+    for noise in (0, 1, 2, 0xFFFE, 0xFFFF):
+        for layers in (1, 4, 5, 8):
+            cases.append((f"l8 noise {noise} n{layers}", gauss_channel(rng, 4000), noise, layers,
+                          8, any_mods(rng)))
+
+    # full scale and tiny channels
+    patterns = (
+        lambda a, l: (32767, -32768),
+        lambda a, l: (32767 if (a + l) % 2 else -32768, 32767),
+        lambda a, l: (-32768 if a == l else 0, 0),
+        lambda a, l: (0, 32767 if a == l else 0),
+    )
+    for index, pattern in enumerate(patterns):
+        h = [[pattern(a, l) for l in range(NUM_LAYERS)] for a in range(NUM_ANT)]
+        for mods in ([0] * 8, [3, 2, 1, 0, 3, 2, 1, 0]):
+            cases.append((f"l8 full scale {index} mods {mods}", h, 0xFFFF, 8, 8, mods))
+            cases.append((f"l8 full scale {index} n6 mods {mods}", h, 0, 6, 8, mods))
+    for amp in (0, 1, 2, 5, 40, 200):
+        cases.append((f"l8 tiny amp {amp}", random_channel(rng, amp), rng.choice((0, 1, 7)), 8, 8,
+                      any_mods(rng)))
+
+    # weak matrices, every used component of A24 in 0 to 255
+    for layers in range(1, NUM_LAYERS + 1):
+        for antennas in (1, 5, 8):
+            for rep in range(2):
+                mods = any_mods(rng)
+                outside = " full scale outside" if rep else ""
+                cases.append((f"l8 weak n{layers} m{antennas}{outside}",
+                              weak_channel(rng, layers, antennas, mods, junk=rep == 1), 0, layers,
+                              antennas, mods))
+    for layers, antennas in ((8, 8), (5, 2)):
+        h = zero_channel()
+        h[antennas - 1][layers - 1] = (0, 1)
+        cases.append((f"l8 single component n{layers} m{antennas}", h, 0, layers, antennas,
+                      [3] * 8))
+    top = weak_limit(3)
+    full = [[(top, top)] * NUM_LAYERS for _ in range(NUM_ANT)]
+    for layers, antennas in ((8, 8), (6, 3)):
+        cases.append((f"l8 all 255 n{layers} m{antennas}", full, 0, layers, antennas, [3] * 8))
+    return cases
+
+
+def set_l8_banks(rng):
+    kinds = ("weak", "zero", "ordinary", "ordinary")
+    cases = []
+    for index in range(60):
+        kind = rng.choice(kinds)
+        layers = rng.randint(1, NUM_LAYERS)
+        antennas = rng.randint(1, NUM_ANT) if kind != "ordinary" else rng.randint(layers, NUM_ANT)
+        mods = any_mods(rng)
+        if kind == "weak":
+            h = weak_channel(rng, layers, antennas, mods, least=1, junk=rng.random() < 0.5)
+            noise = 0
+        elif kind == "zero":
+            h = zero_channel()
+            noise = rng.choice((0, 0, 5))
+        else:
+            h = gauss_channel(rng, rng.choice((9000, 1500)))
+            noise = random_noise(rng)
+        cases.append((f"l8 banks {index} {kind} n{layers} m{antennas}", h, noise, layers,
+                      antennas, mods))
+    return cases
+
+
+def set_l8_q1024(rng):
+    cases = []
+    for layers in range(1, NUM_LAYERS + 1):
+        for rep in range(8):
+            mods = with_qam1024(rng, any_mods(rng, qam1024=True), layers)
+            antennas = rng.randint(layers, NUM_ANT)
+            cases.append((f"l8 q1024 n{layers} m{antennas} mods{mods[:layers]}",
+                          gauss_channel(rng, rng.choice((12000, 4000, 600))), random_noise(rng),
+                          layers, antennas, mods, rng.randint(0, 15)))
+
+    # every noise exponent, and both clamps of the ped unit with 4 and 8 layers
+    full = [[(32767 if (a + l) % 2 else -32768, 32767) for l in range(NUM_LAYERS)]
+            for a in range(NUM_ANT)]
+    for noise_exp in range(16):
+        for noise in (0, 1, 0x155, 0xFFFF):
+            layers = rng.choice((4, 5, 8))
+            mods = with_qam1024(rng, any_mods(rng, qam1024=True), layers)
+            cases.append((f"l8 q1024 ne{noise_exp} noise {noise} n{layers}",
+                          gauss_channel(rng, rng.choice((12000, 600))), noise, layers, 8, mods,
+                          noise_exp))
+    for noise_exp in (0, 15):
+        for noise in (1, 0xFFFF):
+            for layers in (4, 8):
+                cases.append((f"l8 q1024 full scale ne{noise_exp} noise {noise} n{layers}", full,
+                              noise, layers, 8, [MOD_QAM1024, 3] * 4, noise_exp))
+                cases.append((f"l8 q1024 tiny ne{noise_exp} noise {noise} n{layers}",
+                              random_channel(rng, 2), noise, layers, 8, [MOD_QAM1024] * 8,
+                              noise_exp))
+
+    # zero, weak and rank-deficient channels
+    for noise_exp, noise in ((0, 0), (15, 1), (15, 0xFFFF)):
+        cases.append((f"l8 q1024 zero channel ne{noise_exp} noise {noise}", zero_channel(), noise,
+                      8, 8, [MOD_QAM1024] * 8, noise_exp))
+    for layers in (3, 6, 8):
+        mods = with_qam1024(rng, any_mods(rng, qam1024=True), layers)
+        noise, noise_exp = q1024_weak_noise(rng, mods, layers)
+        cases.append((f"l8 q1024 weak n{layers}", weak_channel(rng, layers, 8, mods), noise,
+                      layers, 8, mods, noise_exp))
+    h = gauss_channel(rng, 7000)
+    for a in range(NUM_ANT):
+        h[a][6] = h[a][1]
+    cases.append(("l8 q1024 equal columns 1 6", h, 0, 8, 8, [MOD_QAM1024] * 8, 9))
+    return cases
+
+
 SETS = {
     "random": set_random,
     "corner": set_corner,
@@ -556,6 +750,10 @@ SETS = {
     "weak": set_weak,
     "weak_mixed": set_weak_mixed,
     "q1024_weak": set_q1024_weak,
+    "l8_random": set_l8_random,
+    "l8_corner": set_l8_corner,
+    "l8_banks": set_l8_banks,
+    "l8_q1024": set_l8_q1024,
 }
 
 # every group of these sets is weak but for the named neighbours, and none may skip the QR check
@@ -572,7 +770,7 @@ def weak_values_missed(cases, modulations):
 
 def is_weak(case):
     cfg = case.cfg
-    used = [case.entry["a24"][i][l] for i in range(12) for l in range(cfg["layers"])]
+    used = [case.entry["a24"][i][l] for i in range(num_rows()) for l in range(cfg["layers"])]
     return all(0 <= part <= 255 for value in used for part in value) and any(v != (0, 0) for v in used)
 
 # what a set must reach in the 1024-QAM build: noise exponents, ped units, both clamps
@@ -580,11 +778,15 @@ COVERAGE_SETS = ("q1024_noise",)
 
 
 def build(set_name, seed):
+    global NUM_LAYERS
+    NUM_LAYERS = NUM_LAYERS_MAX if set_name.startswith("l8_") else 4
+    if NUM_LAYERS > 4 and not hasattr(model, "off_index"):
+        raise SystemExit(f"{set_name}: the reference model has no 8-layer QR")
     rng = random.Random(seed)
     raw = SETS[set_name](rng)
     cases = []
     group = [rng.randint(0, 900), rng.randint(0, 900)]
-    qam1024 = int(set_name.startswith("q1024"))
+    qam1024 = int(set_name.startswith(("q1024", "l8_q1024")))
     for index, (name, h, noise, layers, antennas, mods, *rest) in enumerate(raw):
         # alternate banks in runs so that both descriptors are live at once
         bank = (index // rng.choice((1, 1, 2, 3))) % 2 if set_name != "random" else index % 2
@@ -598,12 +800,20 @@ def build(set_name, seed):
 
 # independent check: Q R against the normalized augmented matrix
 
+def num_rows():
+    return NUM_ANT + NUM_LAYERS
+
+
+def offdiag_index(k, j):
+    return k * NUM_LAYERS - k * (k + 1) // 2 + (j - k - 1)
+
+
 def rnd(x, k):
     return (x + (1 << (k - 1))) >> k
 
 
 def augmented(case, exact_scaling):
-    """Normalized augmented matrix in real units, rows 0 to 11.
+    """Normalized augmented matrix in real units, antenna rows then noise rows.
 
     With exact_scaling the channel is scaled in floating point. Otherwise A24 is
     rounded to integers as the unit does, which is what the bound refers to, since
@@ -612,7 +822,7 @@ def augmented(case, exact_scaling):
     cfg = case.cfg
     g = case.entry["exponent"]
     noise_exp = cfg["noise_exp"]
-    a_n = np.zeros((12, NUM_LAYERS), dtype=complex)
+    a_n = np.zeros((num_rows(), NUM_LAYERS), dtype=complex)
     sigma = math.isqrt(case.noise << (26 - noise_exp))
     for l in range(cfg["layers"]):
         c = model.NORM_CONST[cfg["modulation"][l]]
@@ -635,22 +845,21 @@ def accuracy(case, exact_scaling=False):
     a_n = augmented(case, exact_scaling)
     perm = entry["perm"][:layers]
     a_perm = a_n[:, perm]
-    q = np.zeros((12, layers), dtype=complex)
+    q = np.zeros((num_rows(), layers), dtype=complex)
     for k in range(layers):
-        for i in range(12):
+        for i in range(num_rows()):
             re, im = entry["q_full"][k][i]
             q[i, k] = complex(re, im) * 2.0 ** -14
         for a in range(NUM_ANT):
             if tuple(entry["qh"][k][a]) != tuple(entry["q_full"][k][a]):
                 raise AssertionError(f"{case.name}: qh differs from q rows")
     r = np.zeros((layers, layers), dtype=complex)
-    pairs = {pair: n for n, pair in enumerate(((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)))}
     for k in range(layers):
         if entry["r_diag"][k] < 0:
             raise AssertionError(f"{case.name}: negative diagonal")
         r[k, k] = entry["r_diag"][k] * 2.0 ** -15
         for j in range(k + 1, layers):
-            re, im = entry["r_off"][pairs[(k, j)]]
+            re, im = entry["r_off"][offdiag_index(k, j)]
             r[k, j] = complex(re, im) * 2.0 ** -15
     largest = max(np.linalg.norm(a_n[:, l]) for l in range(layers))
     if largest == 0:
@@ -659,7 +868,7 @@ def accuracy(case, exact_scaling=False):
     return error / largest
 
 
-# independent check: the noise scale stands for 2^(7 - 2g + NE - p) / noise
+# independent check: the noise scale stands for 2^(7 - 2g + NE - p + c) / noise
 
 NOISE_SCALE_BOUND = 2.0 ** -10
 
@@ -670,9 +879,10 @@ def noise_scale_error(case):
     if case.noise == 0:
         exact = entry["ns_mant"] == 0xFFFF and entry["ns_exp"] == 0 and unit == 0
         return 0.0 if exact else math.inf
-    if not 1 <= entry["ns_exp"] <= 49 or not 0 <= unit <= PED_UNIT_MAX:
+    coarse = 1 if case.cfg["layers"] > 4 else 0
+    if not 1 - coarse <= entry["ns_exp"] <= 49 - coarse or not 0 <= unit <= PED_UNIT_MAX:
         return math.inf
-    want = 2.0 ** (7 - 2 * entry["exponent"] + case.cfg["noise_exp"] - unit) / case.noise
+    want = 2.0 ** (7 - 2 * entry["exponent"] + case.cfg["noise_exp"] - unit + coarse) / case.noise
     got = entry["ns_mant"] * 2.0 ** -entry["ns_exp"]
     return abs(got / want - 1)
 

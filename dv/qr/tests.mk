@@ -82,3 +82,44 @@ qr_weak_gaps_reset.seed     := 106
 qr_weak_gaps_reset.plusargs := +scramble=1 +gap_percent=30 +reset_group=17
 qr_weak_gaps_reset.gen      := python3 dv/qr/gen_qr_cases.py --set weak_mixed --seed 106 --out $(TEST_DIR)
 qr_weak_gaps_reset.dut      := anp_qr
+
+# 8-layer build: 16 x 8 working matrix, every layer count and modulation
+TESTS += qr_l8_random
+qr_l8_random.f      := dv/qr/qr_tb.f
+qr_l8_random.top    := tb_anp_qr
+qr_l8_random.seed   := 121
+qr_l8_random.params := LAYERS_MAX=8
+qr_l8_random.gen    := python3 dv/qr/gen_qr_cases.py --set l8_random --seed 121 --out $(TEST_DIR)
+
+# sorted, rank-deficient, zero, full-scale and weak matrices
+TESTS += qr_l8_corner
+qr_l8_corner.f      := dv/qr/qr_tb.f
+qr_l8_corner.top    := tb_anp_qr
+qr_l8_corner.seed   := 122
+qr_l8_corner.params := LAYERS_MAX=8
+qr_l8_corner.gen    := python3 dv/qr/gen_qr_cases.py --set l8_corner --seed 122 --out $(TEST_DIR)
+
+TESTS += qr_l8_banks
+qr_l8_banks.f        := dv/qr/qr_tb.f
+qr_l8_banks.top      := tb_anp_qr
+qr_l8_banks.seed     := 123
+qr_l8_banks.params   := LAYERS_MAX=8
+qr_l8_banks.plusargs := +scramble=1
+qr_l8_banks.gen      := python3 dv/qr/gen_qr_cases.py --set l8_banks --seed 123 --out $(TEST_DIR)
+
+TESTS += qr_l8_gaps_reset
+qr_l8_gaps_reset.f        := dv/qr/qr_tb.f
+qr_l8_gaps_reset.top      := tb_anp_qr
+qr_l8_gaps_reset.seed     := 124
+qr_l8_gaps_reset.params   := LAYERS_MAX=8
+qr_l8_gaps_reset.plusargs := +scramble=1 +gap_percent=30 +reset_group=23
+qr_l8_gaps_reset.gen      := python3 dv/qr/gen_qr_cases.py --set l8_banks --seed 124 --out $(TEST_DIR)
+qr_l8_gaps_reset.dut      := anp_qr
+
+# 8-layer build with 1024-QAM: projection term, ped unit and noise exponent with 5 to 8 layers
+TESTS += qr_l8_q1024
+qr_l8_q1024.f      := dv/qr/qr_tb.f
+qr_l8_q1024.top    := tb_anp_qr
+qr_l8_q1024.seed   := 125
+qr_l8_q1024.params := LAYERS_MAX=8 QAM1024=1
+qr_l8_q1024.gen    := python3 dv/qr/gen_qr_cases.py --set l8_q1024 --seed 125 --out $(TEST_DIR)
