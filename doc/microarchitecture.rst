@@ -232,11 +232,10 @@ the entry write (230 cycles in the unit testbench) are unchanged. When the recip
 of the noise is ready, the stage registers ``11 + NE - bitlen(noise)`` and
 ``41 - 2s - NE`` while the group's noise and descriptor are still held. In the
 cycle that writes the group state, the exponent g turns them into the PED unit
-and the noise-scale exponent. The scaling hands the PED unit on in
-``qr_ctx_t``. The column steps pass the group state of release 1.0
-(``step_ctx_t``) and, in the 1024-QAM build only, the PED unit above it
-(``step_ctx_width``), which reaches ``grp_entry_t.ped_unit``. A default
-build's steps therefore hold the release's state registers and ports. The
+and the noise-scale exponent. The scaling and the column steps pass the group
+state of release 1.0 (``step_ctx_t``) and, in the 1024-QAM build only, the PED
+unit above it (``step_ctx_width``), which reaches ``grp_entry_t.ped_unit``. A
+default build's steps therefore hold the release's state registers. The
 default build masks the modulation codes to 2 bits and drives the PED unit of
 the entry to zero, so that synthesis removes the new terms there.
 
@@ -251,6 +250,39 @@ operand that carries a in pass 1, the multipliers, the accumulators and the
 row RAMs keep their widths, and the latency is unchanged. In the default
 build t is the stored r itself and the added difference is zero, so that
 build synthesizes to the same QR netlist as before t was added.
+
+The scaling stage, the column steps and their state types are sized from
+``LAYERS_MAX``. A build with ``LAYERS_MAX`` = 4 keeps the four column steps,
+their 2-bit permutation entries and their registers, and drives the fields of
+``grp_entry_t`` beyond four steps and six off-diagonal entries to zero. The
+beat index ``ingest_qr_beat`` is 6 bits wide in every build, and a build
+with ``LAYERS_MAX`` = 4 does not read its top bit.
+
+The 8-layer build (``LAYERS_MAX`` = 8) has eight column steps on a working
+matrix of 16 rows, with antenna rows 0 to 7 and noise rows 8 to 15. A group
+is 64 beats, and the unit takes one every 64 cycles whatever the job's layer
+count. Each step keeps the schedule of one row a cycle, so its multiplier set
+has four real multipliers for each of the 8 layers, 32 in all, and each pass
+takes 16 cycles. Both passes grow by 4 rows while the interval grows by 32
+cycles, so pass 2 still ends before the next group's pass 1. The row RAMs of a
+step hold 16 words of 8 layers, one RAM for the antenna rows and one for the
+noise rows. The entry is written 510 cycles after beat 0 in the unit
+testbench.
+
+The compares of 8 values keep the stages of the default build. The pivot
+stage compares the pairs of norms in its first register and the remaining two
+levels in its second, and the scaling stage finds the largest of the 8 column
+powers in the same two stages, so the pivot and the exponent appear in the
+same cycles as in the default build.
+
+With 16 rows the noise rows 14 and 15 leave the scaling stage after the next
+group, offered back to back, has formed its own noise rows. The 8-layer build
+therefore emits the noise rows from a copy taken with the group's last beat.
+
+For a job of 5 to 8 layers the noise-scale exponent is ``E - 1`` (``c`` = 1).
+The scaling stage subtracts c in the cycle that writes the group state, from
+the layer count held with the group's last beat. The PED unit of the 1024-QAM
+build is formed as in the build without the option.
 
 Rotation and store
 ------------------
