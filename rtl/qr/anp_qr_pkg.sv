@@ -2,7 +2,7 @@ package anp_qr_pkg;
 
   import anp_pkg::*;
 
-  // working matrix, 16 rows need no wider row index than 12
+  // working matrix, row index of 12 or 16 rows
   localparam int unsigned ROW_W = 4;
   localparam int unsigned A24_W = 24;
   localparam int unsigned NOISE_ROW_W = 22;
