@@ -266,14 +266,13 @@ has four real multipliers for each of the 8 layers, 32 in all, and each pass
 takes 16 cycles. Both passes grow by 4 rows while the interval grows by 32
 cycles, so pass 2 still ends before the next group's pass 1. The row RAMs of a
 step hold 16 words of 8 layers, one RAM for the antenna rows and one for the
-noise rows. The entry is written 510 cycles after beat 0 in the unit
+noise rows. The entry is written 519 cycles after beat 0 in the unit
 testbench.
 
-The compares of 8 values keep the stages of the default build. The pivot
-stage compares the pairs of norms in its first register and the remaining two
-levels in its second, and the scaling stage finds the largest of the 8 column
-powers in the same two stages, so the pivot and the exponent appear in the
-same cycles as in the default build.
+The pivot of 8 norms and the largest of 8 column powers are each found in
+three compare stages (pairs, pairs of pairs, last), one compare a stage, where
+the default build has two. The 8-layer build therefore has one more cycle in
+the scaling stage and in each column step.
 
 With 16 rows the noise rows 14 and 15 leave the scaling stage after the next
 group, offered back to back, has formed its own noise rows. The 8-layer build

@@ -476,6 +476,7 @@ module anp_qr_scale
   logic sum_valid_q;
   logic [LAYERS_MAX-1:0][POWER_W-1:0] power_total_q;
   logic max_pair_valid_q;
+  logic max_last_valid;
   logic [LAYERS_MAX/2-1:0][POWER_W-1:0] power_pair_q;
   logic max_valid_q;
   logic [POWER_W-1:0] power_max_q;
@@ -499,7 +500,7 @@ module anp_qr_scale
     end else begin
       sum_valid_q      <= power_last_q;
       max_pair_valid_q <= sum_valid_q;
-      max_valid_q      <= max_pair_valid_q;
+      max_valid_q      <= max_last_valid;
       emit_start_q     <= max_valid_q;
     end
   end
@@ -509,7 +510,7 @@ module anp_qr_scale
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
-      // held for the exponent two stages on, as the next group comes a group of beats later
+      // held for the exponent two or three stages on, as the next group comes a group of beats later
       group_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
@@ -523,24 +524,43 @@ module anp_qr_scale
     end
   end
 
+  // the 8-layer build compares the pair maxima in two stages
   if (LAYERS_MAX > NUM_LAYERS) begin : g_max_tree
-    logic [POWER_W-1:0] power_low;
-    logic [POWER_W-1:0] power_high;
+    logic max_half_valid_q;
+    logic [1:0][POWER_W-1:0] power_half_q;
 
-    assign power_low  = (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
-    assign power_high = (power_pair_q[3] > power_pair_q[2]) ? power_pair_q[3] : power_pair_q[2];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        max_half_valid_q <= 1'b0;
+      end else begin
+        max_half_valid_q <= max_pair_valid_q;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (max_pair_valid_q) begin
-        power_max_q <= (power_high > power_low) ? power_high : power_low;
+        for (int half = 0; half < 2; half++) begin
+          power_half_q[half] <= (power_pair_q[2*half+1] > power_pair_q[2*half])
+              ? power_pair_q[2*half+1] : power_pair_q[2*half];
+        end
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (max_half_valid_q) begin
+        power_max_q <= (power_half_q[1] > power_half_q[0]) ? power_half_q[1] : power_half_q[0];
+      end
+    end
+
+    assign max_last_valid = max_half_valid_q;
   end else begin : g_max_pair
     always_ff @(posedge clk) begin
       if (max_pair_valid_q) begin
         power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
       end
     end
+
+    assign max_last_valid = max_pair_valid_q;
   end
 
   always_comb begin

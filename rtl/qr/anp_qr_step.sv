@@ -276,6 +276,8 @@ module anp_qr_step
   logic pivot_valid_q;
   logic pivot_active_q;
   logic [PERM_BITS-1:0] pivot_q;
+  logic choice_valid;
+  logic choice_any;
   logic [PERM_BITS-1:0] pivot_choice;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +286,7 @@ module anp_qr_step
       pivot_valid_q <= 1'b0;
     end else begin
       pair_valid_q  <= norm_done_q;
-      pivot_valid_q <= pair_valid_q;
+      pivot_valid_q <= choice_valid;
     end
   end
 
@@ -301,46 +303,52 @@ module anp_qr_step
     end
   end
 
+  // the 8-layer build takes one more stage for the pairs of pairs
   if (LAYERS_MAX > NUM_LAYERS) begin : g_pivot_tree
-    logic [1:0] half_any;
-    logic [1:0] half_upper;
-    logic [1:0][NORM_W-1:0] half_nu;
+    logic half_valid_q;
+    logic [1:0] half_any_q;
+    logic [1:0][1:0] half_index_q;
+    logic [1:0][NORM_W-1:0] half_nu_q;
     logic pivot_upper;
 
-    for (genvar half = 0; half < 2; half++) begin : g_half
-      assign half_any[half] = pair_any_q[2*half] || pair_any_q[2*half+1];
-      assign half_upper[half] = pair_any_q[2*half+1]
-          && (!pair_any_q[2*half] || (pair_nu_q[2*half+1] < pair_nu_q[2*half]));
-      assign half_nu[half] = half_upper[half] ? pair_nu_q[2*half+1] : pair_nu_q[2*half];
-    end
-
-    assign pivot_upper = half_any[1] && (!half_any[0] || (half_nu[1] < half_nu[0]));
-
-    always_comb begin
-      if (pivot_upper) begin
-        pivot_choice = {1'b1, half_upper[1], pair_pick_q[{1'b1, half_upper[1]}]};
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        half_valid_q <= 1'b0;
       end else begin
-        pivot_choice = {1'b0, half_upper[0], pair_pick_q[{1'b0, half_upper[0]}]};
+        half_valid_q <= pair_valid_q;
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (pair_valid_q) begin
+        for (int half = 0; half < 2; half++) begin
+          logic take_upper;
+          take_upper = pair_any_q[2*half+1]
+              && (!pair_any_q[2*half] || (pair_nu_q[2*half+1] < pair_nu_q[2*half]));
+          half_any_q[half]   <= pair_any_q[2*half] || pair_any_q[2*half+1];
+          half_index_q[half] <= {take_upper, pair_pick_q[2*half+take_upper]};
+          half_nu_q[half]    <= take_upper ? pair_nu_q[2*half+1] : pair_nu_q[2*half];
+        end
+      end
+    end
+
+    assign pivot_upper  = half_any_q[1] && (!half_any_q[0] || (half_nu_q[1] < half_nu_q[0]));
+    assign pivot_choice = pivot_upper ? {1'b1, half_index_q[1]} : {1'b0, half_index_q[0]};
+    assign choice_valid = half_valid_q;
+    assign choice_any   = |half_any_q;
   end else begin : g_pivot_pair
     logic pivot_upper;
 
-    assign pivot_upper = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
-
-    always_comb begin
-      if (pivot_upper) begin
-        pivot_choice = {1'b1, pair_pick_q[1]};
-      end else begin
-        pivot_choice = {1'b0, pair_pick_q[0]};
-      end
-    end
+    assign pivot_upper  = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
+    assign pivot_choice = pivot_upper ? {1'b1, pair_pick_q[1]} : {1'b0, pair_pick_q[0]};
+    assign choice_valid = pair_valid_q;
+    assign choice_any   = |pair_any_q;
   end
 
   always_ff @(posedge clk) begin
-    if (pair_valid_q) begin
-      pivot_active_q <= |pair_any_q;
-      if (!(|pair_any_q)) begin
+    if (choice_valid) begin
+      pivot_active_q <= choice_any;
+      if (!choice_any) begin
         pivot_q <= PERM_BITS'(STEP);
       end else begin
         pivot_q <= pivot_choice;
