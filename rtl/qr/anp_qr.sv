@@ -31,7 +31,7 @@ module anp_qr
 
   typedef struct packed {
     mtag_t tag;
-    logic [LAYERS_W-1:0] layers;
+    logic [layer_count_width(LAYERS_MAX)-1:0] layers;
     logic signed [EXP_W-1:0] exponent;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;

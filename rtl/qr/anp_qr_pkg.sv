@@ -37,11 +37,16 @@ package anp_qr_pkg;
     return (layers_max == NUM_LAYERS) || (layers_max == NUM_LAYERS_MAX);
   endfunction
 
+  // bits of a job's layer count, 1 to 4 or 1 to 8
+  function automatic int unsigned layer_count_width(input int unsigned layers_max);
+    return $clog2(layers_max + 1);
+  endfunction
+
   // group state handed from the scaling to the first step and on from step to step,
   // the ped unit on top only with 1024-qam
   function automatic int unsigned step_ctx_width(input bit qam1024, input int unsigned layers_max);
-    return $bits(mtag_t) + LAYERS_W + EXP_W + NSM_W + NSE_W + layers_max * (1 + NORM_W + BIAS_W) +
-        (qam1024 ? PU_W : 0);
+    return $bits(mtag_t) + layer_count_width(layers_max) + EXP_W + NSM_W + NSE_W +
+        layers_max * (1 + NORM_W + BIAS_W) + (qam1024 ? PU_W : 0);
   endfunction
 
   // results of one column step

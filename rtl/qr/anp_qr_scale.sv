@@ -29,6 +29,7 @@ module anp_qr_scale
   localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
   localparam int unsigned BEAT_W = $clog2(GROUP_BEATS);
   localparam int unsigned LAYER_W = $clog2(LAYERS_MAX);
+  localparam int unsigned COUNT_W = layer_count_width(LAYERS_MAX);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(GROUP_BEATS - 1);
 
   localparam int unsigned PROD_W = SAMPLE_W + 17;
@@ -57,7 +58,7 @@ module anp_qr_scale
 
   typedef struct packed {
     mtag_t tag;
-    logic [LAYERS_W-1:0] layers;
+    logic [COUNT_W-1:0] layers;
     logic signed [EXP_W-1:0] exponent;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
@@ -117,7 +118,7 @@ module anp_qr_scale
   logic group_bank_q;
   mtag_t group_tag_q;
   logic [NOISE_W-1:0] group_noise_q;
-  logic [LAYERS_W-1:0] group_layers_q;
+  logic [COUNT_W-1:0] group_layers_q;
   logic [ANT_W-1:0] group_antennas_q;
   mod_e [LAYERS_MAX-1:0] group_mod_q;
 
@@ -135,7 +136,7 @@ module anp_qr_scale
     if (group_start) begin
       group_tag_q      <= ingest_qr_tag;
       group_noise_q    <= ingest_qr_noise;
-      group_layers_q   <= group_desc.cfg.layers;
+      group_layers_q   <= group_desc.cfg.layers[COUNT_W-1:0];
       group_antennas_q <= group_desc.cfg.antennas;
       group_mod_q      <= group_desc.cfg.modulation[LAYERS_MAX-1:0];
     end
@@ -156,7 +157,7 @@ module anp_qr_scale
 
   assign in_layer = in_beat_q[BEAT_W-1:3];
   assign in_antenna = in_beat_q[2:0];
-  assign in_used = (LAYERS_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
+  assign in_used = (COUNT_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
   assign in_coef = $signed({1'b0, norm_const(layer_mod(group_mod_q[in_layer]))});
   assign in_re = in_used ? in_data_q.re : '0;
   assign in_im = in_used ? in_data_q.im : '0;
@@ -298,7 +299,7 @@ module anp_qr_scale
   end
 
   // settings of the group in flight, taken with the last beat
-  logic [LAYERS_W-1:0] final_layers_q;
+  logic [COUNT_W-1:0] final_layers_q;
   mtag_t final_tag_q;
   logic final_bank_q;
 
@@ -406,7 +407,7 @@ module anp_qr_scale
 
     always_ff @(posedge clk) begin
       if (sigma_valid) begin
-        noise_prod_q[layer] <= (LAYERS_W'(layer) < group_layers_q) ?
+        noise_prod_q[layer] <= (COUNT_W'(layer) < group_layers_q) ?
             sigma * norm_const(layer_mod(group_mod_q[layer])) : '0;
       end
     end
@@ -628,7 +629,7 @@ module anp_qr_scale
 
   // a job of 5 to 8 layers has a ped lsb one bit coarser, which the noise scale takes out
   if (LAYERS_MAX > NUM_LAYERS) begin : g_coarse
-    assign coarse = (final_layers_q > LAYERS_W'(NUM_LAYERS));
+    assign coarse = (final_layers_q > COUNT_W'(NUM_LAYERS));
   end else begin : g_fine
     assign coarse = 1'b0;
   end

@@ -60,7 +60,7 @@ module anp_qr_step
 
   typedef struct packed {
     mtag_t tag;
-    logic [LAYERS_W-1:0] layers;
+    logic [layer_count_width(LAYERS_MAX)-1:0] layers;
     logic signed [EXP_W-1:0] exponent;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
@@ -277,8 +277,6 @@ module anp_qr_step
   logic pivot_active_q;
   logic [PERM_BITS-1:0] pivot_q;
   logic choice_valid;
-  logic choice_any;
-  logic [PERM_BITS-1:0] pivot_choice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,25 +331,36 @@ module anp_qr_step
     end
 
     assign pivot_upper  = half_any_q[1] && (!half_any_q[0] || (half_nu_q[1] < half_nu_q[0]));
-    assign pivot_choice = pivot_upper ? {1'b1, half_index_q[1]} : {1'b0, half_index_q[0]};
     assign choice_valid = half_valid_q;
-    assign choice_any   = |half_any_q;
+
+    always_ff @(posedge clk) begin
+      if (half_valid_q) begin
+        pivot_active_q <= |half_any_q;
+        if (!(|half_any_q)) begin
+          pivot_q <= PERM_BITS'(STEP);
+        end else if (pivot_upper) begin
+          pivot_q <= {1'b1, half_index_q[1]};
+        end else begin
+          pivot_q <= {1'b0, half_index_q[0]};
+        end
+      end
+    end
   end else begin : g_pivot_pair
     logic pivot_upper;
 
     assign pivot_upper  = pair_any_q[1] && (!pair_any_q[0] || (pair_nu_q[1] < pair_nu_q[0]));
-    assign pivot_choice = pivot_upper ? {1'b1, pair_pick_q[1]} : {1'b0, pair_pick_q[0]};
     assign choice_valid = pair_valid_q;
-    assign choice_any   = |pair_any_q;
-  end
 
-  always_ff @(posedge clk) begin
-    if (choice_valid) begin
-      pivot_active_q <= choice_any;
-      if (!choice_any) begin
-        pivot_q <= PERM_BITS'(STEP);
-      end else begin
-        pivot_q <= pivot_choice;
+    always_ff @(posedge clk) begin
+      if (pair_valid_q) begin
+        pivot_active_q <= |pair_any_q;
+        if (!(|pair_any_q)) begin
+          pivot_q <= PERM_BITS'(STEP);
+        end else if (pivot_upper) begin
+          pivot_q <= {1'b1, pair_pick_q[1]};
+        end else begin
+          pivot_q <= {1'b0, pair_pick_q[0]};
+        end
       end
     end
   end
