@@ -41,6 +41,18 @@ module anp_qr
   } step_ctx_t;
 
   typedef struct packed {
+    mtag_t tag;
+    logic [layer_count_width(LAYERS_MAX)-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
+    logic [LAYERS_MAX-1:0] remaining;
+    logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
+  } qr_ctx_t;
+
+  typedef struct packed {
     cplx16_t [NUM_ANT-1:0] q;
     logic [R_W-1:0] r_diag;
     cplx16_t [LAYERS_MAX-1:0] r_layer;
@@ -55,6 +67,12 @@ module anp_qr
   cplxa_t [LAYERS_MAX-1:0] step_data[LAYERS_MAX+1];
   logic [CTX_W-1:0] step_ctx[LAYERS_MAX+1];
   logic [LAYERS_MAX-1:0][RES_W-1:0] step_res[LAYERS_MAX+1];
+  // without 1024-qam the ped unit of the scaling is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  qr_ctx_t scale_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_ctx_t scale_state;
+  logic [PU_W-1:0] final_unit;
 
   anp_qr_scale #(
       .QAM1024   (QAM1024),
@@ -72,8 +90,28 @@ module anp_qr
       .scale_step_valid(step_valid[0]),
       .scale_step_row  (step_row[0]),
       .scale_step_data (step_data[0]),
-      .scale_step_ctx  (step_ctx[0])
+      .scale_step_ctx  (scale_ctx)
   );
+
+  // the ped unit rides on top of the step state with 1024-qam
+  always_comb begin
+    scale_state.tag       = scale_ctx.tag;
+    scale_state.layers    = scale_ctx.layers;
+    scale_state.exponent  = scale_ctx.exponent;
+    scale_state.ns_mant   = scale_ctx.ns_mant;
+    scale_state.ns_exp    = scale_ctx.ns_exp;
+    scale_state.remaining = scale_ctx.remaining;
+    scale_state.nu        = scale_ctx.nu;
+    scale_state.bias      = scale_ctx.bias;
+  end
+
+  if (QAM1024) begin : g_unit
+    assign step_ctx[0] = {scale_ctx.ped_unit, scale_state};
+    assign final_unit  = step_ctx[LAYERS_MAX][$bits(step_ctx_t)+:PU_W];
+  end else begin : g_state
+    assign step_ctx[0] = scale_state;
+    assign final_unit  = '0;
+  end
 
   assign step_res[0] = '0;
 
@@ -104,19 +142,12 @@ module anp_qr
   step_ctx_t final_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   qr_res_t [LAYERS_MAX-1:0] final_res;
-  logic [PU_W-1:0] final_unit;
   logic final_first;
   grp_entry_t entry;
 
   assign final_ctx   = step_ctx[LAYERS_MAX][$bits(step_ctx_t)-1:0];
   assign final_res   = step_res[LAYERS_MAX];
   assign final_first = step_valid[LAYERS_MAX] && (step_row[LAYERS_MAX] == '0);
-
-  if (QAM1024) begin : g_unit
-    assign final_unit = step_ctx[LAYERS_MAX][$bits(step_ctx_t)+:PU_W];
-  end else begin : g_no_unit
-    assign final_unit = '0;
-  end
 
   always_comb begin
     entry = '0;

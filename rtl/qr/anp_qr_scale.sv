@@ -5,7 +5,7 @@ module anp_qr_scale
     parameter  bit          QAM1024     = QAM1024_DEF,
     parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
     localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX),
-    localparam int unsigned CTX_W       = step_ctx_width(QAM1024, LAYERS_MAX)
+    localparam int unsigned CTX_W       = step_ctx_width(1'b0, LAYERS_MAX) + PU_W
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -62,10 +62,11 @@ module anp_qr_scale
     logic signed [EXP_W-1:0] exponent;
     logic [NSM_W-1:0] ns_mant;
     logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
     logic [LAYERS_MAX-1:0] remaining;
     logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
     logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
-  } step_ctx_t;
+  } qr_ctx_t;
 
   function automatic logic signed [A_W-1:0] sat_a(input wide_t value);
     if (value > wide_t'((1 <<< (A_W - 1)) - 1)) begin
@@ -484,12 +485,9 @@ module anp_qr_scale
   logic group_nonzero_q;
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
+  logic [NSE_W-1:0] ns_exp_fine;
   logic [NSE_W-1:0] ns_exp;
-  // without 1024-qam the ped unit is not read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PU_W-1:0] ped_unit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic coarse;
   logic emit_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -620,21 +618,20 @@ module anp_qr_scale
       end
     end
 
-    assign ns_exp = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit)
-        - TERM_W'(coarse));
+    assign ns_exp_fine = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit));
   end else begin : g_no_ped_unit
     assign ped_unit = '0;
-    assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1) - 8'(coarse));
+    assign ns_exp_fine = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
   end
 
   // a job of 5 to 8 layers has a ped lsb one bit coarser, which the noise scale takes out
   if (LAYERS_MAX > NUM_LAYERS) begin : g_coarse
-    assign coarse = (final_layers_q > COUNT_W'(NUM_LAYERS));
+    assign ns_exp = ns_exp_fine - NSE_W'(final_layers_q > COUNT_W'(NUM_LAYERS));
   end else begin : g_fine
-    assign coarse = 1'b0;
+    assign ns_exp = ns_exp_fine;
   end
 
-  step_ctx_t ctx_q;
+  qr_ctx_t ctx_q;
 
   always_ff @(posedge clk) begin
     if (max_valid_q) begin
@@ -643,26 +640,14 @@ module anp_qr_scale
       ctx_q.exponent  <= exponent;
       ctx_q.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
       ctx_q.ns_exp    <= ns_zero_q ? '0 : ns_exp;
+      ctx_q.ped_unit  <= ns_zero_q ? '0 : ped_unit;
       ctx_q.remaining <= LAYERS_MAX'((1 << final_layers_q) - 1);
       ctx_q.nu        <= '0;
       ctx_q.bias      <= '0;
     end
   end
 
-  // the ped unit rides on top of the step state with 1024-qam
-  if (QAM1024) begin : g_unit
-    logic [PU_W-1:0] unit_q;
-
-    always_ff @(posedge clk) begin
-      if (max_valid_q) begin
-        unit_q <= ns_zero_q ? '0 : ped_unit;
-      end
-    end
-
-    assign scale_step_ctx = {unit_q, ctx_q};
-  end else begin : g_state
-    assign scale_step_ctx = ctx_q;
-  end
+  assign scale_step_ctx = ctx_q;
 
   // noise rows as the rows out read them. With 16 rows the last noise rows leave after the
   // next group has formed its own, so the 8-layer build reads a copy taken with the last beat.
