@@ -232,10 +232,11 @@ the entry write (230 cycles in the unit testbench) are unchanged. When the recip
 of the noise is ready, the stage registers ``11 + NE - bitlen(noise)`` and
 ``41 - 2s - NE`` while the group's noise and descriptor are still held. In the
 cycle that writes the group state, the exponent g turns them into the PED unit
-and the noise-scale exponent. The scaling and the column steps pass the group
-state of release 1.0 (``step_ctx_t``) and, in the 1024-QAM build only, the PED
-unit above it (``step_ctx_width``), which reaches ``grp_entry_t.ped_unit``. A
-default build's steps therefore hold the release's state registers. The
+and the noise-scale exponent. The scaling hands the PED unit on in
+``qr_ctx_t``. The column steps pass the group state of release 1.0
+(``step_ctx_t``) and, in the 1024-QAM build only, the PED unit above it
+(``step_ctx_width``), which reaches ``grp_entry_t.ped_unit``. A default
+build's steps therefore hold the release's state registers and ports. The
 default build masks the modulation codes to 2 bits and drives the PED unit of
 the entry to zero, so that synthesis removes the new terms there.
 
@@ -279,9 +280,15 @@ group, offered back to back, has formed its own noise rows. The 8-layer build
 therefore emits the noise rows from a copy taken with the group's last beat.
 
 For a job of 5 to 8 layers the noise-scale exponent is ``E - 1`` (``c`` = 1).
-The scaling stage subtracts c in the cycle that writes the group state, from
-the layer count held with the group's last beat. The PED unit of the 1024-QAM
-build is formed as in the build without the option.
+The scaling stage subtracts c from the finished exponent in the cycle that
+writes the group state, using the layer count held with the group's last
+beat. The PED unit of the 1024-QAM build is formed as in the build without
+the option.
+
+Synthesized on its own, each column step of the default and the 1024-QAM
+build gives the same netlist as before the option was added. The scaling
+stage differs slightly, because its descriptor input and the group entry
+follow the wider shared types.
 
 Rotation and store
 ------------------
