@@ -287,8 +287,8 @@ the option.
 
 Synthesized on its own, each column step of the default and the 1024-QAM
 build gives the same netlist as before the option was added. The scaling
-stage differs slightly, because its descriptor input and the group entry
-follow the wider shared types.
+stage differs slightly, because its descriptor input follows the wider shared
+types.
 
 Rotation and store
 ------------------
