@@ -32,7 +32,7 @@ package anp_qr_pkg;
     logic signed [A_W-1:0] re;
   } cplxa_t;
 
-  // checks a unit's LAYERS_MAX, the only sizes the units are written for
+  // the two sizes the units are written for
   function automatic bit layers_max_valid(input int unsigned layers_max);
     return (layers_max == NUM_LAYERS) || (layers_max == NUM_LAYERS_MAX);
   endfunction

@@ -509,7 +509,7 @@ module anp_qr_scale
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
-      // held for the exponent two or three stages on, as the next group comes a group of beats later
+      // held for the exponent stages, as the next group comes a group of beats later
       group_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
