@@ -167,7 +167,8 @@ module anp_qr_chk
 
   assign group_zero = !antenna_a24_nonzero && !noise_a24_nonzero;
   assign group_weak = !group_zero && !antenna_t_nonzero && !noise_t_nonzero;
-  assign group_coarse = (LAYERS_MAX > NUM_LAYERS) && (group_desc_q.cfg.layers > LAYERS_W'(NUM_LAYERS));
+  assign group_coarse = (LAYERS_MAX > NUM_LAYERS)
+      && (group_desc_q.cfg.layers > LAYERS_W'(NUM_LAYERS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
