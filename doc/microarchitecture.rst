@@ -295,6 +295,44 @@ row RAMs keep their widths, and the latency is unchanged. In the default
 build t is the stored r itself and the added difference is zero, so that
 build synthesizes to the same QR netlist as before t was added.
 
+The scaling stage, the column steps and their state types are sized from
+``LAYERS_MAX``. A build with ``LAYERS_MAX`` = 4 keeps the four column steps,
+their 2-bit permutation entries and their registers, and drives the fields of
+``grp_entry_t`` beyond four steps and six off-diagonal entries to zero. The
+beat index ``ingest_qr_beat`` is 6 bits wide in every build, and a build
+with ``LAYERS_MAX`` = 4 does not read its top bit.
+
+The 8-layer build (``LAYERS_MAX`` = 8) has eight column steps on a working
+matrix of 16 rows, with antenna rows 0 to 7 and noise rows 8 to 15. A group
+is 64 beats, and the unit takes one every 64 cycles whatever the job's layer
+count. Each step keeps the schedule of one row a cycle, so its multiplier set
+has four real multipliers for each of the 8 layers, 32 in all, and each pass
+takes 16 cycles. Both passes grow by 4 rows while the interval grows by 32
+cycles, so pass 2 still ends before the next group's pass 1. The row RAMs of a
+step hold 16 words of 8 layers, one RAM for the antenna rows and one for the
+noise rows. The entry is written 519 cycles after beat 0 in the unit
+testbench.
+
+The pivot of 8 norms and the largest of 8 column powers are each found in
+three compare stages (pairs, pairs of pairs, last), one compare a stage, where
+the default build has two. The 8-layer build therefore has one more cycle in
+the scaling stage and in each column step.
+
+With 16 rows the noise rows 14 and 15 leave the scaling stage after the next
+group, offered back to back, has formed its own noise rows. The 8-layer build
+therefore emits the noise rows from a copy taken with the group's last beat.
+
+For a job of 5 to 8 layers the noise-scale exponent is ``E - 1`` (``c`` = 1).
+The scaling stage subtracts c from the finished exponent in the cycle that
+writes the group state, using the layer count held with the group's last
+beat. The PED unit of the 1024-QAM build is formed as in the build without
+the option.
+
+Synthesized on its own, each column step of the default and the 1024-QAM
+build gives the same netlist as before the option was added. The scaling
+stage differs slightly, because its descriptor input follows the wider shared
+types.
+
 Rotation and store
 ------------------
 

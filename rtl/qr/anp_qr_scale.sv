@@ -2,22 +2,35 @@ module anp_qr_scale
   import anp_pkg::*;
   import anp_qr_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX),
+    localparam int unsigned CTX_W       = step_ctx_width(1'b0, LAYERS_MAX) + PU_W
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    ingest_qr_valid,
-    output logic                    qr_ingest_ready,
-    input  cplx16_t                 ingest_qr_data,
-    input  logic    [          4:0] ingest_qr_beat,
-    input  logic    [  NOISE_W-1:0] ingest_qr_noise,
-    input  mtag_t                   ingest_qr_tag,
-    input  desc_t   [NUM_BANKS-1:0] store_qr_desc,
-    output logic                    scale_step_valid,
-    output logic    [    ROW_W-1:0] scale_step_row,
-    output row_t                    scale_step_data,
-    output qr_ctx_t                 scale_step_ctx
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ingest_qr_valid,
+    output logic                      qr_ingest_ready,
+    input  cplx16_t                   ingest_qr_data,
+    // the default build counts 32 beats a group and leaves the top bit at zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [BEAT_PORT_W-1:0] ingest_qr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [    NOISE_W-1:0] ingest_qr_noise,
+    input  mtag_t                     ingest_qr_tag,
+    input  desc_t   [  NUM_BANKS-1:0] store_qr_desc,
+    output logic                      scale_step_valid,
+    output logic    [      ROW_W-1:0] scale_step_row,
+    output cplxa_t  [ LAYERS_MAX-1:0] scale_step_data,
+    output logic    [      CTX_W-1:0] scale_step_ctx
 );
+
+  localparam int unsigned NUM_ROWS = qr_rows(LAYERS_MAX);
+  localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
+  localparam int unsigned BEAT_W = $clog2(GROUP_BEATS);
+  localparam int unsigned LAYER_W = $clog2(LAYERS_MAX);
+  localparam int unsigned COUNT_W = layer_count_width(LAYERS_MAX);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(GROUP_BEATS - 1);
 
   localparam int unsigned PROD_W = SAMPLE_W + 17;
   localparam int unsigned T_W = A24_W - 8;
@@ -37,7 +50,23 @@ module anp_qr_scale
   localparam int unsigned SHIFT_W = 5;
   localparam logic signed [EXP_W-1:0] WEAK_EXPONENT = EXP_W'(13);
 
+  if (!layers_max_valid(LAYERS_MAX)) begin : g_layers_max_check
+    $error("anp_qr_scale: LAYERS_MAX must be 4 or 8");
+  end
+
   typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef struct packed {
+    mtag_t tag;
+    logic [COUNT_W-1:0] layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
+    logic [LAYERS_MAX-1:0] remaining;
+    logic [LAYERS_MAX-1:0][NORM_W-1:0] nu;
+    logic [LAYERS_MAX-1:0][BIAS_W-1:0] bias;
+  } qr_ctx_t;
 
   function automatic logic signed [A_W-1:0] sat_a(input wide_t value);
     if (value > wide_t'((1 <<< (A_W - 1)) - 1)) begin
@@ -58,7 +87,7 @@ module anp_qr_scale
   logic beat_accept;
   logic group_start;
   logic in_valid_q;
-  logic [4:0] in_beat_q;
+  logic [BEAT_W-1:0] in_beat_q;
   cplx16_t in_data_q;
 
   assign qr_ingest_ready = ready_q;
@@ -77,7 +106,7 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (beat_accept) begin
-      in_beat_q <= ingest_qr_beat;
+      in_beat_q <= ingest_qr_beat[BEAT_W-1:0];
       in_data_q <= ingest_qr_data;
     end
   end
@@ -90,9 +119,9 @@ module anp_qr_scale
   logic group_bank_q;
   mtag_t group_tag_q;
   logic [NOISE_W-1:0] group_noise_q;
-  logic [LAYERS_W-1:0] group_layers_q;
+  logic [COUNT_W-1:0] group_layers_q;
   logic [ANT_W-1:0] group_antennas_q;
-  mod_e [NUM_LAYERS-1:0] group_mod_q;
+  mod_e [LAYERS_MAX-1:0] group_mod_q;
 
   assign group_desc = store_qr_desc[ingest_qr_tag.bank];
 
@@ -108,28 +137,28 @@ module anp_qr_scale
     if (group_start) begin
       group_tag_q      <= ingest_qr_tag;
       group_noise_q    <= ingest_qr_noise;
-      group_layers_q   <= group_desc.cfg.layers;
+      group_layers_q   <= group_desc.cfg.layers[COUNT_W-1:0];
       group_antennas_q <= group_desc.cfg.antennas;
-      group_mod_q      <= group_desc.cfg.modulation;
+      group_mod_q      <= group_desc.cfg.modulation[LAYERS_MAX-1:0];
     end
   end
 
   // scale by the constellation constant
-  logic [1:0] in_layer;
+  logic [LAYER_W-1:0] in_layer;
   logic [2:0] in_antenna;
   logic in_used;
   logic signed [16:0] in_coef;
   logic signed [SAMPLE_W-1:0] in_re;
   logic signed [SAMPLE_W-1:0] in_im;
   logic prod_valid_q;
-  logic [4:0] prod_beat_q;
+  logic [BEAT_W-1:0] prod_beat_q;
   logic prod_bank_q;
   logic signed [PROD_W-1:0] prod_re_q;
   logic signed [PROD_W-1:0] prod_im_q;
 
-  assign in_layer = in_beat_q[4:3];
+  assign in_layer = in_beat_q[BEAT_W-1:3];
   assign in_antenna = in_beat_q[2:0];
-  assign in_used = (LAYERS_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
+  assign in_used = (COUNT_W'(in_layer) < group_layers_q) && (ANT_W'(in_antenna) < group_antennas_q);
   assign in_coef = $signed({1'b0, norm_const(layer_mod(group_mod_q[in_layer]))});
   assign in_re = in_used ? in_data_q.re : '0;
   assign in_im = in_used ? in_data_q.im : '0;
@@ -153,7 +182,7 @@ module anp_qr_scale
 
   // round to A24
   logic a24_valid_q;
-  logic [4:0] a24_beat_q;
+  logic [BEAT_W-1:0] a24_beat_q;
   logic a24_bank_q;
   logic signed [A24_W-1:0] a24_re_q;
   logic signed [A24_W-1:0] a24_im_q;
@@ -184,16 +213,16 @@ module anp_qr_scale
   end
 
   // channel store, one ram per layer
-  logic [NUM_LAYERS-1:0] ram_write_en;
+  logic [LAYERS_MAX-1:0] ram_write_en;
   logic [RAM_ADDR_W-1:0] ram_write_addr;
   logic ram_read_en;
   logic [RAM_ADDR_W-1:0] ram_read_addr;
-  logic [RAM_W-1:0] ram_read_data[NUM_LAYERS];
+  logic [RAM_W-1:0] ram_read_data[LAYERS_MAX];
 
   assign ram_write_addr = {a24_bank_q, a24_beat_q[2:0]};
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_ram
-    assign ram_write_en[layer] = a24_valid_q && (a24_beat_q[4:3] == 2'(layer));
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_ram
+    assign ram_write_en[layer] = a24_valid_q && (a24_beat_q[BEAT_W-1:3] == LAYER_W'(layer));
 
     anp_ram_1r1w #(
         .WIDTH(RAM_W),
@@ -213,12 +242,12 @@ module anp_qr_scale
   logic signed [T_W-1:0] t_re;
   logic signed [T_W-1:0] t_im;
   logic square_valid_q;
-  logic [4:0] square_beat_q;
+  logic [BEAT_W-1:0] square_beat_q;
   logic [SQUARE_W-1:0] square_re_q;
   logic [SQUARE_W-1:0] square_im_q;
   logic [POWER_W-1:0] power_sum;
   logic [POWER_W-1:0] power_acc_q;
-  logic [NUM_LAYERS-1:0][POWER_W-1:0] power_data_q;
+  logic [LAYERS_MAX-1:0][POWER_W-1:0] power_data_q;
   logic power_last_q;
   logic square_nonzero_q;
   logic power_nonzero_q;
@@ -232,7 +261,7 @@ module anp_qr_scale
       power_last_q   <= 1'b0;
     end else begin
       square_valid_q <= a24_valid_q;
-      power_last_q   <= square_valid_q && (square_beat_q == 5'd31);
+      power_last_q   <= square_valid_q && (square_beat_q == LAST_BEAT);
     end
   end
 
@@ -265,18 +294,18 @@ module anp_qr_scale
     if (square_valid_q) begin
       power_acc_q <= power_sum;
       if (square_beat_q[2:0] == 3'd7) begin
-        power_data_q[square_beat_q[4:3]] <= power_sum;
+        power_data_q[square_beat_q[BEAT_W-1:3]] <= power_sum;
       end
     end
   end
 
-  // settings of the group in flight, taken with beat 31
-  logic [LAYERS_W-1:0] final_layers_q;
+  // settings of the group in flight, taken with the last beat
+  logic [COUNT_W-1:0] final_layers_q;
   mtag_t final_tag_q;
   logic final_bank_q;
 
   always_ff @(posedge clk) begin
-    if (in_valid_q && (in_beat_q == 5'd31)) begin
+    if (in_valid_q && (in_beat_q == LAST_BEAT)) begin
       final_layers_q <= group_layers_q;
       final_tag_q    <= group_tag_q;
       final_bank_q   <= group_bank_q;
@@ -288,10 +317,10 @@ module anp_qr_scale
   logic sigma_valid;
   logic [SIGMA_W-1:0] sigma;
   logic noise_prod_valid_q;
-  logic [NUM_LAYERS-1:0][NOISE_PROD_W-1:0] noise_prod_q;
+  logic [LAYERS_MAX-1:0][NOISE_PROD_W-1:0] noise_prod_q;
   logic noise_row_valid_q;
-  logic [NUM_LAYERS-1:0][NOISE_ROW_W-1:0] noise_row_q;
-  logic [NUM_LAYERS-1:0][NOISE_SQUARE_W-1:0] noise_power_q;
+  logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] noise_row_q;
+  logic [LAYERS_MAX-1:0][NOISE_SQUARE_W-1:0] noise_power_q;
   logic noise_nonzero_q;
   logic noise_start;
 
@@ -367,7 +396,7 @@ module anp_qr_scale
     end
   end
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_noise
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_noise
     // the rounded noise row fits 22 bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic [NOISE_PROD_W-1:0] row_round;
@@ -379,7 +408,7 @@ module anp_qr_scale
 
     always_ff @(posedge clk) begin
       if (sigma_valid) begin
-        noise_prod_q[layer] <= (LAYERS_W'(layer) < group_layers_q) ?
+        noise_prod_q[layer] <= (COUNT_W'(layer) < group_layers_q) ?
             sigma * norm_const(layer_mod(group_mod_q[layer])) : '0;
       end
     end
@@ -400,7 +429,7 @@ module anp_qr_scale
   always_ff @(posedge clk) begin
     if (noise_row_valid_q) begin
       noise_nonzero_q <= 1'b0;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         if (noise_row_q[layer][7:0] != '0) begin
           noise_nonzero_q <= 1'b1;
         end
@@ -447,14 +476,16 @@ module anp_qr_scale
 
   // exponent from the largest column power
   logic sum_valid_q;
-  logic [NUM_LAYERS-1:0][POWER_W-1:0] power_total_q;
+  logic [LAYERS_MAX-1:0][POWER_W-1:0] power_total_q;
   logic max_pair_valid_q;
-  logic [1:0][POWER_W-1:0] power_pair_q;
+  logic max_last_valid;
+  logic [LAYERS_MAX/2-1:0][POWER_W-1:0] power_pair_q;
   logic max_valid_q;
   logic [POWER_W-1:0] power_max_q;
   logic group_nonzero_q;
   logic [5:0] power_bitlen;
   logic signed [EXP_W-1:0] exponent;
+  logic [NSE_W-1:0] ns_exp_fine;
   logic [NSE_W-1:0] ns_exp;
   logic [PU_W-1:0] ped_unit;
   logic emit_start_q;
@@ -468,32 +499,67 @@ module anp_qr_scale
     end else begin
       sum_valid_q      <= power_last_q;
       max_pair_valid_q <= sum_valid_q;
-      max_valid_q      <= max_pair_valid_q;
+      max_valid_q      <= max_last_valid;
       emit_start_q     <= max_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (power_last_q) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         power_total_q[layer] <= power_data_q[layer] + POWER_W'(noise_power_q[layer]);
       end
-      // held for the exponent two stages on, as the next group comes 32 cycles later
+      // held for the exponent stages, as the next group comes a group of beats later
       group_nonzero_q <= power_nonzero_q || noise_nonzero_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_valid_q) begin
-      power_pair_q[0] <= (power_total_q[1] > power_total_q[0]) ? power_total_q[1] : power_total_q[0];
-      power_pair_q[1] <= (power_total_q[3] > power_total_q[2]) ? power_total_q[3] : power_total_q[2];
+      for (int pair = 0; pair < LAYERS_MAX / 2; pair++) begin
+        power_pair_q[pair] <= (power_total_q[2*pair+1] > power_total_q[2*pair])
+            ? power_total_q[2*pair+1] : power_total_q[2*pair];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (max_pair_valid_q) begin
-      power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+  // the 8-layer build compares the pair maxima in two stages
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_max_tree
+    logic max_half_valid_q;
+    logic [1:0][POWER_W-1:0] power_half_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        max_half_valid_q <= 1'b0;
+      end else begin
+        max_half_valid_q <= max_pair_valid_q;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (max_pair_valid_q) begin
+        for (int half = 0; half < 2; half++) begin
+          power_half_q[half] <= (power_pair_q[2*half+1] > power_pair_q[2*half])
+              ? power_pair_q[2*half+1] : power_pair_q[2*half];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (max_half_valid_q) begin
+        power_max_q <= (power_half_q[1] > power_half_q[0]) ? power_half_q[1] : power_half_q[0];
+      end
+    end
+
+    assign max_last_valid = max_half_valid_q;
+  end else begin : g_max_pair
+    always_ff @(posedge clk) begin
+      if (max_pair_valid_q) begin
+        power_max_q <= (power_pair_q[1] > power_pair_q[0]) ? power_pair_q[1] : power_pair_q[0];
+      end
+    end
+
+    assign max_last_valid = max_pair_valid_q;
   end
 
   always_comb begin
@@ -552,24 +618,53 @@ module anp_qr_scale
       end
     end
 
-    assign ns_exp = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit));
+    assign ns_exp_fine = NSE_W'(exp_base_q + TERM_W'(exponent <<< 1) + TERM_W'(ped_unit));
   end else begin : g_no_ped_unit
     assign ped_unit = '0;
-    assign ns_exp   = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
+    assign ns_exp_fine = NSE_W'(8'sd41 + 8'(exponent <<< 1) - 8'(ns_shift_q <<< 1));
   end
+
+  // a job of 5 to 8 layers has a ped lsb one bit coarser, which the noise scale takes out
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_coarse
+    assign ns_exp = ns_exp_fine - NSE_W'(final_layers_q > COUNT_W'(NUM_LAYERS));
+  end else begin : g_fine
+    assign ns_exp = ns_exp_fine;
+  end
+
+  qr_ctx_t ctx_q;
 
   always_ff @(posedge clk) begin
     if (max_valid_q) begin
-      scale_step_ctx.tag       <= final_tag_q;
-      scale_step_ctx.layers    <= final_layers_q;
-      scale_step_ctx.exponent  <= exponent;
-      scale_step_ctx.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
-      scale_step_ctx.ns_exp    <= ns_zero_q ? '0 : ns_exp;
-      scale_step_ctx.ped_unit  <= ns_zero_q ? '0 : ped_unit;
-      scale_step_ctx.remaining <= NUM_LAYERS'((1 << final_layers_q) - 1);
-      scale_step_ctx.nu        <= '0;
-      scale_step_ctx.bias      <= '0;
+      ctx_q.tag       <= final_tag_q;
+      ctx_q.layers    <= final_layers_q;
+      ctx_q.exponent  <= exponent;
+      ctx_q.ns_mant   <= ns_zero_q ? 16'hffff : ns_mant;
+      ctx_q.ns_exp    <= ns_zero_q ? '0 : ns_exp;
+      ctx_q.ped_unit  <= ns_zero_q ? '0 : ped_unit;
+      ctx_q.remaining <= LAYERS_MAX'((1 << final_layers_q) - 1);
+      ctx_q.nu        <= '0;
+      ctx_q.bias      <= '0;
     end
+  end
+
+  assign scale_step_ctx = ctx_q;
+
+  // noise rows as the rows out read them. With 16 rows the last noise rows leave after the
+  // next group has formed its own, so the 8-layer build reads a copy taken with the last beat.
+  logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] emit_noise_row;
+
+  if (LAYERS_MAX > NUM_LAYERS) begin : g_noise_hold
+    logic [LAYERS_MAX-1:0][NOISE_ROW_W-1:0] noise_hold_q;
+
+    always_ff @(posedge clk) begin
+      if (power_last_q) begin
+        noise_hold_q <= noise_row_q;
+      end
+    end
+
+    assign emit_noise_row = noise_hold_q;
+  end else begin : g_noise_direct
+    assign emit_noise_row = noise_row_q;
   end
 
   // rows out, shifted by the exponent
@@ -581,7 +676,7 @@ module anp_qr_scale
   logic round_valid_q;
   logic [ROW_W-1:0] round_row_q;
   logic [SHIFT_W-1:0] round_shift_q;
-  logic signed [NUM_LAYERS-1:0][1:0][WIDE_W-1:0] round_sum_q;
+  logic signed [LAYERS_MAX-1:0][1:0][WIDE_W-1:0] round_sum_q;
   logic signed [WIDE_W-1:0] emit_half;
 
   assign ram_read_en   = emit_active_q && (emit_row_q < ROW_W'(NUM_ANT));
@@ -608,7 +703,7 @@ module anp_qr_scale
 
   always_ff @(posedge clk) begin
     if (emit_start_q) begin
-      emit_shift_q <= SHIFT_W'(5'sd13 - scale_step_ctx.exponent);
+      emit_shift_q <= SHIFT_W'(5'sd13 - ctx_q.exponent);
     end
   end
 
@@ -625,14 +720,14 @@ module anp_qr_scale
     if (fetch_valid_q) begin
       round_row_q   <= fetch_row_q;
       round_shift_q <= emit_shift_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         logic signed [A24_W-1:0] raw_re;
         logic signed [A24_W-1:0] raw_im;
         if (fetch_row_q < ROW_W'(NUM_ANT)) begin
           raw_re = ram_read_data[layer][A24_W-1:0];
           raw_im = ram_read_data[layer][RAM_W-1:A24_W];
         end else begin
-          raw_re = (fetch_row_q == ROW_W'(NUM_ANT + layer)) ? A24_W'(noise_row_q[layer]) : '0;
+          raw_re = (fetch_row_q == ROW_W'(NUM_ANT + layer)) ? A24_W'(emit_noise_row[layer]) : '0;
           raw_im = '0;
         end
         round_sum_q[layer][0] <= (WIDE_W'(raw_re) <<< 7) + emit_half;
@@ -652,7 +747,7 @@ module anp_qr_scale
   always_ff @(posedge clk) begin
     if (round_valid_q) begin
       scale_step_row <= round_row_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         scale_step_data[layer].re <= sat_a($signed(round_sum_q[layer][0]) >>> round_shift_q);
         scale_step_data[layer].im <= sat_a($signed(round_sum_q[layer][1]) >>> round_shift_q);
       end
