@@ -1,12 +1,16 @@
 module tb_matrix_store #(
     parameter int GROUPS_PER_BANK = 16,
     parameter int RANDOM_CYCLES   = 20000,
-    parameter bit QAM1024         = 1'b0
+    parameter bit QAM1024         = 1'b0,
+    parameter int LAYERS_MAX      = 4
 );
 
   import anp_pkg::*;
 
   localparam int WATCHDOG = 200000;
+
+  // RAM word of release 1.0 (1,555 bits) and of the 8-layer build, plus ped_unit with 1024-QAM
+  localparam int RAM_WIDTH = ((LAYERS_MAX > 4) ? 3603 : 1555) + (QAM1024 ? 4 : 0);
 
   logic clk;
   logic rst_n;
@@ -34,7 +38,8 @@ module tb_matrix_store #(
 
   anp_matrix_store #(
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
-      .QAM1024        (QAM1024)
+      .QAM1024        (QAM1024),
+      .LAYERS_MAX     (LAYERS_MAX)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -117,10 +122,25 @@ module tb_matrix_store #(
     return desc_t'(bits);
   endfunction
 
-  // what a build keeps: without 1024-QAM no ped_unit, noise_exp or top modulation bit
+  // what a build keeps: its own layers, and without 1024-QAM no ped_unit, noise_exp or top
+  // modulation bit
   function automatic grp_entry_t kept_entry(input grp_entry_t entry);
     grp_entry_t result;
     result = entry;
+    for (int step = 0; step < NUM_LAYERS_MAX; step++) begin
+      if (step >= LAYERS_MAX) begin
+        result.qh[step] = '0;
+        result.r_diag[step] = '0;
+        result.perm[step] = '0;
+        result.beta[step] = '0;
+        result.rho[step] = '0;
+      end else if (LAYERS_MAX <= NUM_LAYERS) begin
+        result.perm[step][PERM_W-1] = 1'b0;
+      end
+    end
+    for (int index = offdiag_count(LAYERS_MAX); index < NUM_OFFDIAG_MAX; index++) begin
+      result.r_off[index] = '0;
+    end
     if (!QAM1024) begin
       result.ped_unit = '0;
     end
@@ -131,10 +151,16 @@ module tb_matrix_store #(
     desc_t result;
     result = desc;
     if (!QAM1024) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
         result.cfg.modulation[layer] = mod_e'(desc.cfg.modulation[layer] & 3'b011);
       end
       result.cfg.noise_exp = '0;
+    end
+    if (LAYERS_MAX <= NUM_LAYERS) begin
+      result.cfg.layers[LAYERS_W-1] = 1'b0;
+      for (int layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin
+        result.cfg.modulation[layer] = MOD_QPSK;
+      end
     end
     return result;
   endfunction
@@ -448,13 +474,17 @@ module tb_matrix_store #(
     end
     repeat (4) step();
 
+    if ($bits(u_dut.entry_wdata) != RAM_WIDTH) begin
+      $error("RAM word of %0d bits, expected %0d", $bits(u_dut.entry_wdata), RAM_WIDTH);
+      errors++;
+    end
     if (reads_checked < 1000 || skips_seen == 0 || (QAM1024 && ped_unit_reads < 500)) begin
       $error("too little traffic: %0d reads, %0d with a ped_unit, %0d skips", reads_checked,
              ped_unit_reads, skips_seen);
       errors++;
     end
-    $display("store: %0d reads checked, %0d with a ped_unit, %0d skips", reads_checked,
-             ped_unit_reads, skips_seen);
+    $display("store: %0d reads checked, %0d with a ped_unit, %0d skips, RAM word %0d bits",
+             reads_checked, ped_unit_reads, skips_seen, $bits(u_dut.entry_wdata));
     if (errors == 0) begin
       $display("TEST PASSED");
     end

@@ -2,7 +2,8 @@ bind anp_chan_ingest anp_chan_ingest_chk u_chan_ingest_chk (.*);
 
 bind anp_matrix_store anp_matrix_store_chk #(
     .GROUPS_PER_BANK(GROUPS_PER_BANK),
-    .QAM1024        (QAM1024)
+    .QAM1024        (QAM1024),
+    .LAYERS_MAX     (LAYERS_MAX)
 ) u_matrix_store_chk (.*);
 
 bind anp_rotate anp_rotate_chk #(.QAM1024(QAM1024)) u_rotate_chk (.*);

@@ -2,7 +2,8 @@ module anp_matrix_store
   import anp_pkg::*;
 #(
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -30,8 +31,31 @@ module anp_matrix_store
 );
 
   localparam int ADDR_W = (GROUPS_PER_BANK > 1) ? $clog2(GROUPS_PER_BANK) : 1;
-  localparam int ENTRY_W = grp_entry_width(QAM1024);
+  localparam int ENTRY_W = grp_entry_width(QAM1024, LAYERS_MAX);
+  localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
+  localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
 
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_build_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  // fields of a build in their grp_entry_t order, ped_unit appended with 1024-QAM
+  typedef struct packed {
+    cplx16_t [LAYERS_MAX-1:0][NUM_ANT-1:0] qh;
+    logic [LAYERS_MAX-1:0][R_W-1:0] r_diag;
+    cplx16_t [OFFDIAG-1:0] r_off;
+    logic [LAYERS_MAX-1:0][PERM_WIDTH-1:0] perm;
+    logic [LAYERS_MAX-1:0][BETA_W-1:0] beta;
+    logic [LAYERS_MAX-1:0][RHO_W-1:0] rho;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic signed [EXP_W-1:0] exponent;
+  } stored_entry_t;
+
+  localparam int STORED_W = $bits(stored_entry_t);
+
+  stored_entry_t stored_wdata;
+  stored_entry_t stored_rdata;
   logic [ENTRY_W-1:0] entry_wdata;
   logic [ENTRY_W-1:0] bank_rdata[NUM_BANKS];
   logic read_valid_q;
@@ -43,16 +67,42 @@ module anp_matrix_store
     desc_t result;
     result = desc;
     if (!QAM1024) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
         result.cfg.modulation[layer] = mod_e'({1'b0, desc.cfg.modulation[layer][MOD_W-1:0]});
       end
       result.cfg.noise_exp = '0;
     end
+    if (LAYERS_MAX <= NUM_LAYERS) begin
+      result.cfg.layers[LAYERS_W-1] = 1'b0;
+      for (int layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin
+        result.cfg.modulation[layer] = MOD_QPSK;
+      end
+    end
     return result;
   endfunction
 
-  // ped_unit is the low end of an entry, so a build without it stores the upper bits
-  assign entry_wdata = qr_store_entry[GRP_ENTRY_W-1-:ENTRY_W];
+  // entry packing
+  always_comb begin
+    for (int step = 0; step < LAYERS_MAX; step++) begin
+      stored_wdata.qh[step] = qr_store_entry.qh[step];
+      stored_wdata.r_diag[step] = qr_store_entry.r_diag[step];
+      stored_wdata.perm[step] = PERM_WIDTH'(qr_store_entry.perm[step]);
+      stored_wdata.beta[step] = qr_store_entry.beta[step];
+      stored_wdata.rho[step] = qr_store_entry.rho[step];
+    end
+    for (int index = 0; index < OFFDIAG; index++) begin
+      stored_wdata.r_off[index] = qr_store_entry.r_off[index];
+    end
+    stored_wdata.ns_mant  = qr_store_entry.ns_mant;
+    stored_wdata.ns_exp   = qr_store_entry.ns_exp;
+    stored_wdata.exponent = qr_store_entry.exponent;
+  end
+
+  if (QAM1024) begin : g_ped_unit
+    assign entry_wdata = {stored_wdata, qr_store_entry.ped_unit};
+  end else begin : g_no_ped_unit
+    assign entry_wdata = stored_wdata;
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     bank_state_e state_q;
@@ -201,9 +251,27 @@ module anp_matrix_store
     end
   end
 
+  // entry unpacking, fields past the build read as zero
+  assign stored_rdata = read_entry_q[ENTRY_W-1-:STORED_W];
+
   always_comb begin
     store_rot_rd_entry = '0;
-    store_rot_rd_entry[GRP_ENTRY_W-1-:ENTRY_W] = read_entry_q;
+    for (int step = 0; step < LAYERS_MAX; step++) begin
+      store_rot_rd_entry.qh[step] = stored_rdata.qh[step];
+      store_rot_rd_entry.r_diag[step] = stored_rdata.r_diag[step];
+      store_rot_rd_entry.perm[step] = PERM_W'(stored_rdata.perm[step]);
+      store_rot_rd_entry.beta[step] = stored_rdata.beta[step];
+      store_rot_rd_entry.rho[step] = stored_rdata.rho[step];
+    end
+    for (int index = 0; index < OFFDIAG; index++) begin
+      store_rot_rd_entry.r_off[index] = stored_rdata.r_off[index];
+    end
+    store_rot_rd_entry.ns_mant  = stored_rdata.ns_mant;
+    store_rot_rd_entry.ns_exp   = stored_rdata.ns_exp;
+    store_rot_rd_entry.exponent = stored_rdata.exponent;
+    if (QAM1024) begin
+      store_rot_rd_entry.ped_unit = read_entry_q[PU_W-1:0];
+    end
   end
 
 endmodule

@@ -2,7 +2,8 @@ module anp_matrix_store_chk
   import anp_pkg::*;
 #(
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -104,9 +105,34 @@ module anp_matrix_store_chk
       a_desc_no_noise_exp :
       assert property (store_bank_desc[bank].cfg.noise_exp == '0);
 
-      for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+      for (genvar layer = 0; layer < NUM_LAYERS_MAX; layer++) begin : g_layer
         a_desc_no_qam1024 :
         assert property (store_bank_desc[bank].cfg.modulation[layer] != MOD_QAM1024);
+      end
+    end
+  end
+
+  // fields past the build read as zero
+  for (genvar step = LAYERS_MAX; step < NUM_LAYERS_MAX; step++) begin : g_step
+    a_entry_step_zero :
+    assert property (store_rot_rd_entry.qh[step] == '0 && store_rot_rd_entry.r_diag[step] == '0 &&
+        store_rot_rd_entry.perm[step] == '0 && store_rot_rd_entry.beta[step] == '0 &&
+        store_rot_rd_entry.rho[step] == '0);
+  end
+
+  for (genvar index = offdiag_count(LAYERS_MAX); index < NUM_OFFDIAG_MAX; index++) begin : g_offdiag
+    a_entry_offdiag_zero :
+    assert property (store_rot_rd_entry.r_off[index] == '0);
+  end
+
+  if (LAYERS_MAX <= NUM_LAYERS) begin : g_four_layers
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      a_desc_four_layers :
+      assert property (!store_bank_desc[bank].cfg.layers[LAYERS_W-1]);
+
+      for (genvar layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin : g_layer
+        a_desc_layer_zero :
+        assert property (store_bank_desc[bank].cfg.modulation[layer] == MOD_QPSK);
       end
     end
   end
