@@ -10,9 +10,12 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import anp_model as model  # noqa: E402
 
 NUM_ANT = 8
-NUM_LAYERS = 4
+NUM_LAYERS_MAX = 8
+NUM_OFFDIAG_MAX = 28
 MOD_CODE_W = 3
-Z_W_MAX = 23
+LAYERS_W = 4
+PERM_W = 3
+Z_W_MAX = 24
 
 
 class Packer:
@@ -34,11 +37,15 @@ class Packer:
         return format(self.value, 'x')
 
 
+def padded(values, count, fill=0):
+    return list(values) + [fill] * (count - len(values))
+
+
 def pack_cfg(p, cfg):
-    p.add(cfg['layers'], 3)
+    p.add(cfg['layers'], LAYERS_W)
     p.add(cfg['antennas'], 4)
-    for layer in reversed(range(NUM_LAYERS)):
-        p.add(cfg['modulation'][layer], MOD_CODE_W)
+    for code in reversed(padded(cfg['modulation'], NUM_LAYERS_MAX)):
+        p.add(code, MOD_CODE_W)
     p.add(cfg['k'], 6)
     p.add(cfg['group_size'], 4)
     p.add(cfg['subcarriers'], 12)
@@ -59,19 +66,19 @@ def pack_desc(cfg, job_id, slot):
 
 def pack_entry(entry):
     p = Packer()
-    for step in reversed(range(NUM_LAYERS)):
+    for row in reversed(padded(entry['qh'], NUM_LAYERS_MAX, [(0, 0)] * NUM_ANT)):
         for ant in reversed(range(NUM_ANT)):
-            p.cplx(entry['qh'][step][ant], 16)
-    for step in reversed(range(NUM_LAYERS)):
-        p.add(entry['r_diag'][step], 16)
-    for index in reversed(range(6)):
-        p.cplx(entry['r_off'][index], 16)
-    for step in reversed(range(NUM_LAYERS)):
-        p.add(entry['perm'][step], 2)
-    for step in reversed(range(NUM_LAYERS)):
-        p.add(entry['beta'][step], 30)
-    for step in reversed(range(NUM_LAYERS)):
-        p.add(entry['rho'][step], 30)
+            p.cplx(row[ant], 16)
+    for value in reversed(padded(entry['r_diag'], NUM_LAYERS_MAX)):
+        p.add(value, 16)
+    for value in reversed(padded(entry['r_off'], NUM_OFFDIAG_MAX, (0, 0))):
+        p.cplx(value, 16)
+    for value in reversed(padded(entry['perm'], NUM_LAYERS_MAX)):
+        p.add(value, PERM_W)
+    for value in reversed(padded(entry['beta'], NUM_LAYERS_MAX)):
+        p.add(value, 30)
+    for value in reversed(padded(entry['rho'], NUM_LAYERS_MAX)):
+        p.add(value, 30)
     p.add(entry['ns_mant'], 16)
     p.add(entry['ns_exp'], 6)
     p.add(entry['exponent'], 5)
@@ -81,23 +88,23 @@ def pack_entry(entry):
 
 def pack_vec(z_det, ctx):
     p = Packer()
-    for index in reversed(range(NUM_LAYERS)):
-        p.cplx(z_det[index], Z_W_MAX)
+    for value in reversed(padded(z_det, NUM_LAYERS_MAX, (0, 0))):
+        p.cplx(value, Z_W_MAX)
     p.add(ctx['k'], 6)
-    p.add(ctx['layers'], 3)
-    for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['modulation'][index], MOD_CODE_W)
-    for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['perm'][index], 2)
+    p.add(ctx['layers'], LAYERS_W)
+    for value in reversed(padded(ctx['modulation'], NUM_LAYERS_MAX)):
+        p.add(value, MOD_CODE_W)
+    for value in reversed(padded(ctx['perm'], NUM_LAYERS_MAX)):
+        p.add(value, PERM_W)
     p.add(ctx['narrow'], 1)
-    for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['r_diag'][index], 16)
-    for index in reversed(range(6)):
-        p.cplx(ctx['r_off'][index], 16)
-    for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['beta'][index], 30)
-    for index in reversed(range(NUM_LAYERS)):
-        p.add(ctx['rho'][index], 30)
+    for value in reversed(padded(ctx['r_diag'], NUM_LAYERS_MAX)):
+        p.add(value, 16)
+    for value in reversed(padded(ctx['r_off'], NUM_OFFDIAG_MAX, (0, 0))):
+        p.cplx(value, 16)
+    for value in reversed(padded(ctx['beta'], NUM_LAYERS_MAX)):
+        p.add(value, 30)
+    for value in reversed(padded(ctx['rho'], NUM_LAYERS_MAX)):
+        p.add(value, 30)
     p.add(ctx['llr_scale'], 8)
     p.add(ctx['llr_clip'], 7)
     p.add(ctx['bit_order'], 1)
@@ -117,18 +124,36 @@ def pack_samples(y):
     return p.hex()
 
 
+# model calls of a build
+
+def make_cfg(layers_max, **fields):
+    return model.make_cfg(**fields)
+
+
+def zero_entry(layers_max):
+    return model.zero_entry()
+
+
+def rotate(entry, y, cfg, layers_max):
+    return model.rotate(entry, y, cfg)
+
+
+def context(entry, cfg, job_id, last, pad, layers_max):
+    return model.context(entry, cfg, job_id, last, pad)
+
+
 def s16(rng):
     return rng.randint(-32768, 32767)
 
 
-def random_entry(rng, exponent, qam1024=0):
+def random_entry(rng, exponent, qam1024, layers_max):
     entry = dict(
-        qh=[[(s16(rng), s16(rng)) for _ in range(NUM_ANT)] for _ in range(NUM_LAYERS)],
-        r_diag=[rng.randint(0, 32767) for _ in range(NUM_LAYERS)],
-        r_off=[(s16(rng), s16(rng)) for _ in range(6)],
-        perm=rng.sample(range(NUM_LAYERS), NUM_LAYERS),
-        beta=[rng.getrandbits(30) for _ in range(NUM_LAYERS)],
-        rho=[rng.getrandbits(30) for _ in range(NUM_LAYERS)],
+        qh=[[(s16(rng), s16(rng)) for _ in range(NUM_ANT)] for _ in range(layers_max)],
+        r_diag=[rng.randint(0, 32767) for _ in range(layers_max)],
+        r_off=[(s16(rng), s16(rng)) for _ in range(layers_max * (layers_max - 1) // 2)],
+        perm=rng.sample(range(layers_max), layers_max),
+        beta=[rng.getrandbits(30) for _ in range(layers_max)],
+        rho=[rng.getrandbits(30) for _ in range(layers_max)],
         ns_mant=rng.getrandbits(16),
         ns_exp=rng.randint(1, 49),
         exponent=exponent)
@@ -155,8 +180,8 @@ def newer(s, t):
     return 1 <= (s - t) % 256 <= 128
 
 
-def random_cfg(rng, short, qam1024=0):
-    layers = rng.randint(1, 4)
+def random_cfg(rng, short, qam1024, layers_max):
+    layers = rng.randint(1, layers_max)
     if short:
         subcarriers = rng.randint(1, 3)
         symbols = rng.randint(1, 2)
@@ -164,9 +189,9 @@ def random_cfg(rng, short, qam1024=0):
         subcarriers = rng.randint(1, 30)
         symbols = rng.randint(1, 3)
     top_code = model.MOD_QAM1024 if qam1024 else model.MOD_QAM256
-    cfg = model.make_cfg(
-        layers=layers, antennas=rng.randint(layers, 8),
-        modulation=[rng.randint(0, top_code) for _ in range(NUM_LAYERS)], k=rng.randint(1, 63),
+    cfg = make_cfg(
+        layers_max, layers=layers, antennas=rng.randint(layers, 8),
+        modulation=[rng.randint(0, top_code) for _ in range(layers_max)], k=rng.randint(1, 63),
         group_size=rng.randint(1, 12), subcarriers=subcarriers, symbols=symbols,
         llr_scale=rng.getrandbits(8), llr_clip=rng.randint(1, 127), bit_order=rng.randint(0, 1))
     if qam1024:
@@ -179,14 +204,16 @@ def random_cfg(rng, short, qam1024=0):
 # row of qh is 32767 on antennas 0 to 6 and 1 on antenna 7, times 1, -1, i or -i, so step 0
 # gives z = (re, im) and the others its negation and its quarter turns
 EDGE_VALUES = (2097151, 2097152, 4194303, 4194304, -2097152, -2097153, -4194304, -4194305)
+EDGE_VALUES_WIDE = (8388607, 8388608, -8388608, -8388609)
 EDGE_SIGNS = ((1, 0), (-1, 0), (0, 1), (0, -1))
+EDGE_PERM = {4: [3, 1, 0, 2], 8: [3, 6, 1, 0, 7, 5, 2, 4]}
 
 
-def edge_entry(qam1024):
-    entry = model.zero_entry()
+def edge_entry(qam1024, layers_max):
+    entry = zero_entry(layers_max)
     entry['qh'] = [[(32767 * sr, 32767 * si) for _ in range(NUM_ANT - 1)] + [(sr, si)]
-                   for sr, si in EDGE_SIGNS]
-    entry['perm'] = [3, 1, 0, 2]
+                   for sr, si in EDGE_SIGNS * (layers_max // 4)]
+    entry['perm'] = EDGE_PERM[layers_max]
     entry['exponent'] = 13
     if qam1024:
         entry['ped_unit'] = 9
@@ -210,36 +237,40 @@ def edge_samples(value_re, value_im):
     return list(zip(edge_axis(value_re), edge_axis(value_im)))
 
 
-def edge_job(rng, job_id, slot, qam1024):
+def edge_job(rng, job_id, slot, qam1024, layers_max):
     values = [(re, im) for re in EDGE_VALUES for im in EDGE_VALUES[::3]]
     values += [(-4194305 * 8, 4194304 * 8), (rng.randint(-2 ** 22, 2 ** 22), 2 ** 25)]
-    cfg = model.make_cfg(layers=4, antennas=8, modulation=[4 if qam1024 else 3, 3, 2, 0], k=32,
-                         group_size=12, subcarriers=len(values), symbols=1)
+    modulation = [4 if qam1024 else 3, 3, 2, 0]
+    if layers_max > 4:
+        values += [(re, im) for re in EDGE_VALUES_WIDE for im in EDGE_VALUES_WIDE]
+        modulation += [1, 3, 4 if qam1024 else 0, 2]
+    cfg = make_cfg(layers=layers_max, antennas=8, modulation=modulation, k=32, group_size=12,
+                   subcarriers=len(values), symbols=1, layers_max=layers_max)
     if qam1024:
         cfg['qam1024'] = 1
     groups = groups_of(cfg)
     job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=groups,
-               entries=[edge_entry(qam1024) for _ in range(groups)])
+               entries=[edge_entry(qam1024, layers_max) for _ in range(groups)])
     beats = [(slot, int(index == len(values) - 1), edge_samples(*pair))
              for index, pair in enumerate(values)]
     return job, beats
 
 
-def build(rng, scenario, job_total, qam1024):
+def build(rng, scenario, job_total, qam1024, layers_max):
     jobs = []
     beats = []
     slot = rng.randint(0, 255)
     exponent = -4
     first = 0
     if scenario == 'edge':
-        job, edge_beats = edge_job(rng, 0, slot, qam1024)
+        job, edge_beats = edge_job(rng, 0, slot, qam1024, layers_max)
         jobs.append(job)
         beats += edge_beats
         slot = (slot + 1) % 256
         first = 1
     for job_id in range(first, job_total):
         short = scenario == 'short'
-        cfg = random_cfg(rng, short, qam1024)
+        cfg = random_cfg(rng, short, qam1024, layers_max)
         if job_id % 7 == 3 and not short:
             cfg['layers'] = 2
             cfg['modulation'][0] = cfg['modulation'][1] = rng.randint(0, 1)
@@ -252,7 +283,7 @@ def build(rng, scenario, job_total, qam1024):
             count = rng.randint(0, groups - 1)
         entries = []
         for _ in range(count):
-            entries.append(random_entry(rng, exponent, qam1024))
+            entries.append(random_entry(rng, exponent, qam1024, layers_max))
             exponent = -4 if exponent == 13 else exponent + 1
         job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=count, entries=entries)
         jobs.append(job)
@@ -282,24 +313,25 @@ def build(rng, scenario, job_total, qam1024):
                     beats.append((slot, rng.randint(0, 1), random_samples(rng, 0)))
         slot = (slot + 1) % 256
     # a final clean job closes the stream
-    cfg = random_cfg(rng, True, qam1024)
+    cfg = random_cfg(rng, True, qam1024, layers_max)
     jobs.append(dict(cfg=cfg, job_id=job_total & 0xFF, slot=slot, count=groups_of(cfg),
-                     entries=[random_entry(rng, 0, qam1024) for _ in range(groups_of(cfg))]))
+                     entries=[random_entry(rng, 0, qam1024, layers_max)
+                              for _ in range(groups_of(cfg))]))
     for index in range(cfg['subcarriers'] * cfg['symbols']):
         beats.append((slot, int(index == cfg['subcarriers'] * cfg['symbols'] - 1),
                       random_samples(rng, 0)))
     return jobs, beats
 
 
-def vector(job, entry, y, last, pad):
+def vector(job, entry, y, last, pad, layers_max):
     cfg = job['cfg']
-    z = model.rotate(entry, y, cfg)
-    z_det = [z[cfg['layers'] - 1 - j] if j < cfg['layers'] else (0, 0) for j in range(NUM_LAYERS)]
-    ctx = model.context(entry, cfg, job['job_id'], last, pad)
+    z = rotate(entry, y, cfg, layers_max)
+    z_det = [z[cfg['layers'] - 1 - j] for j in range(cfg['layers'])]
+    ctx = context(entry, cfg, job['job_id'], last, pad, layers_max)
     return pack_vec(z_det, ctx)
 
 
-def expect(jobs, beats):
+def expect(jobs, beats, layers_max):
     vectors = []
     frame_errors = 0
     skips = 0
@@ -310,17 +342,18 @@ def expect(jobs, beats):
             if job is not None:
                 cfg = job['cfg']
                 if slot != job['slot']:
-                    vectors.append(vector(job, model.zero_entry(), [(0, 0)] * NUM_ANT, 1, 1))
+                    vectors.append(vector(job, zero_entry(layers_max), [(0, 0)] * NUM_ANT, 1, 1,
+                                          layers_max))
                     frame_errors += 1
                     job = None
                     continue
                 group = subcarrier // cfg['group_size']
-                entry = job['entries'][group] if group < job['count'] else model.zero_entry()
+                entry = job['entries'][group] if group < job['count'] else zero_entry(layers_max)
                 by_count = subcarrier == cfg['subcarriers'] - 1 and symbol == cfg['symbols'] - 1
                 last = by_count or tlast
                 if tlast != by_count:
                     frame_errors += 1
-                vectors.append(vector(job, entry, y, int(last), 0))
+                vectors.append(vector(job, entry, y, int(last), 0, layers_max))
                 subcarrier += 1
                 if subcarrier == cfg['subcarriers']:
                     subcarrier = 0
@@ -350,11 +383,12 @@ def main():
     parser.add_argument('--jobs', type=int, default=60)
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--qam1024', action='store_true', help='the 1024-QAM build')
+    parser.add_argument('--layers-max', type=int, choices=(4, 8), default=4)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    jobs, beats = build(rng, args.scenario, args.jobs, int(args.qam1024))
-    vectors, frame_errors, skips = expect(jobs, beats)
+    jobs, beats = build(rng, args.scenario, args.jobs, int(args.qam1024), args.layers_max)
+    vectors, frame_errors, skips = expect(jobs, beats, args.layers_max)
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, 'jobs.txt'), 'w') as f:

@@ -1,5 +1,6 @@
 module tb_rotate #(
-    parameter bit QAM1024 = 1'b0
+    parameter bit QAM1024    = 1'b0,
+    parameter int LAYERS_MAX = 4
 );
 
   import anp_pkg::*;
@@ -38,7 +39,8 @@ module tb_rotate #(
   vec_t rot_disp_vec;
 
   anp_rotate #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -278,7 +280,7 @@ module tb_rotate #(
         if (rot_disp_vec !== expected[next_vector]) begin
           $error("cycle %0d vector %0d differs", cycle, next_vector);
           if (rot_disp_vec.z !== expected[next_vector].z) begin
-            for (int index = 0; index < NUM_LAYERS; index++) begin
+            for (int index = 0; index < NUM_LAYERS_MAX; index++) begin
               $display("  z[%0d] %0d %0d, expected %0d %0d", index, rot_disp_vec.z[index].re,
                        rot_disp_vec.z[index].im, expected[next_vector].z[index].re,
                        expected[next_vector].z[index].im);

@@ -6,4 +6,7 @@ bind anp_matrix_store anp_matrix_store_chk #(
     .LAYERS_MAX     (LAYERS_MAX)
 ) u_matrix_store_chk (.*);
 
-bind anp_rotate anp_rotate_chk #(.QAM1024(QAM1024)) u_rotate_chk (.*);
+bind anp_rotate anp_rotate_chk #(
+    .QAM1024   (QAM1024),
+    .LAYERS_MAX(LAYERS_MAX)
+) u_rotate_chk (.*);

@@ -1,7 +1,8 @@
 module anp_rotate
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -32,23 +33,51 @@ module anp_rotate
 
   localparam int FIFO_DEPTH = 6;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int Z_WIDTH = z_width(QAM1024);
+  localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
+  localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
+  localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
+  localparam int LAYERS_WIDTH = $clog2(LAYERS_MAX + 1);
 
-  // layer and pair indices are cut to the width of their arrays, so that no read can
-  // pass the end even for a layer count that a commit would refuse
-  localparam int OFFDIAG_INDEX_W = $clog2(NUM_OFFDIAG);
-  localparam int OFFDIAG_LIST_W = (2 ** OFFDIAG_INDEX_W) * CPLX_W;
+  // step indices are cut to the build's layers, so that no read can pass the last step even
+  // for a layer count that a commit would refuse
+  localparam int STEP_W = $clog2(LAYERS_MAX);
+
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_build_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  // vector context at the build's size, as it waits for its products
+  typedef struct packed {
+    logic [K_W-1:0] k;
+    logic [LAYERS_WIDTH-1:0] layers;
+    mod_e [LAYERS_MAX-1:0] modulation;
+    logic [LAYERS_MAX-1:0][PERM_WIDTH-1:0] perm;
+    logic narrow;
+    logic [LAYERS_MAX-1:0][R_W-1:0] r_diag;
+    cplx16_t [OFFDIAG-1:0] r_off;
+    logic [LAYERS_MAX-1:0][BETA_W-1:0] beta;
+    logic [LAYERS_MAX-1:0][RHO_W-1:0] rho;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [LLR_CLIP_W-1:0] llr_clip;
+    logic bit_order;
+    logic [NSM_W-1:0] ns_mant;
+    logic [NSE_W-1:0] ns_exp;
+    logic [PU_W-1:0] ped_unit;
+    logic [JOB_ID_W-1:0] job_id;
+    logic last;
+    logic pad;
+  } rot_ctx_t;
 
   typedef struct packed {
-    logic  bank;
-    vctx_t ctx;
+    logic bank;
+    rot_ctx_t ctx;
   } ctx_entry_t;
 
-  typedef logic [NUM_LAYERS-1:0][1:0][Z_WIDTH-1:0] z_vec_t;
+  typedef logic [LAYERS_MAX-1:0][1:0][Z_WIDTH-1:0] z_vec_t;
 
   typedef struct packed {
-    logic [LAYERS_W-1:0] layers;
-    mod_e [NUM_LAYERS-1:0] modulation;
+    logic [LAYERS_WIDTH-1:0] layers;
+    mod_e [LAYERS_MAX-1:0] modulation;
     logic [K_W-1:0] k;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [LLR_CLIP_W-1:0] llr_clip;
@@ -119,12 +148,12 @@ module anp_rotate
   logic bank_s1;
   job_fields_t job_s1;
   grp_entry_t entry_s1;
-  vctx_t ctx_s1;
+  rot_ctx_t ctx_s1;
   ctx_entry_t ctx_push;
 
   // datapath
   logic mult_valid;
-  cplx16_t [1:0][NUM_ANT-1:0] mult_qh;
+  cplx16_t [LAYERS_MAX/2-1:0][NUM_ANT-1:0] mult_qh;
   logic mult_rot_valid;
   z_vec_t mult_rot_z;
 
@@ -144,20 +173,10 @@ module anp_rotate
   function automatic grp_entry_t zero_entry();
     grp_entry_t entry;
     entry = '0;
-    for (int step = 0; step < NUM_LAYERS; step++) begin
+    for (int step = 0; step < LAYERS_MAX; step++) begin
       entry.perm[step] = PERM_W'(step);
     end
     return entry;
-  endfunction
-
-  // index of R(row, col), row < col, in the step-order list
-  function automatic int offdiag_index(input int row, input int col);
-    if (row == 0) begin
-      return col - 1;
-    end else if (row == 1) begin
-      return col + 1;
-    end
-    return 5;
   endfunction
 
   // twice the complex points of a constellation
@@ -180,15 +199,32 @@ module anp_rotate
     return mod_e'(code);
   endfunction
 
-  function automatic vctx_t build_ctx(input vctx_t ctx);
+  // the shared context, fields past the build at zero
+  function automatic vctx_t build_ctx(input rot_ctx_t ctx);
     vctx_t result;
-    result = ctx;
-    for (int index = 0; index < NUM_LAYERS; index++) begin
+    result = '0;
+    result.k = ctx.k;
+    result.layers = LAYERS_W'(ctx.layers);
+    for (int index = 0; index < LAYERS_MAX; index++) begin
       result.modulation[index] = build_modulation(ctx.modulation[index]);
+      result.perm[index] = PERM_W'(ctx.perm[index]);
+      result.r_diag[index] = ctx.r_diag[index];
+      result.beta[index] = ctx.beta[index];
+      result.rho[index] = ctx.rho[index];
     end
-    if (!QAM1024) begin
-      result.ped_unit = '0;
+    for (int index = 0; index < OFFDIAG; index++) begin
+      result.r_off[index] = ctx.r_off[index];
     end
+    result.narrow = ctx.narrow;
+    result.llr_scale = ctx.llr_scale;
+    result.llr_clip = ctx.llr_clip;
+    result.bit_order = ctx.bit_order;
+    result.ns_mant = ctx.ns_mant;
+    result.ns_exp = ctx.ns_exp;
+    result.ped_unit = QAM1024 ? ctx.ped_unit : '0;
+    result.job_id = ctx.job_id;
+    result.last = ctx.last;
+    result.pad = ctx.pad;
     return result;
   endfunction
 
@@ -347,8 +383,8 @@ module anp_rotate
       pad_s1 <= pad_issue;
       bank_s1 <= job_bank_q;
       job_s1 <= '{
-          layers: job_desc_q.cfg.layers,
-          modulation: job_desc_q.cfg.modulation,
+          layers: LAYERS_WIDTH'(job_desc_q.cfg.layers),
+          modulation: job_desc_q.cfg.modulation[LAYERS_MAX-1:0],
           k: job_desc_q.cfg.k,
           llr_scale: job_desc_q.cfg.llr_scale,
           llr_clip: job_desc_q.cfg.llr_clip,
@@ -363,28 +399,13 @@ module anp_rotate
 
   // context in detection order
   always_comb begin
-    logic [LAYERS_W-1:0] layers;
-    // only the low bits of step index the arrays
-    /* verilator lint_off UNUSEDSIGNAL */
-    int step;
-    /* verilator lint_on UNUSEDSIGNAL */
-    int row;
-    int col;
-    int level[NUM_OFFDIAG];
-    int other[NUM_OFFDIAG];
-    logic [PERM_W-1:0] step_index;
-    logic [OFFDIAG_INDEX_W-1:0] pair_index;
-    cplx16_t [2**OFFDIAG_INDEX_W-1:0] r_off_list;
+    logic [LAYERS_WIDTH-1:0] layers;
+    logic [STEP_W-1:0] step;
+    logic [PERM_WIDTH-1:0] layer;
 
-    step = 0;
-    row = 0;
-    col = 0;
-    step_index = '0;
-    pair_index = '0;
-    r_off_list = OFFDIAG_LIST_W'(entry_s1.r_off);
-    level = '{1, 2, 2, 3, 3, 3};
-    other = '{0, 0, 1, 0, 1, 2};
     layers = job_s1.layers;
+    step = '0;
+    layer = '0;
 
     ctx_s1 = '0;
     ctx_s1.k = job_s1.k;
@@ -399,53 +420,58 @@ module anp_rotate
     ctx_s1.last = last_s1;
     ctx_s1.pad = pad_s1;
 
-    for (int index = 0; index < NUM_LAYERS; index++) begin
-      if (LAYERS_W'(index) < layers) begin
-        step = int'(layers) - 1 - index;
-        step_index = PERM_W'(step);
-        ctx_s1.r_diag[index] = entry_s1.r_diag[step_index];
-        ctx_s1.beta[index] = entry_s1.beta[step_index];
-        ctx_s1.rho[index] = entry_s1.rho[step_index];
-        ctx_s1.perm[index] = entry_s1.perm[step_index];
-        ctx_s1.modulation[index] = build_modulation(job_s1.modulation[entry_s1.perm[step_index]]);
+    // detection index j is step layers-1-j
+    for (int index = 0; index < LAYERS_MAX; index++) begin
+      if (LAYERS_WIDTH'(index) < layers) begin
+        step = STEP_W'(layers - LAYERS_WIDTH'(index + 1));
+        layer = PERM_WIDTH'(entry_s1.perm[step]);
+        ctx_s1.r_diag[index] = entry_s1.r_diag[step];
+        ctx_s1.beta[index] = entry_s1.beta[step];
+        ctx_s1.rho[index] = entry_s1.rho[step];
+        ctx_s1.perm[index] = layer;
+        ctx_s1.modulation[index] = build_modulation(job_s1.modulation[layer]);
       end
     end
 
-    for (int index = 0; index < NUM_OFFDIAG; index++) begin
-      if (LAYERS_W'(level[index]) < layers) begin
-        row = int'(layers) - 1 - level[index];
-        col = int'(layers) - 1 - other[index];
-        pair_index = OFFDIAG_INDEX_W'(offdiag_index(row, col));
-        ctx_s1.r_off[index] = r_off_list[pair_index];
+    // r_off[j(j-1)/2 + i] is R(layers-1-j, layers-1-i) for i < j, a constant pair per layer count
+    for (int row = 1; row < LAYERS_MAX; row++) begin
+      for (int other = 0; other < row; other++) begin
+        for (int count = row + 1; count <= LAYERS_MAX; count++) begin
+          if (layers == LAYERS_WIDTH'(count)) begin
+            ctx_s1.r_off[row*(row-1)/2+other] =
+                entry_s1.r_off[offdiag_index(count - 1 - row, count - 1 - other, LAYERS_MAX)];
+          end
+        end
       end
     end
 
     // the limit of 1024-QAM, 2048, is above any K
-    ctx_s1.narrow = (layers == LAYERS_W'(2)) && (ctx_s1.modulation[0] != MOD_QAM1024) &&
+    ctx_s1.narrow = (layers == LAYERS_WIDTH'(2)) && (ctx_s1.modulation[0] != MOD_QAM1024) &&
         (10'(job_s1.k) >= narrow_limit(ctx_s1.modulation[0]));
   end
 
   assign ctx_push   = '{bank: bank_s1, ctx: ctx_s1};
 
-  // rows 0 and 1 in the first phase, 2 and 3 in the second
+  // the first half of the steps in the first phase, the second half in the second
   assign mult_valid = issued_q || second_q;
 
   // constant indices only, so that no read can pass the last row
   always_comb begin
-    for (int row = 0; row < 2; row++) begin
+    for (int row = 0; row < LAYERS_MAX / 2; row++) begin
       mult_qh[row] = '0;
       if (second_q) begin
-        if (LAYERS_W'(row + 2) < job_s1.layers) begin
-          mult_qh[row] = entry_s1.qh[row+2];
+        if (LAYERS_WIDTH'(row + LAYERS_MAX / 2) < job_s1.layers) begin
+          mult_qh[row] = entry_s1.qh[row+LAYERS_MAX/2];
         end
-      end else if (LAYERS_W'(row) < job_s1.layers) begin
+      end else if (LAYERS_WIDTH'(row) < job_s1.layers) begin
         mult_qh[row] = entry_s1.qh[row];
       end
     end
   end
 
   anp_rotate_mult #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_mult (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -493,12 +519,12 @@ module anp_rotate
 
   // detection order, z[j] is step layers-1-j, sign-extended to the container width
   always_comb begin
-    logic [PERM_W-1:0] z_index;
+    logic [STEP_W-1:0] z_index;
     rot_disp_vec.ctx = build_ctx(ctx_pop.ctx);
     rot_disp_vec.z   = '0;
-    for (int index = 0; index < NUM_LAYERS; index++) begin
-      z_index = PERM_W'(int'(ctx_pop.ctx.layers) - 1 - index);
-      if (LAYERS_W'(index) < ctx_pop.ctx.layers) begin
+    for (int index = 0; index < LAYERS_MAX; index++) begin
+      z_index = STEP_W'(ctx_pop.ctx.layers - LAYERS_WIDTH'(index + 1));
+      if (LAYERS_WIDTH'(index) < ctx_pop.ctx.layers) begin
         rot_disp_vec.z[index].re = Z_W_MAX'($signed(z_pop[z_index][0]));
         rot_disp_vec.z[index].im = Z_W_MAX'($signed(z_pop[z_index][1]));
       end

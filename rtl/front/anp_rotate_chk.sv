@@ -1,7 +1,8 @@
 module anp_rotate_chk
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter bit QAM1024 = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -36,7 +37,7 @@ module anp_rotate_chk
     input logic                                        next_bank_q
 );
 
-  localparam int Z_WIDTH = z_width(QAM1024);
+  localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
 
   logic chk_rst_n;
 
@@ -89,7 +90,7 @@ module anp_rotate_chk
     return (value[Z_W_MAX-1:Z_WIDTH-1] == '0) || (value[Z_W_MAX-1:Z_WIDTH-1] == '1);
   endfunction
 
-  for (genvar index = 0; index < NUM_LAYERS; index++) begin : g_layer
+  for (genvar index = 0; index < LAYERS_MAX; index++) begin : g_layer
     a_z_in_build :
     assert property (rot_disp_valid |-> z_in_build(
         rot_disp_vec.z[index].re
@@ -101,6 +102,25 @@ module anp_rotate_chk
       a_no_qam1024 :
       assert property (rot_disp_valid |-> rot_disp_vec.ctx.modulation[index] != MOD_QAM1024);
     end
+  end
+
+  // layers past the job and past the build are zero
+  a_layers_in_build :
+  assert property (rot_disp_valid |-> 32'(rot_disp_vec.ctx.layers) <= LAYERS_MAX);
+
+  for (genvar index = 0; index < NUM_LAYERS_MAX; index++) begin : g_unused
+    a_unused_layer_zero :
+    assert property (rot_disp_valid && (32'(rot_disp_vec.ctx.layers) <= index) |->
+        rot_disp_vec.z[index] == '0 && rot_disp_vec.ctx.r_diag[index] == '0 &&
+        rot_disp_vec.ctx.perm[index] == '0 && rot_disp_vec.ctx.beta[index] == '0 &&
+        rot_disp_vec.ctx.rho[index] == '0);
+  end
+
+  for (genvar index = 0; index < NUM_OFFDIAG_MAX; index++) begin : g_offdiag
+    a_unused_offdiag_zero :
+    assert property (rot_disp_valid &&
+        (32'(rot_disp_vec.ctx.layers) * (32'(rot_disp_vec.ctx.layers) - 1) / 2 <= index) |->
+        rot_disp_vec.ctx.r_off[index] == '0);
   end
 
   a_narrow_not_qam1024 :

@@ -1,19 +1,25 @@
 module anp_rotate_mult
   import anp_pkg::*;
 #(
-    parameter  bit QAM1024 = QAM1024_DEF,
-    localparam int Z_WIDTH = z_width(QAM1024)
+    parameter  bit QAM1024    = QAM1024_DEF,
+    parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    localparam int ROWS       = LAYERS_MAX / 2,
+    localparam int Z_WIDTH    = z_width(QAM1024, LAYERS_MAX)
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic                                                   rot_mult_valid,
     input  logic                                                   rot_mult_phase,
-    input  cplx16_t     [           1:0][NUM_ANT-1:0]              rot_mult_qh,
+    input  cplx16_t     [      ROWS-1:0][NUM_ANT-1:0]              rot_mult_qh,
     input  cplx16_t     [   NUM_ANT-1:0]                           rot_mult_y,
     input  logic signed [     EXP_W-1:0]                           rot_mult_exponent,
     output logic                                                   mult_rot_valid,
-    output logic        [NUM_LAYERS-1:0][        1:0][Z_WIDTH-1:0] mult_rot_z
+    output logic        [LAYERS_MAX-1:0][        1:0][Z_WIDTH-1:0] mult_rot_z
 );
+
+  if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_build_check
+    $error("LAYERS_MAX must be 4 or 8");
+  end
 
   localparam int PROD_W = 2 * SAMPLE_W;
   localparam int PAIR_W = PROD_W + 1;
@@ -24,7 +30,6 @@ module anp_rotate_mult
   localparam int SHIFT_W = 5;
   localparam int MIN_SHIFT = 1;
   localparam int MAX_SHIFT = 18;
-  localparam int ROWS = 2;
   localparam int STAGES = 6;
   localparam logic signed [ROUND_W-1:0] Z_MAX = ROUND_W'((1 << (Z_WIDTH - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] Z_MIN = -ROUND_W'(1 << (Z_WIDTH - 1));
@@ -188,9 +193,8 @@ module anp_rotate_mult
   assign mult_rot_valid = valid_q[5] && phase_q[5];
 
   always_comb begin
-    mult_rot_z[0] = z_low_q[0];
-    mult_rot_z[1] = z_low_q[1];
     for (int row = 0; row < ROWS; row++) begin
+      mult_rot_z[row] = z_low_q[row];
       mult_rot_z[ROWS+row][0] = z_s6[row][0];
       mult_rot_z[ROWS+row][1] = z_s6[row][1];
     end
