@@ -259,9 +259,9 @@ The rotation unit starts a job with ``rot_store_start`` and
 ``rot_store_start_bank`` (READY to READ), copies ``store_bank_desc`` into its
 own registers, and frees the bank with ``rot_store_free`` and
 ``rot_store_free_bank`` when the job's last RE has left it, or when it
-discards a READY bank. It emits ``vec_t`` (the four rotated observations and
-the vector context ``vctx_t``) with valid and ready, at most one every 2
-cycles.
+discards a READY bank. It emits ``vec_t`` (one rotated observation for each
+layer of the build and the vector context ``vctx_t``) with valid and ready,
+at most one every 2 cycles.
 
 The store registers the read data after its bank select, so an entry reaches
 ``store_rot_rd_entry`` two cycles after its read (``rot_store_rd_valid``, bank,
@@ -269,27 +269,73 @@ group) and stays there until the next read arrives. The rotation unit
 therefore reads an entry only in the cycle after its group counter moves,
 which is the cycle after a job start or after the RE that ends a group or a
 symbol, and issues no RE in that cycle. An RE issued in cycle t finds its entry
-in the register in cycles t+1 and t+2, when the multiplier takes rows 0 and 1
-and then rows 2 and 3, and the first RE of a job issues at the earliest in
-the second cycle after the job start. Groups beyond the written count
-(``store_bank_count``) are not read, and their REs take the zero entry.
+in the register in cycles t+1 and t+2, when the multiplier takes the first
+half of the steps and then the second half, and the first RE of a job issues
+at the earliest in the second cycle after the job start. Groups beyond the
+written count (``store_bank_count``) are not read, and their REs take the
+zero entry, whose permutation maps every step k of the build to layer k.
+
+The multiplier forms ``LAYERS_MAX / 2`` rows of eight complex products a
+cycle: 16 complex multipliers in the default build and 32 in the 8-layer
+build. Every build therefore takes one RE every 2 cycles for any layer
+count, which in the 8-layer build is twice the rate that the lanes need at
+K=16. The latency from issue to the result queue is the same in every build.
 
 Each bank of the store is one single-port RAM of ``GROUPS_PER_BANK`` words of
-``grp_entry_width(QAM1024)`` bits. ``ped_unit`` is the low end of
-``grp_entry_t``, so a build without 1024-QAM stores the upper 1,555 bits and
-reads ``ped_unit`` back as zero, and the 1024-QAM build stores all 1,559. Both
-widths fit the same 28 macros a bank in the default depth. Without 1024-QAM
-the store also gives each descriptor with ``noise_exp`` and the top bit of
-every modulation code at zero.
+``grp_entry_width(QAM1024, LAYERS_MAX)`` bits. The store packs only the
+fields of its build into the word, in the order of ``grp_entry_t``: the rows
+of ``qh``, the diagonal, the off-diagonals, the permutation at
+``perm_width(LAYERS_MAX)`` bits an entry, beta, rho, the noise scale and the
+exponent, and ``ped_unit`` at the low end only with 1024-QAM. The default
+build's word therefore has the layout of release 1.0. Fields beyond the build
+read back as zero. Without 1024-QAM the store also gives each descriptor with
+``noise_exp`` and the top bit of every modulation code at zero, and without
+the 8-layer option with the top bit of ``layers`` and the modulation of
+layers 4 to 7 at zero.
 
-The multiplier saturates z to ``z_width(QAM1024)`` bits, which is 22, or 23
-in the 1024-QAM build, and the result queue holds that width. Only the output to the
-dispatcher sign-extends z into the 23-bit fields of ``cplxz_t``. The context
-carries the group's ``ped_unit`` and the 3-bit modulation code. Without
-1024-QAM the rotation unit forces ``ped_unit`` and the top modulation bit to
-zero where it forms the context and again at the output of the context queue,
-so the flops behind them drive nothing and synthesis removes them. A 1024-QAM
-layer at detection index 0 never sets ``narrow``.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build
+     - Word (bits)
+     - Macros a bank at 1,024 groups
+   * - Default, and without 256-QAM
+     - 1,555
+     - 28 (7 x 4 of 256 x 256)
+   * - 1024-QAM
+     - 1,559
+     - 28 (7 x 4 of 256 x 256)
+   * - 8 layers
+     - 3,603
+     - 60 (15 x 4 of 256 x 256)
+   * - 8 layers with 1024-QAM
+     - 3,607
+     - 60 (15 x 4 of 256 x 256)
+
+The multiplier saturates z to ``z_width(QAM1024, LAYERS_MAX)`` bits, which
+is 22 in the default build, 23 with 1024-QAM or with 8 layers, and 24 with
+both. The result queue holds that width, and only the output to the
+dispatcher sign-extends z into the 24-bit fields of ``cplxz_t``.
+
+The context waits in its queue at the size of the build and is widened to
+``vctx_t`` at the output, with every field beyond the build at zero, so the
+default build queues the bits of release 1.0. The fields of a layer are in
+detection order: index j holds step N-1-j of a job of N layers. The
+off-diagonals are in detection order as well, whatever ``LAYERS_MAX`` is.
+``r_off[j(j-1)/2 + i]`` holds R(N-1-j, N-1-i) for i < j, so the real level
+of detected layer j reads the j entries from ``j(j-1)/2`` on. The entry keeps
+R(k, j) row by row at ``offdiag_index(k, j, LAYERS_MAX)``, and for each layer
+count the rotation unit takes a fixed entry into each position of the
+context.
+
+The context carries the group's ``ped_unit`` and the 3-bit modulation code.
+Without 1024-QAM the rotation unit forces ``ped_unit`` and the top modulation
+bit to zero where it forms the context and again at the output of the
+context queue, so the flops behind them drive nothing and synthesis removes
+them. A 1024-QAM layer at detection index 0 never sets ``narrow``. The
+rotation unit sets no PED coarsening. The lane derives it from the layer
+count of the context.
 
 Dispatch, lanes and reorder
 ---------------------------

@@ -270,8 +270,13 @@ def build(rng, scenario, job_total, qam1024, layers_max):
         first = 1
     for job_id in range(first, job_total):
         short = scenario == 'short'
+        rate = scenario == 'rate'
         cfg = random_cfg(rng, short, qam1024, layers_max)
-        if job_id % 7 == 3 and not short:
+        if rate:
+            # long clean jobs, mostly of the build's full layer count
+            layers = layers_max if job_id % 3 != 1 else rng.randint(1, layers_max)
+            cfg.update(layers=layers, antennas=8, group_size=12, subcarriers=48, symbols=5)
+        elif job_id % 7 == 3 and not short:
             cfg['layers'] = 2
             cfg['modulation'][0] = cfg['modulation'][1] = rng.randint(0, 1)
             cfg['k'] = rng.choice([8, 32, 40, 63])
@@ -279,7 +284,7 @@ def build(rng, scenario, job_total, qam1024, layers_max):
                 cfg['modulation'][0] = cfg['modulation'][1] = model.MOD_QAM1024
         groups = groups_of(cfg)
         count = groups
-        if not short and rng.random() < 0.3:
+        if not short and not rate and rng.random() < 0.3:
             count = rng.randint(0, groups - 1)
         entries = []
         for _ in range(count):
@@ -288,7 +293,7 @@ def build(rng, scenario, job_total, qam1024, layers_max):
         job = dict(cfg=cfg, job_id=job_id & 0xFF, slot=slot, count=count, entries=entries)
         jobs.append(job)
         res = cfg['subcarriers'] * cfg['symbols']
-        fault = 'none' if short else rng.choice(
+        fault = 'none' if short or rate else rng.choice(
             ['none'] * 6 + ['early_tlast', 'no_tlast', 'extra', 'cut', 'skip', 'stale_before'])
         scale = rng.choice([0, 0, 300, 4000])
         if fault == 'skip':

@@ -77,6 +77,7 @@ module tb_rotate #(
   vec_t expected[$];
   int expected_frame_errors;
   int expected_skips;
+  int job_total;
 
   // store stand-in
   bank_state_e bank_state[NUM_BANKS];
@@ -99,6 +100,9 @@ module tb_rotate #(
   bit reset_done;
   int first_valid_cycle;
   int first_accept_cycle;
+  int last_accept_cycle;
+  int long_gaps;
+  bit check_rate;
   string test_dir;
 
   initial begin
@@ -138,6 +142,7 @@ module tb_rotate #(
         file, "%d %d %d %d %d", jobs, beats, vectors, expected_frame_errors, expected_skips
     ));
     $fclose(file);
+    job_total = jobs;
 
     file = $fopen({test_dir, "/jobs.txt"}, "r");
     for (int job = 0; job < jobs; job++) begin
@@ -244,7 +249,10 @@ module tb_rotate #(
       end else if (s_samp_tvalid && s_samp_tready) begin
         if (first_accept_cycle < 0) begin
           first_accept_cycle = cycle;
+        end else if (cycle - last_accept_cycle > 2) begin
+          long_gaps++;
         end
+        last_accept_cycle = cycle;
         next_sample++;
         s_samp_tvalid <= 1'b0;
       end
@@ -307,6 +315,9 @@ module tb_rotate #(
     reset_done = 1'b0;
     first_valid_cycle = -1;
     first_accept_cycle = -1;
+    last_accept_cycle = -1;
+    long_gaps = 0;
+    check_rate = $test$plusargs("check_rate");
     if (!$value$plusargs("test_dir=%s", test_dir)) begin
       test_dir = ".";
     end
@@ -365,9 +376,16 @@ module tb_rotate #(
       $error("rotation not idle at the end");
       errors++;
     end
+    // one RE every 2 cycles, longer gaps only where a job starts
+    if (check_rate && long_gaps > job_total) begin
+      $error("%0d gaps of more than 2 cycles between samples in %0d jobs", long_gaps, job_total);
+      errors++;
+    end
     $display(
         "rotate: %0d vectors, %0d framing errors, %0d skips, first vector %0d cycles after the first sample",
         next_vector, frame_errors, skips, first_valid_cycle - first_accept_cycle);
+    $display("rotate: %0d samples in %0d cycles, %0d gaps of more than 2 cycles", next_sample,
+             last_accept_cycle - first_accept_cycle + 1, long_gaps);
     if (errors == 0) begin
       $display("TEST PASSED");
     end

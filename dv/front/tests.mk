@@ -9,6 +9,18 @@ front_store_q1024.top    := tb_matrix_store
 front_store_q1024.seed   := 4
 front_store_q1024.params := QAM1024=1
 
+TESTS += front_store_l8
+front_store_l8.f      := dv/front/tb_matrix_store.f
+front_store_l8.top    := tb_matrix_store
+front_store_l8.seed   := 8
+front_store_l8.params := LAYERS_MAX=8
+
+TESTS += front_store_l8_q1024
+front_store_l8_q1024.f      := dv/front/tb_matrix_store.f
+front_store_l8_q1024.top    := tb_matrix_store
+front_store_l8_q1024.seed   := 9
+front_store_l8_q1024.params := QAM1024=1 LAYERS_MAX=8
+
 TESTS += front_ingest
 front_ingest.f       := dv/front/tb_chan_ingest.f
 front_ingest.top     := tb_chan_ingest
@@ -66,3 +78,10 @@ front_rotate_short_q1024.seed     := 7
 front_rotate_short_q1024.params   := QAM1024=1
 front_rotate_short_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 19 --qam1024
 front_rotate_short_q1024.plusargs := +valid_pct=100 +ready_pct=100
+
+TESTS += front_rotate_rate
+front_rotate_rate.f        := dv/front/tb_rotate.f
+front_rotate_rate.top      := tb_rotate
+front_rotate_rate.seed     := 8
+front_rotate_rate.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 23
+front_rotate_rate.plusargs := +valid_pct=100 +ready_pct=100 +check_rate
