@@ -124,24 +124,6 @@ def pack_samples(y):
     return p.hex()
 
 
-# model calls of a build
-
-def make_cfg(layers_max, **fields):
-    return model.make_cfg(**fields)
-
-
-def zero_entry(layers_max):
-    return model.zero_entry()
-
-
-def rotate(entry, y, cfg, layers_max):
-    return model.rotate(entry, y, cfg)
-
-
-def context(entry, cfg, job_id, last, pad, layers_max):
-    return model.context(entry, cfg, job_id, last, pad)
-
-
 def s16(rng):
     return rng.randint(-32768, 32767)
 
@@ -189,8 +171,8 @@ def random_cfg(rng, short, qam1024, layers_max):
         subcarriers = rng.randint(1, 30)
         symbols = rng.randint(1, 3)
     top_code = model.MOD_QAM1024 if qam1024 else model.MOD_QAM256
-    cfg = make_cfg(
-        layers_max, layers=layers, antennas=rng.randint(layers, 8),
+    cfg = model.make_cfg(
+        layers_max=layers_max, layers=layers, antennas=rng.randint(layers, 8),
         modulation=[rng.randint(0, top_code) for _ in range(layers_max)], k=rng.randint(1, 63),
         group_size=rng.randint(1, 12), subcarriers=subcarriers, symbols=symbols,
         llr_scale=rng.getrandbits(8), llr_clip=rng.randint(1, 127), bit_order=rng.randint(0, 1))
@@ -210,7 +192,7 @@ EDGE_PERM = {4: [3, 1, 0, 2], 8: [3, 6, 1, 0, 7, 5, 2, 4]}
 
 
 def edge_entry(qam1024, layers_max):
-    entry = zero_entry(layers_max)
+    entry = model.zero_entry(layers_max)
     entry['qh'] = [[(32767 * sr, 32767 * si) for _ in range(NUM_ANT - 1)] + [(sr, si)]
                    for sr, si in EDGE_SIGNS * (layers_max // 4)]
     entry['perm'] = EDGE_PERM[layers_max]
@@ -244,8 +226,8 @@ def edge_job(rng, job_id, slot, qam1024, layers_max):
     if layers_max > 4:
         values += [(re, im) for re in EDGE_VALUES_WIDE for im in EDGE_VALUES_WIDE]
         modulation += [1, 3, 4 if qam1024 else 0, 2]
-    cfg = make_cfg(layers=layers_max, antennas=8, modulation=modulation, k=32, group_size=12,
-                   subcarriers=len(values), symbols=1, layers_max=layers_max)
+    cfg = model.make_cfg(layers=layers_max, antennas=8, modulation=modulation, k=32, group_size=12,
+                         subcarriers=len(values), symbols=1, layers_max=layers_max)
     if qam1024:
         cfg['qam1024'] = 1
     groups = groups_of(cfg)
@@ -328,11 +310,11 @@ def build(rng, scenario, job_total, qam1024, layers_max):
     return jobs, beats
 
 
-def vector(job, entry, y, last, pad, layers_max):
+def vector(job, entry, y, last, pad):
     cfg = job['cfg']
-    z = rotate(entry, y, cfg, layers_max)
+    z = model.rotate(entry, y, cfg)
     z_det = [z[cfg['layers'] - 1 - j] for j in range(cfg['layers'])]
-    ctx = context(entry, cfg, job['job_id'], last, pad, layers_max)
+    ctx = model.context(entry, cfg, job['job_id'], last, pad)
     return pack_vec(z_det, ctx)
 
 
@@ -347,18 +329,21 @@ def expect(jobs, beats, layers_max):
             if job is not None:
                 cfg = job['cfg']
                 if slot != job['slot']:
-                    vectors.append(vector(job, zero_entry(layers_max), [(0, 0)] * NUM_ANT, 1, 1,
-                                          layers_max))
+                    vectors.append(vector(job, model.zero_entry(layers_max), [(0, 0)] * NUM_ANT,
+                                          1, 1))
                     frame_errors += 1
                     job = None
                     continue
                 group = subcarrier // cfg['group_size']
-                entry = job['entries'][group] if group < job['count'] else zero_entry(layers_max)
+                if group < job['count']:
+                    entry = job['entries'][group]
+                else:
+                    entry = model.zero_entry(layers_max)
                 by_count = subcarrier == cfg['subcarriers'] - 1 and symbol == cfg['symbols'] - 1
                 last = by_count or tlast
                 if tlast != by_count:
                     frame_errors += 1
-                vectors.append(vector(job, entry, y, int(last), 0, layers_max))
+                vectors.append(vector(job, entry, y, int(last), 0))
                 subcarrier += 1
                 if subcarrier == cfg['subcarriers']:
                     subcarrier = 0

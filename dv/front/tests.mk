@@ -85,3 +85,67 @@ front_rotate_rate.top      := tb_rotate
 front_rotate_rate.seed     := 8
 front_rotate_rate.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 23
 front_rotate_rate.plusargs := +valid_pct=100 +ready_pct=100 +check_rate
+
+TESTS += front_rotate_l8
+front_rotate_l8.f        := dv/front/tb_rotate.f
+front_rotate_l8.top      := tb_rotate
+front_rotate_l8.seed     := 9
+front_rotate_l8.params   := LAYERS_MAX=8
+front_rotate_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 60 --seed 29 --layers-max 8
+front_rotate_l8.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_stall_l8
+front_rotate_stall_l8.f        := dv/front/tb_rotate.f
+front_rotate_stall_l8.top      := tb_rotate
+front_rotate_stall_l8.seed     := 10
+front_rotate_stall_l8.params   := LAYERS_MAX=8
+front_rotate_stall_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 31 --layers-max 8
+front_rotate_stall_l8.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
+
+TESTS += front_rotate_short_l8
+front_rotate_short_l8.f        := dv/front/tb_rotate.f
+front_rotate_short_l8.top      := tb_rotate
+front_rotate_short_l8.seed     := 11
+front_rotate_short_l8.params   := LAYERS_MAX=8
+front_rotate_short_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 37 --layers-max 8
+front_rotate_short_l8.plusargs := +valid_pct=100 +ready_pct=100
+
+TESTS += front_rotate_edge_l8
+front_rotate_edge_l8.f        := dv/front/tb_rotate.f
+front_rotate_edge_l8.top      := tb_rotate
+front_rotate_edge_l8.seed     := 12
+front_rotate_edge_l8.params   := LAYERS_MAX=8
+front_rotate_edge_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 30 --seed 41 --layers-max 8
+front_rotate_edge_l8.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_rate_l8
+front_rotate_rate_l8.f        := dv/front/tb_rotate.f
+front_rotate_rate_l8.top      := tb_rotate
+front_rotate_rate_l8.seed     := 13
+front_rotate_rate_l8.params   := LAYERS_MAX=8
+front_rotate_rate_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 43 --layers-max 8
+front_rotate_rate_l8.plusargs := +valid_pct=100 +ready_pct=100 +check_rate
+
+TESTS += front_rotate_l8_q1024
+front_rotate_l8_q1024.f        := dv/front/tb_rotate.f
+front_rotate_l8_q1024.top      := tb_rotate
+front_rotate_l8_q1024.seed     := 14
+front_rotate_l8_q1024.params   := QAM1024=1 LAYERS_MAX=8
+front_rotate_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 60 --seed 47 --qam1024 --layers-max 8
+front_rotate_l8_q1024.plusargs := +valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_stall_l8_q1024
+front_rotate_stall_l8_q1024.f        := dv/front/tb_rotate.f
+front_rotate_stall_l8_q1024.top      := tb_rotate
+front_rotate_stall_l8_q1024.seed     := 15
+front_rotate_stall_l8_q1024.params   := QAM1024=1 LAYERS_MAX=8
+front_rotate_stall_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 53 --qam1024 --layers-max 8
+front_rotate_stall_l8_q1024.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
+
+TESTS += front_rotate_rate_l8_q1024
+front_rotate_rate_l8_q1024.f        := dv/front/tb_rotate.f
+front_rotate_rate_l8_q1024.top      := tb_rotate
+front_rotate_rate_l8_q1024.seed     := 16
+front_rotate_rate_l8_q1024.params   := QAM1024=1 LAYERS_MAX=8
+front_rotate_rate_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 59 --qam1024 --layers-max 8
+front_rotate_rate_l8_q1024.plusargs := +valid_pct=100 +ready_pct=100 +check_rate
