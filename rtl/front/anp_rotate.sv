@@ -439,7 +439,7 @@ module anp_rotate
         for (int count = row + 1; count <= LAYERS_MAX; count++) begin
           if (layers == LAYERS_WIDTH'(count)) begin
             ctx_s1.r_off[row*(row-1)/2+other] =
-                entry_s1.r_off[offdiag_index(count - 1 - row, count - 1 - other, LAYERS_MAX)];
+                entry_s1.r_off[offdiag_index(count-1-row, count-1-other, LAYERS_MAX)];
           end
         end
       end
