@@ -95,6 +95,18 @@ The edge case of the rotation tests (``front_rotate_edge``) rotates samples
 at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
 of the 1024-QAM build are listed under 1024-QAM build.
 
+The store and rotation tests also run in the 8-layer build, alone and with
+1024-QAM (names ending in ``_l8`` and ``_l8_q1024``). The store tests check
+that the RAM word is 1,555 bits in the default build, 3,603 in the 8-layer
+build and 4 more with 1024-QAM, and that every field beyond the build reads
+as zero. The 8-layer rotation generator draws 1 to 8 layers and entries with
+eight steps and 28 off-diagonals, and its edge job adds values at the 23- and
+24-bit limits of z. The rate tests (``front_rotate_rate`` and its 8-layer
+forms) run long clean jobs with samples offered in every cycle and the output
+always ready. They fail if more gaps of over 2 cycles between accepted
+samples occur than there are jobs, so one RE is taken every 2 cycles except
+where a job starts.
+
 The RAM wrapper tests with ``ANP_SYNTH_MACROS`` run on the macro models, at
 shapes that make the wrappers pick every macro of their tables except
 ``fakeram7_64x256``, which never gives the least area. Each test checks every
