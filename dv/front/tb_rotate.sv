@@ -1,5 +1,6 @@
 module tb_rotate #(
-    parameter bit QAM1024 = 1'b0
+    parameter bit QAM1024    = 1'b0,
+    parameter int LAYERS_MAX = 4
 );
 
   import anp_pkg::*;
@@ -38,7 +39,8 @@ module tb_rotate #(
   vec_t rot_disp_vec;
 
   anp_rotate #(
-      .QAM1024(QAM1024)
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -75,6 +77,7 @@ module tb_rotate #(
   vec_t expected[$];
   int expected_frame_errors;
   int expected_skips;
+  int job_total;
 
   // store stand-in
   bank_state_e bank_state[NUM_BANKS];
@@ -97,6 +100,9 @@ module tb_rotate #(
   bit reset_done;
   int first_valid_cycle;
   int first_accept_cycle;
+  int last_accept_cycle;
+  int long_gaps;
+  bit check_rate;
   string test_dir;
 
   initial begin
@@ -136,6 +142,7 @@ module tb_rotate #(
         file, "%d %d %d %d %d", jobs, beats, vectors, expected_frame_errors, expected_skips
     ));
     $fclose(file);
+    job_total = jobs;
 
     file = $fopen({test_dir, "/jobs.txt"}, "r");
     for (int job = 0; job < jobs; job++) begin
@@ -242,7 +249,10 @@ module tb_rotate #(
       end else if (s_samp_tvalid && s_samp_tready) begin
         if (first_accept_cycle < 0) begin
           first_accept_cycle = cycle;
+        end else if (cycle - last_accept_cycle > 2) begin
+          long_gaps++;
         end
+        last_accept_cycle = cycle;
         next_sample++;
         s_samp_tvalid <= 1'b0;
       end
@@ -278,7 +288,7 @@ module tb_rotate #(
         if (rot_disp_vec !== expected[next_vector]) begin
           $error("cycle %0d vector %0d differs", cycle, next_vector);
           if (rot_disp_vec.z !== expected[next_vector].z) begin
-            for (int index = 0; index < NUM_LAYERS; index++) begin
+            for (int index = 0; index < NUM_LAYERS_MAX; index++) begin
               $display("  z[%0d] %0d %0d, expected %0d %0d", index, rot_disp_vec.z[index].re,
                        rot_disp_vec.z[index].im, expected[next_vector].z[index].re,
                        expected[next_vector].z[index].im);
@@ -305,6 +315,9 @@ module tb_rotate #(
     reset_done = 1'b0;
     first_valid_cycle = -1;
     first_accept_cycle = -1;
+    last_accept_cycle = -1;
+    long_gaps = 0;
+    check_rate = $test$plusargs("check_rate");
     if (!$value$plusargs("test_dir=%s", test_dir)) begin
       test_dir = ".";
     end
@@ -363,9 +376,16 @@ module tb_rotate #(
       $error("rotation not idle at the end");
       errors++;
     end
+    // one RE every 2 cycles, longer gaps only where a job starts
+    if (check_rate && long_gaps > job_total) begin
+      $error("%0d gaps of more than 2 cycles between samples in %0d jobs", long_gaps, job_total);
+      errors++;
+    end
     $display(
         "rotate: %0d vectors, %0d framing errors, %0d skips, first vector %0d cycles after the first sample",
         next_vector, frame_errors, skips, first_valid_cycle - first_accept_cycle);
+    $display("rotate: %0d samples in %0d cycles, %0d gaps of more than 2 cycles", next_sample,
+             last_accept_cycle - first_accept_cycle + 1, long_gaps);
     if (errors == 0) begin
       $display("TEST PASSED");
     end
