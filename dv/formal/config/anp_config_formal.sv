@@ -256,6 +256,13 @@ module anp_config_formal
         {MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256});
   end
 
+  // and of the default build, which keeps 4 layers
+  assume property (@(posedge clk) !regs_ingest_cfg.layers[LAYERS_W-1]);
+
+  for (genvar layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin : g_layer_upper
+    assume property (@(posedge clk) regs_ingest_cfg.modulation[layer] == MOD_QPSK);
+  end
+
   // qr unit, one write per group in group order
   localparam int QUEUE_W = $clog2(QR_QUEUE + 1);
 

@@ -131,6 +131,10 @@ module tb_config #(
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       cfg.modulation[layer] = mod_e'(cfg.modulation[layer][MOD_W-1:0]);
     end
+    cfg.layers[LAYERS_W-1] = 1'b0;
+    for (int layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin
+      cfg.modulation[layer] = MOD_QPSK;
+    end
     return cfg;
   endfunction
 
