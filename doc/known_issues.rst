@@ -10,6 +10,14 @@ not yet run, with its reason.
 
    * - Item
      - Reason
+   * - The whole 8-layer build is not synthesized
+     - ``make synth SYNTH_BUILD=LAYERS_MAX=8`` ran out of the build machine's 23 GB twice: flat, after 15 minutes at 19.6 GB, and with the search lanes and the QR unit kept whole (``SYNTH_KEEP="anp_search_lane anp_qr"``, ``tools/README.rst``), after 21 minutes at 17.3 GB beside other jobs. Each search lane of that build synthesizes alone to 2.1 million cells in about 13 GB, so the whole build is about 5 million cells. Every unit of the build synthesized alone meets 2.5 ns (README.rst, Synthesis), the latest being the search lane with 0 ps to spare. The 8-layer 1024-QAM build, which is larger still, was not tried whole for the same reason. Paths between units are timed only where a unit's port constraints stand for its neighbours
+   * - The default build's register map differs from release 1.0 in bits that release 1.0 did not store
+     - CFG0 bit 3 (the top bit of LAYERS), CFG3 bits 4 to 7 (Q1024 of layers 4 to 7) and CFG4 at 0x034 are stored and decoded in every build, as the specification requires, so they read back what was written, and 0x034 no longer answers with ``pslverr``. A release 1.0 register sequence with those bits at zero configures the same jobs (``regs_release``, ``top_release_regs``). The register file synthesized alone is 4.5% larger than on the release commit (417.2 against 399.4 um2), 13 register bits of them from this option; the whole default build stays 0.02% above release 1.0
+   * - The aligned-column channel of the 8-layer cases is correlated, not aligned
+     - Columns 1 to 7 of ``top_l8_correlated`` and ``top_l8_q1024_correlated`` are turned by -45 degrees against column 0 with a correlation of 0.9, not 1, because exactly aligned columns make the noise-free channel rank one, where no detector finds the sent vector. The case writer stops unless the first rotated sample needs 23 bits (24 with 1024-QAM), the model and a floating-point detector both decide the sent vectors, and the search with one bit fewer misses them
+   * - The full-rate cases at K=3 and K=4 of the 8-layer build have no interval limit
+     - ``top_l8_full_rate_k3`` and ``top_l8_full_rate_k4`` check every output against the model with the lanes' FIFO assertions on, and print the issue interval (gaps of 2 cycles, one long gap at the job change while the next channel is in the QR unit). The specification sets no rate for K below 16, so the interval is not checked
    * - Below BER 1e-3 the 1024-QAM error rate still falls more slowly than that of floating point
      - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails
