@@ -1,9 +1,9 @@
 Arnprior-MIMO interface specification
 =====================================
 
-Arnprior-MIMO detects 1 to 4 spatial layers over 1 to 8 receive antennas with a
-breadth-first K-best search over the real-valued tree and emits max-log LLRs and
-hard decisions. Channel matrices arrive on ``s_chan``, one 8x4 group matrix at a
+Arnprior-MIMO detects 1 to 4 spatial layers (1 to 8 in the 8-layer build) over
+1 to 8 receive antennas with a breadth-first K-best search over the real-valued tree and emits max-log LLRs and
+hard decisions. Channel matrices arrive on ``s_chan``, one 8x4 group matrix (8x8 in the 8-layer build) at a
 time, and are turned into a sorted MMSE QR decomposition that is stored per
 group. Samples arrive on ``s_samp``, one resource element (RE) a beat, are
 rotated by the stored Q^H of their group and searched. One output beat per RE
@@ -105,7 +105,7 @@ The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
 most one beat every 2 cycles, which is the rate of the rotation unit. A beat
 waits in the stage for longer than one cycle only while its unit cannot take
 it. On ``s_chan`` this happens to beats taken behind a group or job that ends
-early (``tlast`` before beat 31 or a slot change) while the pad beats are
+early (``tlast`` before the group's last beat or a slot change) while the pad beats are
 sent, and to the first beats of a new job, at most two, which wait until the
 next bank is FREE. The full stage then holds ``s_chan``. Beats that the
 framing rules drop leave the stage at one a cycle whatever the bank states.
@@ -207,9 +207,9 @@ half of each 32-bit field, as signed 16-bit values with 15 fractional bits
 ``s_chan``
 ~~~~~~~~~~
 
-A group is 32 beats in layer-major order. Beat ``b`` holds the channel entry
-H[a][l] from layer ``l = b / 8`` to antenna ``a = b % 8``. ``tlast`` marks beat
-31.
+A group is 32 beats in layer-major order (64 in the 8-layer build). Beat ``b``
+holds the channel entry H[a][l] from layer ``l = b / 8`` to antenna
+``a = b % 8``. ``tlast`` marks beat 31 (63).
 
 .. list-table::
    :header-rows: 1
@@ -531,7 +531,8 @@ alternately, starting with bank 0 after reset.
 
 A bank counts the groups written to it. A job is detected only after all its
 groups are in the bank, so jobs with fewer than 8 REs a group are limited by
-the QR unit's rate of one group every 32 cycles.
+the QR unit's rate of one group every 32 cycles (16 REs and 64 cycles in the
+8-layer build).
 
 When the first beats of the next job wait in the full ``s_chan`` stage for a
 bank, the bank stays FREE for exactly one cycle. In that cycle STATUS shows it
