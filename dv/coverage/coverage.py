@@ -23,15 +23,24 @@ CONDITION_ARMS = {'cond_then', 'cond_else'}
 BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 900
 # builds skip c++ optimization because compiling the testbench coroutines takes far longer
-# than the runs, but the saturation test streams 16.7 million beats and is built optimized
+# than the runs, but the saturation tests stream 16.7 and 1.7 million beats and are built optimized
 FAST_COMPILE = ['-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
-LONG_TESTS = {'back_out_pack_saturate'}
+LONG_TESTS = {'back_out_pack_saturate', 'back_out_pack_l8_saturate'}
+L8_OPTION_REASON = ('it needs a coverage build of the 8-layer top of its own, which the time '
+                    'of the coverage step leaves no room for. The 8-layer lines are counted '
+                    'by the LAYERS_MAX=8 and the 1024-QAM 8-layer builds, and the lines of its '
+                    'option by the 4-layer build of that option')
 # tests that the simulator runs but the coverage run leaves out, with the reason
 SKIPPED = {
     'top_stat_clip_saturation':
         'its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage '
         'build of the top. The statistics saturation it reaches is counted by '
         'back_out_pack_saturate',
+    'top_l8_basic_one_lane': L8_OPTION_REASON,
+    'top_l8_basic_hard': L8_OPTION_REASON,
+    'top_l8_basic_no_qam256': L8_OPTION_REASON,
+    'top_l8_basic_llr_w4': L8_OPTION_REASON,
+    'top_l8_basic_kmax4': L8_OPTION_REASON,
 }
 VERILATOR_FLAGS = ['--binary', '--timing', '--assert', '--coverage-line', '--coverage-user',
                    '-Wno-fatal', '-Wno-lint', '-Wno-style']
