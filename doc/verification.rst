@@ -40,7 +40,7 @@ set.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) also run only in the simulator, because each would need a coverage build of the 8-layer top of its own, and a build of the top takes about 9 minutes on one thread. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its proofs took about an hour and three quarters in all. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
@@ -1451,6 +1451,56 @@ rows of the 1024-QAM build. The regs rows take longest among the new rows
 (about 40 s), because the script builds all 21 tests of the unit before the
 first one runs. Spread over the 8 workers of an 8-core run, these row times
 give about 100 s. The 8-core run itself was not measured.
+
+The 8-layer option moved most of the mutated lines. A row whose line only
+moved keeps its fault at the new line number, and a row whose text now occurs
+more than once in its file (m09, m23, m36) names the line of the same
+register as before. Where the line itself was rewritten, the same kind of
+fault is planted on the line that now does the same job, in the same unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Line before
+     - Line now
+   * - m17
+     - The row 1 arm of the rotation unit's own ``offdiag_index()``, ``==``
+       to ``!=``
+     - The off-diagonal pair index is now the package function, so the fault
+       is on the layer-count match of the reorder loop, ``==`` to ``!=``
+   * - m24
+     - The layer guard of the QR noise product, ``<`` to ``<=``
+     - The same guard on ``COUNT_W'(layer)``
+   * - m26
+     - ``step = layers - 1 - index``, ``-`` to ``+``
+     - ``step = layers - (index + 1)``, with ``index - 1``, the same
+       offset of two steps
+   * - m29
+     - ``col = layers - 1 - other``, ``-`` to ``+``
+     - ``count-1-other`` to ``count+1-other`` in the call of
+       ``offdiag_index()``
+   * - m38
+     - The sum of ``ns_exp``, ``+`` to ``-``
+     - The same sum, now ``ns_exp_fine``, before the 8-layer correction
+   * - m40
+     - The two-layer test of ``narrow``, ``==`` to ``!=``
+     - The same test on ``LAYERS_WIDTH``
+
+Every unit's line in ``dv/mutants/units.tsv`` also lists the unit's tests of
+the 8-layer build, and the ``ci`` rows carry them too. ``python3
+dv/mutants/mutants.py run --jobs 3`` killed all 41 ``ci`` rows in about 9
+minutes on the loaded build machine. Each row is killed by the first failing
+test, which is a default-build test for every row, so this run does not show
+which rows the 8-layer tests alone would catch. The 106 tests that the rows
+name pass on the unmutated tree.
+
+Rows m05, m16, m43 to m45 and m50 are marked equivalent and moved as well.
+m16 is now on the pair stage of ``power_pair_q``, which takes every pair of
+layers, and m50 on ``level_record``, which lost its cast to ``record_t``. Their
+proofs were made on the RTL before the option and were not run again
+(``doc/known_issues.rst``).
 
 Netlist checks
 --------------
