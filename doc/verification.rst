@@ -34,7 +34,7 @@ set.
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes
+     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. The 8-layer build is not among the builds checked, because its elaboration for this check had not finished after 8.5 minutes on the loaded build machine, where the default build took about 3, and the check runs in every ``lint``
    * - ``elab``
      - The synthesis front end reads each of the seven builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``
    * - ``formal``
