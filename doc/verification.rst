@@ -1492,9 +1492,12 @@ Every unit's line in ``dv/mutants/units.tsv`` also lists the unit's tests of
 the 8-layer build, and the ``ci`` rows carry them too. ``python3
 dv/mutants/mutants.py run --jobs 3`` killed all 41 ``ci`` rows in about 9
 minutes on the loaded build machine. Each row is killed by the first failing
-test, which is a default-build test for every row, so this run does not show
-which rows the 8-layer tests alone would catch. The 106 tests that the rows
-name pass on the unmutated tree.
+test, which is a default-build test for every row, so the rows were also run
+against their 8-layer tests alone, with the script's own apply and run steps
+on one worker (about 12 minutes). All 39 rows that name 8-layer tests were
+killed by one of them. The two rows of the skid buffer (m02, m07) name none,
+because the buffer does not change with the option. The 106 tests that the
+rows name pass on the unmutated tree.
 
 Rows m05, m16, m43 to m45 and m50 are marked equivalent and moved as well.
 m16 is now on the pair stage of ``power_pair_q``, which takes every pair of
