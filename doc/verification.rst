@@ -1499,7 +1499,7 @@ killed by one of them. The two rows of the skid buffer (m02, m07) name none,
 because the buffer does not change with the option. The 106 tests that the
 rows name pass on the unmutated tree.
 
-Rows m05, m16, m43 to m45 and m50 are marked equivalent and moved as well.
+The rows marked equivalent follow their lines in the same way.
 m16 is now on the pair stage of ``power_pair_q``, which takes every pair of
 layers, and m50 on ``level_record``, which lost its cast to ``record_t``. Their
 proofs were made on the RTL before the option and were not run again
