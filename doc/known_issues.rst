@@ -63,4 +63,4 @@ not yet run, with its reason.
    * - The equivalent mutants are not proved again on the 8-layer RTL
      - The rows marked equivalent (m05, m12, m16, m18, m37, m43 to m45, m50, m54 and m55) were proved on the RTL before the 8-layer option. The option moved their lines and rewrote the code around several of them, and m16 and m50 were planted again on the lines that now do the same job (``doc/verification.rst``, Mutants). ``make mutants-equiv`` was not run on the new RTL, because the proof of m16 alone took about an hour on 8 cores, so these rows are not proved for the present design
    * - ``make coverage`` has not completed a run with the 8-layer tests
-     - On the loaded build machine with three workers, every top-level configuration was built and all 159 top-level tests that the coverage run takes passed, but only 72 of the 221 unit tests had run when the run was stopped for time, after about an hour. The coverage builds of the 8-layer top took 876 s and 1,124 s (with 1024-QAM) on one thread. The merge of the 231 runs that had passed (``coverage.py --report-only``) gives 99.0% of lines (2,411 of 2,436) and 98.3% of branches (796 of 810), with all 47 top-level cover points hit, and every exclusion except the documented one of ``anp_ram_pkg.sv`` matches its points. A complete run needs about 30 more minutes of unit builds at that load
+     - On the loaded build machine with three workers, every top-level configuration was built and all 159 top-level tests that the coverage run takes passed, but only 72 of the 221 unit tests had run when the run was stopped for time, after about an hour. The coverage builds of the 8-layer top took 876 s and 1,124 s (with 1024-QAM) on one thread. The merge of the 231 runs that had passed (``coverage.py --report-only``) gives 99.0% of lines (2,411 of 2,436) and 98.3% of branches (796 of 810), with all 47 top-level cover points hit, and every exclusion except the documented one of ``anp_ram_pkg.sv`` matches its points. The figures therefore leave out 149 unit tests, and a complete run is still to be made
