@@ -49,6 +49,12 @@ endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
 
+# The 8-layer dispatcher and QR column steps have more ports than every
+# second track of their die edges holds, so their pins may sit on every track.
+ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8 qr_step0_l8 qr_step7_l8),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # hold margin in ps
 # The reduced top and the first QR column step missed hold at BC by a few ps
 # after routing with no margin, so their repair keeps 20 ps in hand. Both were
