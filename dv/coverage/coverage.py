@@ -219,8 +219,28 @@ def simulate(configs, out, jobs):
     work = queue.PriorityQueue()
     order = itertools.count()
 
+    # compiler processes are limited to the job count, because the top-level
+    # builds of the 8-layer build and the register testbench each take several
+    # GB a process and ran the machine out of memory side by side
+    slots = threading.Condition()
+    free_slots = [jobs]
+
+    def weight(config):
+        if config.top_level:
+            return max(1, jobs // 2)
+        return min(jobs, 2) if config.top.startswith('tb_regs') else 1
+
     def built(config):
-        build(config, out, max(1, jobs // 2) if config.top_level else 1)
+        need = weight(config)
+        with slots:
+            slots.wait_for(lambda: free_slots[0] >= need)
+            free_slots[0] -= need
+        try:
+            build(config, out, max(1, jobs // 2) if config.top_level else 1)
+        finally:
+            with slots:
+                free_slots[0] += need
+                slots.notify_all()
         print(f'build {config.name}: {config.verdict} ({config.seconds:.0f} s)', flush=True)
         if not config.built:
             for test in config.tests:
