@@ -22,9 +22,7 @@ package anp_pkg;
 
   // sizes of the 8-layer build, which the shared types carry in every build
   localparam int unsigned NUM_LAYERS_MAX = 8;
-  localparam int unsigned NUM_LEVELS_MAX = 2 * NUM_LAYERS_MAX;
   localparam int unsigned NUM_OFFDIAG_MAX = NUM_LAYERS_MAX * (NUM_LAYERS_MAX - 1) / 2;
-  localparam int unsigned NUM_ROWS_MAX = NUM_ANT + NUM_LAYERS_MAX;
   localparam int unsigned NUM_BITS_MAX = NUM_LAYERS_MAX * BITS_PER_LAYER_MAX;
   localparam int unsigned NUM_BANKS = 2;
 
@@ -186,7 +184,6 @@ package anp_pkg;
   } grp_entry_t;
 
   localparam int unsigned GRP_ENTRY_W = $bits(grp_entry_t);
-
 
   // vector context, level fields in detection order
   typedef struct packed {
