@@ -31,23 +31,22 @@ $(eval $(call unread_rule,lint-unread-full,--full))
 lint: lint-unread
 
 # a build that cannot be made must stop elaboration with its message
+# refuse_build: log name, parameter overrides, message
+define refuse_build
+	@log=$(BUILD)/elab/$(1).log; \
+	if verilator --lint-only --timing --top-module anp_top $(addprefix -G,$(2)) \
+	    $(LINT_WAIVERS) -f $(BUILD)/anp.f > $$log 2>&1; then \
+	  echo "elab-refuse: FAILED, $(2) elaborated"; exit 1; \
+	elif grep -q "$(3)" $$log; then \
+	  echo "elab-refuse: $(2) stopped with its message"; \
+	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
+endef
+
 .PHONY: elab-refuse
 elab-refuse: $(BUILD)/anp.f
 	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/refuse.log; \
-	if verilator --lint-only --timing --top-module anp_top -GQAM1024=1 -GQAM256=0 \
-	    $(LINT_WAIVERS) -f $(BUILD)/anp.f > $$log 2>&1; then \
-	  echo "elab-refuse: FAILED, QAM1024=1 QAM256=0 elaborated"; exit 1; \
-	elif grep -q "QAM1024 needs QAM256" $$log; then \
-	  echo "elab-refuse: QAM1024=1 QAM256=0 stopped with its message"; \
-	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
-	@log=$(BUILD)/elab/refuse_layers.log; \
-	if verilator --lint-only --timing --top-module anp_top -GLAYERS_MAX=6 \
-	    $(LINT_WAIVERS) -f $(BUILD)/anp.f > $$log 2>&1; then \
-	  echo "elab-refuse: FAILED, LAYERS_MAX=6 elaborated"; exit 1; \
-	elif grep -q "LAYERS_MAX must be 4 or 8" $$log; then \
-	  echo "elab-refuse: LAYERS_MAX=6 stopped with its message"; \
-	else echo "elab-refuse: FAILED, stopped without the message"; cat $$log; exit 1; fi
+	$(call refuse_build,refuse,QAM1024=1 QAM256=0,QAM1024 needs QAM256)
+	$(call refuse_build,refuse_layers,LAYERS_MAX=6,LAYERS_MAX must be 4 or 8)
 elab: elab-refuse
 
 # flattened file lists
