@@ -78,5 +78,3 @@ not yet run, with its reason.
      - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
    * - The equivalent mutants are not proved again on the 8-layer RTL
      - The rows marked equivalent (m05, m12, m16, m18, m37, m43 to m45, m50, m54 and m55) were proved on the RTL before the 8-layer option. The option moved their lines and rewrote the code around several of them, and m16 and m50 were planted again on the lines that now do the same job (``doc/verification.rst``, Mutants). ``make mutants-equiv`` was not run on the new RTL, because the proof of m16 alone took about an hour on 8 cores, so these rows are not proved for the present design
-   * - ``make coverage`` has not completed a run with the 8-layer tests
-     - On the loaded build machine with three workers, every top-level configuration was built and all 159 top-level tests that the coverage run takes passed, but only 72 of the 221 unit tests had run when the run was stopped for time, after about an hour. The coverage builds of the 8-layer top took 876 s and 1,124 s (with 1024-QAM) on one thread. The merge of the 231 runs that had passed (``coverage.py --report-only``) gives 99.0% of lines (2,411 of 2,436) and 98.3% of branches (796 of 810), with all 47 top-level cover points hit, and every exclusion except the documented one of ``anp_ram_pkg.sv`` matches its points. The figures therefore leave out 149 unit tests, and a complete run is still to be made
