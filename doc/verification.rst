@@ -1505,6 +1505,162 @@ layers, and m50 on ``level_record``, which lost its cast to ``record_t``. Their
 proofs were made on the RTL before the option and were not run again
 (``doc/known_issues.rst``).
 
+Rows of the 1024-QAM and 8-layer RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows m57 to m70 were drawn in one draw over every unit, on the lines that the
+1024-QAM and 8-layer options added to the release RTL, with a seed that no
+earlier draw used (the earlier draws used the script's default, 2026)::
+
+   python3 dv/mutants/mutants.py draw --since 6187cc0 --count 14 --seed 2027
+
+Seven rows are control rows and seven are datapath rows. The rows were
+committed to the table before the first run. The draw is random over the
+added lines, so some of the added logic has no row, among it the cancellation
+tree of layers 4 to 7, the 64-beat framing of the channel ingest and the
+lane-order queue of the dispatcher.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 40 36
+
+   * - Row
+     - Unit
+     - Mutated logic
+     - Result
+   * - m57
+     - ``qr``
+     - Build check of ``LAYERS_MAX`` in the QR scaling stage
+     - Does not build, marked gone
+   * - m58, m59
+     - ``level_pe``
+     - Loads of the PED coarsening flag of a job of 5 to 8 layers, in the
+       select and the multiply stage
+     - Proved equivalent
+   * - m60
+     - ``out_pack``
+     - Clipped flag of the output beat, from the 7-bit clip count
+     - Killed by ``back_out_pack``
+   * - m61
+     - ``search_lane``
+     - PED coarsening flag of a level's context
+     - Killed by ``search_lane_l8_s71``
+   * - m62
+     - ``level_pe``
+     - Load of the grid bias in the multiply stage
+     - Proved equivalent
+   * - m63
+     - ``rotate``
+     - Slots of the rotated observation past the job's layers
+     - Proved equivalent
+   * - m64
+     - ``qr``
+     - Pivot choice of the pair stage of the pivot tree
+     - Killed by ``qr_random``
+   * - m65
+     - ``qr``
+     - Noise exponent of a build without 1024-QAM
+     - Killed by ``qr_random``
+   * - m66
+     - ``level_pe``
+     - Shift of the odd grid thresholds
+     - Killed by ``search_pe_l0``
+   * - m67
+     - ``regs``
+     - Shadow load enable, CFG4 included
+     - Killed by ``regs_random``
+   * - m68
+     - ``qr``
+     - Clamp of the PED unit at zero
+     - Proved equivalent
+   * - m69
+     - ``level_pe``
+     - Sum of the squared-error parts
+     - Killed by ``search_pe_l0``
+   * - m70
+     - ``qr``
+     - Keep flags of the first product pass of the column step
+     - Killed by ``qr_random``
+
+``python3 dv/mutants/mutants.py run --id m57 ... m70`` killed 8 of the 14
+rows. m57 inverts the build check of the QR scaling stage, so every build
+stops at elaboration with the ``LAYERS_MAX`` error, and the row is marked gone
+as the table does for a row that does not build. The five survivors were
+examined, and each was found to change no value that the unit reads or passes
+on, so no test was added. Each is proved with ``make mutants-equiv``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 64 26
+
+   * - Row
+     - Proof
+     - Builds
+   * - m58, m59
+     - A miter of the original and the mutated level element with the lane
+       framing of m05. PDR proves that the stage flags agree and that every
+       read of ``grid_coarse``, ``select_coarse`` and ``square_coarse`` sees
+       equal values
+     - 8-layer at levels 0, 2, 3 and 14, 8-layer 1024-QAM at level 14
+   * - m62
+     - A check of the mutated element alone. The grid bias is read only on a
+       first beat of the grid stage, and PDR proves that such a beat was a
+       first beat of the multiply stage in the cycle before, where it made the
+       load of the original from the same operands
+     - default at levels 2 and 3, 1024-QAM at level 2, 8-layer at levels 0
+       and 14, 8-layer 1024-QAM at level 14
+   * - m63
+     - Two parts, by k-induction. The multiplier alone turns a second phase
+       whose last row of Q is zero into a zero last row six cycles later. The
+       rotation unit with the multiplier cut, and that behaviour assumed,
+       keeps each result beside the context pushed with its issue, so that
+       every result popped for a job of fewer layers than the build has a
+       zero last row, which is what the mutant copies into the slot past the
+       job's layers
+     - default, 8-layer 1024-QAM
+   * - m68
+     - A check of the mutated scaling stage alone. PDR proves that in every
+       state its PED unit equals the clamp of the original applied to the
+       same trial value, which is the only signal of the changed block
+     - 1024-QAM, 8-layer 1024-QAM
+
+m58 and m59 load the coarsening flag of the square and grid stages also on
+the other beats and on an idle stage that holds a first flag, the same kind of
+change as m44 and m45. Level 14 has the longer cancellation of layers 4 to 7,
+with its axis stage one cycle later. m62 is the same kind of change on the
+grid bias. A miter of the grid biases themselves, as first tried for m43, had
+no answer after a minute and a half and was stopped. m68 clamps a trial of
+zero through the first arm instead of the third, which also gives zero. eqy
+on the whole scaling stage was stopped after 10 minutes with about 600 of its
+3,078 partitions proved, because the partitions of the noise products take
+minutes each, as they do for m16.
+
+m63 fills ``z[layers]`` of the rotation unit's output, which the original
+leaves at zero, from the last row of the popped result. The rotation unit
+zeroes the rows of Q past the job's layers before the multiplier, and the
+multiplier's rounding with a shift of at least one turns a zero sum into
+zero, so the slot stays zero. The induction of the unit part carries the
+order of the two queues: equal read pointers, a context count equal to the
+result count plus the second phases in flight, and the context index of each
+second phase. PDR had no answer on the whole unit with the multiplier left in
+(frame 13 after 12 minutes) or on the cut unit without these invariants (14
+minutes).
+
+Each proof was checked against a fault it must find. A copy of the level
+element whose square stage took the grid stage's flag fails the miter of m58,
+a clamp with its bound moved to one fails the check of m68, the multiplier
+part of m63 fails when it takes the first row of Q for the last, and the unit
+part of m63 fails when it asserts a zero in the last slot of the job's own
+layers. ``python3 dv/mutants/mutants.py equiv m58 m59 m62 m63 m68`` proves the
+five rows in 74 s on two workers of the shared machine.
+
+``make mutants`` runs the 8 new ``ci`` rows, 49 rows in all. Run on four
+workers of the shared machine, the 8 rows took 159 s of user and 38 s of
+system CPU time (7 minutes of wall-clock time). Each row stops at its first
+failing test, which is a default-build test for every row but m61. Spread over
+8 workers, this CPU time comes to about 25 s of the mutants step, and to under
+2 minutes on two cores, an estimate that was not measured in a CI run.
+
 Netlist checks
 --------------
 
