@@ -96,8 +96,18 @@ $(foreach test,$(TESTS),$(eval $(call test_rules,$(test))))
 $(foreach area,$(sort $(AREAS) $(foreach test,$(TESTS),$(call test_area,$(test)))), \
   $(eval $(call area_rules,$(area))))
 
-.PHONY: test
-test: $(addprefix run-,$(TESTS))
+# tests declared with .ci := no run in test-full and coverage-full but not in CI
+ci_mark = $(strip $($(1).ci))
+CI_TESTS := $(foreach test,$(TESTS),$(if $(call ci_mark,$(test)),,$(test)))
+ci_bad_marks := $(strip $(foreach test,$(TESTS),$(if $(filter-out no,$(call ci_mark,$(test))),$(test))))
+ifneq ($(ci_bad_marks),)
+$(error .ci takes only no: $(foreach test,$(ci_bad_marks),$(test).ci=$(call ci_mark,$(test))))
+endif
+
+.PHONY: test test-full
+test: $(addprefix run-,$(CI_TESTS))
+	@$(summarize) $(CI_TESTS)
+test-full: $(addprefix run-,$(TESTS))
 	@$(summarize) $(TESTS)
 
 .PHONY: clean
