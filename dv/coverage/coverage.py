@@ -26,10 +26,10 @@ RUN_TIMEOUT = 900
 # than the runs, but the saturation tests stream 16.7 and 1.7 million beats and are built optimized
 FAST_COMPILE = ['-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
 LONG_TESTS = {'back_out_pack_saturate', 'back_out_pack_l8_saturate'}
-L8_OPTION_REASON = ('it needs a coverage build of the 8-layer top of its own, which the time '
-                    'of the coverage step leaves no room for. The 8-layer lines are counted '
-                    'by the LAYERS_MAX=8 and the 1024-QAM 8-layer builds, and the lines of its '
-                    'option by the 4-layer build of that option')
+L8_OPTION_REASON = ('it needs a coverage build of the 8-layer top of its own, about 5 CPU '
+                    'minutes of compiling each, for lines that other builds count. The 8-layer '
+                    'lines are counted by the LAYERS_MAX=8 and the 1024-QAM 8-layer builds, and '
+                    'the lines of its option by the 4-layer build of that option')
 # tests that the simulator runs but the coverage run leaves out, with the reason
 SKIPPED = {
     'top_stat_clip_saturation':
@@ -482,6 +482,7 @@ def main():
     failed = [test for test in tests if not test.passed and test.top_level]
     left_out = [test for test in tests if not test.passed and not test.top_level]
     say(f'{len(configs)} builds, {len(tests)} tests, {elapsed / 60:.1f} minutes')
+    say('top-level builds: ' + ', '.join(config.name for config in configs if config.top_level))
     for test in failed:
         say(f'FAIL {test.name}: {test.verdict}')
     if skipped:
