@@ -24,8 +24,8 @@ not yet run, with its reason.
      - Columns 1 to 7 of ``top_l8_correlated`` and ``top_l8_q1024_correlated`` are turned by -45 degrees against column 0 with a correlation of 0.9, not 1, because exactly aligned columns make the noise-free channel rank one, where no detector finds the sent vector. The case writer stops unless the first rotated sample needs 23 bits (24 with 1024-QAM), the model and a floating-point detector both decide the sent vectors, and the search with one bit fewer misses them
    * - The full-rate cases at K=3 and K=4 of the 8-layer build have no interval limit
      - ``top_l8_full_rate_k3`` and ``top_l8_full_rate_k4`` check every output against the model with the lanes' FIFO assertions on, and print the issue interval (gaps of 2 cycles, one long gap at the job change while the next channel is in the QR unit). The specification sets no rate for K below 16, so the interval is not checked
-   * - The CI run takes well over the 30 minutes it aims at
-     - With the 8-layer build the checks of ``.ci/run`` grew by 8-layer lint and elaboration builds, two coverage builds of the 8-layer top (15 to 19 minutes of compiling each on one thread) and about 100 tests. In the last run on a clean clone with an empty HOME, lint, elaboration and the proofs took about 6 minutes and the coverage step about 40, with the compiler processes of its builds limited to the core count after side-by-side builds of the register testbench ran the machine out of memory. The mutants and test steps took about 9 and 13 to 17 minutes in earlier runs, so the whole run is about an hour on 8 cores. Running the 8-layer coverage builds outside CI, or fewer top-level builds in the coverage step, would bring it back toward half an hour; neither was tried
+   * - The per-landing coverage counts the default build only
+     - To bring ``.ci/run`` back to about 30 minutes on 8 cores and under 100 on two, its coverage step (``make coverage``) counts only the tests of the default build. The lines and branches that only the 1024-QAM, 8-layer and other builds elaborate are counted by ``make coverage-full`` alone, which runs outside ``.ci/run`` and must pass before every landing that changes the RTL. Every test still runs in the simulator in ``.ci/run``. The timed runs on 8 and on two cores are in ``doc/verification.rst`` (Checks in the per-landing run)
    * - Below BER 1e-3 the 1024-QAM error rate still falls more slowly than that of floating point
      - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails

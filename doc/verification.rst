@@ -16,14 +16,42 @@ per build, and the coverage and mutant runs size their worker pools by the
 cores the run may use. What these targets do for the 1024-QAM build is set
 out under 1024-QAM build.
 
-On the release RTL, restricted to three cores (``taskset -c 5-7``) on a clean
-clone with ``HOME`` unset, ``.ci/run`` passed in 73 minutes with 195 tests,
-while the other cores ran the release layouts and syntheses. A run on six
-cores with 192 tests, beside one layout, took 38 minutes, and one on two
-cores with 171 tests 56 minutes: lint and elaboration 1.5 minutes, the
-proofs 9, coverage 38, the mutants 1 and the simulator tests 7. Coverage takes
-most of the time in its Verilator builds, one for each testbench and parameter
-set.
+The per-landing run aims at about 30 minutes on 8 cores and must finish in
+under 100 minutes on two. Coverage takes most of it in its Verilator builds,
+one for each testbench and parameter set: on the release RTL, with 171 tests,
+the run took 56 minutes on two cores, of which coverage took 38. The coverage
+step of the per-landing run therefore counts the default build only, and
+``make test`` leaves out the tests declared with ``.ci := no``. Two targets
+outside the per-landing run check the rest. Both must pass before every
+landing that changes the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it runs
+   * - ``make test-full``
+     - Every declared test in the simulator
+   * - ``make coverage-full``
+     - Every declared test in Verilator but the six listed under ``coverage`` below, with the counts of every build merged, in ``build/coverage_full``
+
+The timed runs of ``.ci/run`` on a clean clone with ``HOME`` unset and
+nothing else running on the machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Cores
+     - Minutes
+     - Commit
+   * - 8
+     - M
+     - X
+   * - 2 (``taskset -c 0,1``)
+     - N
+     - X
 
 .. list-table::
    :header-rows: 1
@@ -40,11 +68,11 @@ set.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) also run only in the simulator, because each would need a coverage build of the 8-layer top of its own, and the coverage build of the 8-layer top took 876 s on one thread of the loaded build machine (516 s for the default top). Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - The tests of the default build run in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. These are the top-level tests without parameters (``dv/top/tb_top.f`` and ``dv/top/tb_top_macros.f``) and the unit tests that set no build option away from its default (``BUILD_DEFAULTS`` in ``dv/coverage/coverage.mk``). The tests of the 1024-QAM, 8-layer and other builds are not counted, and so the lines and branches that only those builds elaborate, among them the 8-layer arms, are not in the figure. ``make coverage-full`` counts every build, and its figure stands beside this one in ``README.rst``. A unit test that does not build or pass in Verilator is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) run only in the simulator in ``make coverage-full`` too, because each would need a coverage build of the 8-layer top of its own, about 5 CPU minutes of compiling, for lines that other builds count. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Lines and branches of the synthesizable RTL must reach 90% in both targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its proofs took about an hour and three quarters in all. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
-     - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
+     - Every declared test but those declared with ``.ci := no``, which ``make test-full`` runs. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
 Unit tests
 ----------
@@ -1118,11 +1146,13 @@ The per-landing run covers the build as follows.
      - No proof runs on the build. The configuration proof takes the
        configuration of a build without ``QAM1024``
    * - ``coverage``
-     - Every test of the build runs in Verilator in its own parameter set, and
-       its counts join the same points as those of the other builds. The
-       generator of the known failing test stops, so the report lists it with
-       a failed generator step and leaves it out of the merge. A failing
-       top-level case of the build fails the target
+     - The tests of the build are not counted. ``make coverage-full`` runs
+       every test of the build in Verilator in its own parameter set, and its
+       counts join the same points as those of the other builds. The known
+       failing test sets no parameter, so both targets run it. Its generator
+       stops, so the report lists it with a failed generator step and leaves
+       it out of the merge. A failing top-level case of the build fails
+       ``make coverage-full``
    * - ``mutants``
      - Rows m34 to m56 lie on the lines of the build, and each unit's
        mutants also run against its tests of the build (Mutants below)
