@@ -213,9 +213,6 @@ def run(test, config, out):
 
 
 def simulate(configs, out, jobs):
-    # runs go ahead of builds, and the top-level builds ahead of the short unit builds
-    configs = sorted(configs, key=lambda config: (not config.optimized, not config.top_level,
-                                                  config.name))
     work = queue.PriorityQueue()
     order = itertools.count()
 
@@ -229,6 +226,11 @@ def simulate(configs, out, jobs):
         if config.top_level:
             return max(1, jobs // 2)
         return min(jobs, 2) if config.top.startswith('tb_regs') else 1
+
+    # runs go ahead of builds, and the top-level and register testbench builds ahead of the
+    # short unit builds, so that their long compiles start early
+    configs = sorted(configs, key=lambda config: (not config.optimized, not config.top_level,
+                                                  -weight(config), config.name))
 
     def built(config):
         need = weight(config)
