@@ -17,13 +17,42 @@ cores the run may use. What these targets do for the 1024-QAM build is set
 out under 1024-QAM build.
 
 The per-landing run aims at about 30 minutes on 8 cores and must finish in
-under 100 minutes on two. Coverage takes most of it in its Verilator builds,
-one for each testbench and parameter set: on the release RTL, with 171 tests,
-the run took 56 minutes on two cores, of which coverage took 38. The coverage
-step of the per-landing run therefore counts the default build only, and
-``make test`` leaves out the tests declared with ``.ci := no``. Two targets
-outside the per-landing run check the rest. Both must pass before every
-landing that changes the RTL.
+under 100 minutes on two, which leaves it about 190 CPU minutes. Coverage
+takes most of it in its Verilator builds, one for each testbench and parameter
+set, so the coverage step of the per-landing run counts the default build
+only. ``make test`` runs every declared test but those declared with ``.ci :=
+no``. No declaration carries that mark at present, because the simulator runs
+of every test take about 21 CPU minutes. The CPU time of each step, user and
+system time of its make target on the shared build machine, was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Make target
+     - CPU minutes
+     - Run
+   * - ``lint``
+     - 6.0
+     - commit a607095
+   * - ``elab``
+     - 0.6
+     - commit a607095
+   * - ``formal``
+     - 9.8
+     - commit a607095
+   * - ``coverage``
+     - 52.9
+     - commit bb32f65, 58 builds, 161 tests
+   * - ``mutants``
+     - 12.9
+     - commit a607095, 41 rows
+   * - ``test``
+     - 20.9
+     - commit a607095, 386 tests
+
+Two targets outside the per-landing run check the rest. Both must pass before
+every landing that changes the RTL.
 
 .. list-table::
    :header-rows: 1
