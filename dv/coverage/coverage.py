@@ -21,7 +21,10 @@ COVER_FILE = 'dv/coverage/anp_top_cov.sv'
 BRANCH_ARMS = {'if', 'elsif', 'else', 'case'}
 CONDITION_ARMS = {'cond_then', 'cond_else'}
 BUILD_TIMEOUT = 1800
-RUN_TIMEOUT = 900
+# a run is limited by its own processor time, so that a loaded machine does not fail it;
+# the wall-clock limit only stops a run that waits on nothing
+RUN_CPU_LIMIT = 900
+RUN_TIMEOUT = 4 * RUN_CPU_LIMIT
 # builds skip c++ optimization because compiling the testbench coroutines takes far longer
 # than the runs, but the saturation tests stream 16.7 and 1.7 million beats and are built optimized
 FAST_COMPILE = ['-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
@@ -189,7 +192,8 @@ def run(test, config, out):
             if status != 0:
                 test.verdict = f'gen step failed ({status})'
                 return
-        command = [str(config.binary), f'+test_dir={folder}', *test.plusargs,
+        command = ['prlimit', f'--cpu={RUN_CPU_LIMIT}', '--', str(config.binary),
+                   f'+test_dir={folder}', *test.plusargs,
                    f'+verilator+seed+{test.seed}', f'+verilator+coverage+file+{data}']
         handle.write(' '.join(command) + '\n')
         handle.flush()
@@ -200,7 +204,9 @@ def run(test, config, out):
             status = 'timeout'
     test.seconds = time.monotonic() - start
     lines = [line.strip() for line in log.read_text(errors='replace').splitlines()]
-    if status != 0:
+    if status in (-9, 128 + 9):
+        test.verdict = f'processor time limit of {RUN_CPU_LIMIT} s reached'
+    elif status != 0:
         test.verdict = f'exit {status}: {first_error(log)}'
     elif 'TEST PASSED' not in lines:
         test.verdict = f'no TEST PASSED line: {first_error(log)}'
