@@ -19,6 +19,9 @@ import tempfile
 # builds checked beside the layout, with their parameter overrides
 BUILDS = {"default": [], "q1024": ["QAM1024=1"]}
 
+# builds checked only when named, because each takes several minutes more
+NAMED_BUILDS = {"l8": ["LAYERS_MAX=8"], "q1024_l8": ["LAYERS_MAX=8", "QAM1024=1"]}
+
 
 def parse_bits(text):
     bits = set()
@@ -150,7 +153,7 @@ def main():
     parser.add_argument("--waivers", default="lint/unread_inputs.txt")
     parser.add_argument("--out", required=True, help="work folder")
     parser.add_argument("--build", action="append",
-                        help="default, q1024 or the layout, all of them if not given")
+                        help="default, q1024, the layout, l8 or q1024_l8, the first three if not given")
     parser.add_argument("--full", action="store_true", help="run the optimizer, about 20 minutes")
     args = parser.parse_args()
 
@@ -158,7 +161,11 @@ def main():
     waivers = read_waivers(args.waivers)
     builds = {**BUILDS, args.layout: layout_params(args.layouts, args.layout)}
     if args.build:
-        builds = {build: builds[build] for build in args.build}
+        known = {**builds, **NAMED_BUILDS}
+        unknown = [build for build in args.build if build not in known]
+        if unknown:
+            sys.exit(f"unknown build {', '.join(unknown)}, want one of {', '.join(known)}")
+        builds = {build: known[build] for build in args.build}
     checks = ("quick", "full") if args.full else ("quick",)
     os.makedirs(args.out, exist_ok=True)
 
