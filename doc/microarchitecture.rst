@@ -833,6 +833,9 @@ longer matches such a bit. ``make lint-unread-full`` also runs the optimizer
 on each unit, which finds bits that only constant or never-selected logic
 reads (the rows for ``prev_step_ctx``, ``pe_sort_block`` and
 ``ingest_store_desc``), and takes about 20 minutes for the default build.
+``make lint-unread-l8`` runs the quick check on the 8-layer build and the
+8-layer 1024-QAM build (``l8`` and ``q1024_l8`` of the list), which
+``make lint`` leaves out because of their elaboration time.
 
 LLR generator and packer
 ------------------------

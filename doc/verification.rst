@@ -34,7 +34,7 @@ set.
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. The 8-layer build is not among the builds checked, because its elaboration for this check had not finished after 8.5 minutes on the loaded build machine, where the default build took about 3, and the check runs in every ``lint``
+     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
    * - ``elab``
      - The synthesis front end reads each of the seven builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``
    * - ``formal``
@@ -1306,6 +1306,42 @@ names the build, each ``m_out`` line has the width of that build, every group
 not cut on purpose has 64 beats (32 in the case files of ``same_jobs``), and
 the jobs of 5 to 8 layers have LLRs or hard bits in the slots of layers 4 to
 7.
+
+Unread inputs
+~~~~~~~~~~~~~
+
+``make lint-unread-l8`` runs the check of ``lint-unread`` on the 8-layer
+build (``LAYERS_MAX=8``, build ``l8`` of ``lint/unread_inputs.txt``) and the
+8-layer 1024-QAM build (``LAYERS_MAX=8 QAM1024=1``, build ``q1024_l8``), both
+with two lanes and the units of ``top_small`` kept. It is not part of the
+per-landing run because its two elaborations take three times the processor
+time of the three builds of ``lint-unread``, which would add about 11 minutes
+of one core to every landing. The optimizer pass of ``lint-unread-full`` has
+not been run on these builds.
+
+In the 8-layer build the unread bits are those that only 1024-QAM sets or
+needs: the PED unit, the top bit of each modulation code, the sign bits of
+the 6-bit symbols, the top bit of each 24-bit z half and of ``u_im``, and the
+16 hard bits above the 64 label bits. Both builds leave unread the
+off-diagonal terms of the layers that a level does not cancel, z at the
+imaginary levels, and the results that the chain of QR column steps passes
+on to steps that do not read them. Every other input bit of the kept units
+is read. None of these bits is a defect of the RTL, and each has a row that
+names its build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Make target
+     - Result
+     - Time and memory on cores 2 to 7 at a load average of 40 to 55
+   * - ``make lint-unread-l8``
+     - clean on commit bc07f80
+     - 11.1 minutes, 662 s of processor time, 3.4 GB at most
+   * - ``make lint-unread``
+     - clean on commit bc07f80
+     - 3.0 minutes, 220 s of processor time, 1.8 GB at most
 
 Mutants
 -------
