@@ -30,8 +30,9 @@ $(eval $(call unread_rule,lint-unread,))
 $(eval $(call unread_rule,lint-unread-full,--full))
 lint: lint-unread
 
-# the two 8-layer builds stay out of lint, each takes 4 to 6 minutes of one core
+# the two 8-layer builds stay out of lint, they take three times the processor time of its three
 $(eval $(call unread_rule,lint-unread-l8,--build l8 --build q1024_l8))
+$(eval $(call unread_rule,lint-unread-l8-full,--full --build l8 --build q1024_l8))
 
 # a build that cannot be made must stop elaboration with its message
 # refuse_build: log name, parameter overrides, message
