@@ -835,7 +835,8 @@ reads (the rows for ``prev_step_ctx``, ``pe_sort_block`` and
 ``ingest_store_desc``), and takes about 20 minutes for the default build.
 ``make lint-unread-l8`` runs the quick check on the 8-layer build and the
 8-layer 1024-QAM build (``l8`` and ``q1024_l8`` of the list), which
-``make lint`` leaves out because of their elaboration time.
+``make lint`` leaves out because of their elaboration time, and
+``make lint-unread-l8-full`` adds the optimizer pass.
 
 LLR generator and packer
 ------------------------

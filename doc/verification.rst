@@ -1316,8 +1316,8 @@ build (``LAYERS_MAX=8``, build ``l8`` of ``lint/unread_inputs.txt``) and the
 with two lanes and the units of ``top_small`` kept. It is not part of the
 per-landing run because its two elaborations take three times the processor
 time of the three builds of ``lint-unread``, which would add about 11 minutes
-of one core to every landing. The optimizer pass of ``lint-unread-full`` has
-not been run on these builds.
+of one core to every landing. ``make lint-unread-l8-full`` adds the
+optimizer pass, as ``lint-unread-full`` does for the other builds.
 
 In the 8-layer build the unread bits are those that only 1024-QAM sets or
 needs: the PED unit, the top bit of each modulation code, the sign bits of
@@ -1329,16 +1329,30 @@ on to steps that do not read them. Every other input bit of the kept units
 is read. None of these bits is a defect of the RTL, and each has a row that
 names its build.
 
+The optimizer pass found three more groups, the same as in the default
+build: ``noise_exp`` in the descriptor that the matrix store receives in the
+8-layer build, and the norms and bias terms of the context that column step 0
+receives in both builds. Their rows were added after that run and were
+checked against its saved results. A second run of the pass with these rows
+has not been completed, so ``lint-unread-l8-full`` has not passed on commit
+86985f2.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
 
    * - Make target
      - Result
-     - Time and memory on cores 2 to 7 at a load average of 40 to 55
+     - Time and memory on cores 2 to 7 at a load average of 40 to 76
    * - ``make lint-unread-l8``
      - clean on commit bc07f80
      - 11.1 minutes, 662 s of processor time, 3.4 GB at most
+   * - ``make lint-unread-l8``
+     - clean on commit 86985f2
+     - 28.1 minutes, 707 s of processor time, 3.3 GB at most, beside the pass below
+   * - ``make lint-unread-l8-full``
+     - failed on commit bc07f80 on the three groups above, without their rows
+     - 34.0 minutes, 2,599 s of processor time, 3.4 GB at most
    * - ``make lint-unread``
      - clean on commit bc07f80
      - 3.0 minutes, 220 s of processor time, 1.8 GB at most
