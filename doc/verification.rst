@@ -1329,8 +1329,8 @@ on to steps that do not read them. Every other input bit of the kept units
 is read. None of these bits is a defect of the RTL, and each has a row that
 names its build.
 
-The optimizer pass found three more groups, the same as in the default
-build: ``noise_exp`` in the descriptor that the matrix store receives in the
+Its one complete run, on the RTL and list of commit bc07f80, found three
+more groups, the same as in the default build: ``noise_exp`` in the descriptor that the matrix store receives in the
 8-layer build, and the norms and bias terms of the context that column step 0
 receives in both builds. Their rows were added after that run and were
 checked against its saved results. A second run of the pass with these rows
@@ -1349,9 +1349,9 @@ has not been completed, so ``lint-unread-l8-full`` has not passed on commit
      - 11.1 minutes, 662 s of processor time, 3.4 GB at most
    * - ``make lint-unread-l8``
      - clean on commit 86985f2
-     - 28.1 minutes, 707 s of processor time, 3.3 GB at most, beside the pass below
+     - 28.1 minutes, 707 s of processor time, 3.3 GB at most, beside a second run of ``lint-unread-l8-full``
    * - ``make lint-unread-l8-full``
-     - failed on commit bc07f80 on the three groups above, without their rows
+     - failed on the RTL and list of commit bc07f80, on the three groups above
      - 34.0 minutes, 2,599 s of processor time, 3.4 GB at most
    * - ``make lint-unread``
      - clean on commit bc07f80
