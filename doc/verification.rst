@@ -1330,9 +1330,9 @@ is read. None of these bits is a defect of the RTL, and each has a row that
 names its build.
 
 Its one complete run, on the RTL and list of commit bc07f80, found three
-more groups, the same as in the default build: ``noise_exp`` in the descriptor that the matrix store receives in the
-8-layer build, and the norms and bias terms of the context that column step 0
-receives in both builds. Their rows were added after that run and were
+more groups, the same as in the default build: ``noise_exp`` in the
+descriptor that the matrix store receives in the 8-layer build, and the norms
+and bias terms of the context that column step 0 receives in both builds. Their rows were added after that run and were
 checked against its saved results. A second run of the pass with these rows
 has not been completed, so ``lint-unread-l8-full`` has not passed on commit
 86985f2.
