@@ -159,6 +159,13 @@ def main():
 
     kept = kept_modules(args.hierarchy, args.layout)
     waivers = read_waivers(args.waivers)
+
+    # a row whose build is misspelt would never be checked
+    layouts = {fields[0] for _, fields in read_table(args.layouts)}
+    for waiver in waivers:
+        for build in waiver["builds"]:
+            if build not in BUILDS and build not in NAMED_BUILDS and build not in layouts:
+                sys.exit(f"{args.waivers}:{waiver['line']}: unknown build {build}")
     builds = {**BUILDS, args.layout: layout_params(args.layouts, args.layout)}
     if args.build:
         known = {**builds, **NAMED_BUILDS}
