@@ -1356,6 +1356,9 @@ has not been completed, so ``lint-unread-l8-full`` has not passed on commit
    * - ``make lint-unread``
      - clean on commit bc07f80
      - 3.0 minutes, 220 s of processor time, 1.8 GB at most
+   * - ``make lint-unread``
+     - clean on commit 437b4cf
+     - 6.5 minutes, 239 s of processor time, 1.8 GB at most
 
 Mutants
 -------
