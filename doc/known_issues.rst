@@ -24,8 +24,6 @@ not yet run, with its reason.
      - Columns 1 to 7 of ``top_l8_correlated`` and ``top_l8_q1024_correlated`` are turned by -45 degrees against column 0 with a correlation of 0.9, not 1, because exactly aligned columns make the noise-free channel rank one, where no detector finds the sent vector. The case writer stops unless the first rotated sample needs 23 bits (24 with 1024-QAM), the model and a floating-point detector both decide the sent vectors, and the search with one bit fewer misses them
    * - The full-rate cases at K=3 and K=4 of the 8-layer build have no interval limit
      - ``top_l8_full_rate_k3`` and ``top_l8_full_rate_k4`` check every output against the model with the lanes' FIFO assertions on, and print the issue interval (gaps of 2 cycles, one long gap at the job change while the next channel is in the QR unit). The specification sets no rate for K below 16, so the interval is not checked
-   * - The optimizer pass of the unread-input check has not passed on the 8-layer builds
-     - ``make lint-unread-l8`` is clean on both 8-layer builds. ``make lint-unread-l8-full`` found three groups of bits on commit bc07f80 in 34 minutes, the same that the pass finds in the default build, and they were listed with their reasons, but a second run with those rows has not been completed (``doc/verification.rst``, 8-layer build, Unread inputs). A run on a less loaded machine is the next step
    * - The CI run takes well over the 30 minutes it aims at
      - With the 8-layer build the checks of ``.ci/run`` grew by 8-layer lint and elaboration builds, two coverage builds of the 8-layer top (15 to 19 minutes of compiling each on one thread) and about 100 tests. In the last run on a clean clone with an empty HOME, lint, elaboration and the proofs took about 6 minutes and the coverage step about 40, with the compiler processes of its builds limited to the core count after side-by-side builds of the register testbench ran the machine out of memory. The mutants and test steps took about 9 and 13 to 17 minutes in earlier runs, so the whole run is about an hour on 8 cores. Running the 8-layer coverage builds outside CI, or fewer top-level builds in the coverage step, would bring it back toward half an hour; neither was tried
    * - Below BER 1e-3 the 1024-QAM error rate still falls more slowly than that of floating point

@@ -1333,9 +1333,8 @@ Its one complete run, on the RTL and list of commit bc07f80, found three
 more groups, the same as in the default build: ``noise_exp`` in the
 descriptor that the matrix store receives in the 8-layer build, and the norms
 and bias terms of the context that column step 0 receives in both builds. Their rows were added after that run and were
-checked against its saved results. A second run of the pass with these rows
-has not been completed, so ``lint-unread-l8-full`` has not passed on commit
-86985f2.
+checked against its saved results, and the second run, with these rows on
+commit 86985f2, was clean.
 
 .. list-table::
    :header-rows: 1
@@ -1353,6 +1352,9 @@ has not been completed, so ``lint-unread-l8-full`` has not passed on commit
    * - ``make lint-unread-l8-full``
      - failed on the RTL and list of commit bc07f80, on the three groups above
      - 34.0 minutes, 2,599 s of processor time, 3.4 GB at most
+   * - ``make lint-unread-l8-full``
+     - clean on commit 86985f2
+     - 61.5 minutes, 3,055 s of processor time, 3.3 GB at most
    * - ``make lint-unread``
      - clean on commit bc07f80
      - 3.0 minutes, 220 s of processor time, 1.8 GB at most
