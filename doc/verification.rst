@@ -1332,9 +1332,9 @@ names its build.
 Its one complete run, on the RTL and list of commit bc07f80, found three
 more groups, the same as in the default build: ``noise_exp`` in the
 descriptor that the matrix store receives in the 8-layer build, and the norms
-and bias terms of the context that column step 0 receives in both builds. Their rows were added after that run and were
-checked against its saved results, and the second run, with these rows on
-commit 86985f2, was clean.
+and bias terms of the context that column step 0 receives in both builds.
+Their rows were added after that run and checked against its saved results,
+and the second run, with these rows on commit 86985f2, was clean.
 
 .. list-table::
    :header-rows: 1
