@@ -9,6 +9,10 @@ STITCH_THREADS ?= 2
 # gatesyn or sta times the stitched netlist, none leaves it untimed
 STITCH_TIMER ?= gatesyn
 STITCH_PATHS ?= 2000
+# nets of more cell loads get a tree of buffers in the timed copy, as layout gives them, 0 for none
+STITCH_FANOUT ?= 16
+# modules timed by their interface alone: the cells between their ports and their first or last registers
+STITCH_MODELS ?=
 # units whose sources, constraints and options are unchanged are taken from the last run
 STITCH_REUSE ?= 1
 STITCH_DIR := $(BUILD)/stitch/$(SYNTH_NAME)
@@ -24,4 +28,4 @@ synth-stitched: $(DESIGN_LIST)
 	  --dont-use '$(ASAP7_DONT_USE)' --sdc syn/anp.sdc --whole-sdc '$(STITCH_SDC)' \
 	  --dir $(STITCH_DIR) --unit-dir $(BUILD)/stitch/units --jobs $(STITCH_JOBS) \
 	  --threads $(STITCH_THREADS) --effort $(SYNTH_EFFORT) --timer $(STITCH_TIMER) \
-	  --paths $(STITCH_PATHS) $(if $(filter 1,$(STITCH_REUSE)),--reuse)
+	  --paths $(STITCH_PATHS) --fanout $(STITCH_FANOUT) --models '$(STITCH_MODELS)' $(if $(filter 1,$(STITCH_REUSE)),--reuse)

@@ -79,10 +79,11 @@ def instances_of(text, names):
     return counts
 
 
-def output_pins(libs):
-    """Output pin names of each library cell."""
+def library_cells(libs):
+    """Output pin names of each library cell, and the cells that hold state."""
     import gzip
     outputs = {}
+    sequential = set()
     for lib in libs:
         opener = gzip.open if lib.endswith(".gz") else open
         with opener(lib, "rt") as source:
@@ -94,13 +95,100 @@ def output_pins(libs):
                     cell = match.group(1)
                     outputs.setdefault(cell, set())
                     continue
+                if cell and re.match(r"\s*(ff|latch|memory)\s*\(", line):
+                    sequential.add(cell)
+                    continue
                 match = re.match(r"\s*(?:pin|bus)\s*\(\s*\"?([^\s\")]+)", line)
                 if match:
                     pin = match.group(1)
                     continue
                 if cell and pin and re.match(r"\s*direction\s*:\s*\"?output", line):
                     outputs[cell].add(pin)
-    return outputs
+    return outputs, sequential
+
+
+def interface_model(lines, ports, outputs, sequential):
+    """The lines of a flat module without the cells that no path through its ports reaches.
+
+    Kept are the cells from each input port up to the first registers, those from the last
+    registers to each output port, and the cells that load a net of these, for its load."""
+    header = []
+    cells = []
+    for line in lines:
+        if cells or INSTANCE_RE.match(line) and not line.lstrip().startswith(
+                ("module", "input", "output", "inout", "wire")):
+            break
+        header.append(line)
+    instances = [item for kind, item in module_items(lines) if kind == "instance"]
+    drivers = {}
+    loads = {}
+    for number, (cell, _, pins) in enumerate(instances):
+        if cell not in outputs:
+            fail(f"cell {cell} is in no library")
+        for pin, expression in pins.items():
+            bits = connection_bits(expression)
+            if len(bits) != 1 or not bits[0]:
+                continue
+            if pin in outputs[cell]:
+                drivers[bits[0]] = number
+            else:
+                loads.setdefault(bits[0], []).append(number)
+
+    def bits_of(port):
+        direction, width = ports[port]
+        return [(port, None)] if width is None else [(port, index) for index in range(width)]
+
+    kept = set()
+    queue = [bit for port, (direction, _) in ports.items()
+             if direction == "input" and port not in ("clk", "rst_n") for bit in bits_of(port)]
+    seen = set(queue)
+    while queue:
+        bit = queue.pop()
+        for number in loads.get(bit, []):
+            if number in kept:
+                continue
+            kept.add(number)
+            cell, _, pins = instances[number]
+            if cell in sequential:
+                continue
+            for pin, expression in pins.items():
+                if pin in outputs[cell]:
+                    for out in connection_bits(expression):
+                        if out and out not in seen:
+                            seen.add(out)
+                            queue.append(out)
+    queue = [bit for port, (direction, _) in ports.items() if direction == "output" for bit in bits_of(port)]
+    seen = set(queue)
+    while queue:
+        bit = queue.pop()
+        number = drivers.get(bit)
+        if number is None or number in kept and instances[number][0] in sequential:
+            continue
+        kept.add(number)
+        cell, _, pins = instances[number]
+        if cell in sequential:
+            continue
+        for pin, expression in pins.items():
+            if pin not in outputs[cell]:
+                for source in connection_bits(expression):
+                    if source and source not in seen:
+                        seen.add(source)
+                        queue.append(source)
+    nets = set()
+    for number in kept:
+        cell, _, pins = instances[number]
+        for pin, expression in pins.items():
+            if pin in outputs[cell]:
+                nets.update(bit for bit in connection_bits(expression) if bit)
+    side = {number for bit in nets for number in loads.get(bit, [])} - kept
+    text = header
+    for number in sorted(kept | side):
+        cell, instance, pins = instances[number]
+        name = instance if re.match(r"^[A-Za-z_][A-Za-z0-9_$]*$", instance) else "\\" + instance + " "
+        text.append(f"  {cell} {name} (\n" + ",\n".join(f"    .{pin}({expression})" for pin, expression in pins.items())
+                    + "\n  );\n")
+    text.append("endmodule\n")
+    return "".join(text), len(kept | side), len(instances)
 
 
 PIN_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
@@ -167,6 +255,82 @@ def connection_bits(expression):
     return bits
 
 
+def buffer_trees(lines, ports, outputs, boxes, fanout, buffer):
+    """The lines of a module with a tree of buffers on every net of more than fanout cell loads."""
+    header = []
+    for line in lines:
+        if INSTANCE_RE.match(line) and not line.lstrip().startswith(
+                ("module", "input", "output", "inout", "wire")):
+            break
+        header.append(line)
+    instances = [item for kind, item in module_items(lines) if kind == "instance"]
+    loads = {}
+    driven = set()
+    parts = {}
+    for number, (cell, _, pins) in enumerate(instances):
+        if cell in boxes:
+            continue
+        for pin, expression in pins.items():
+            bits = connection_bits(expression)
+            if pin in outputs[cell]:
+                if not cell.startswith("TIE"):
+                    driven.update(bit for bit in bits if bit)
+                continue
+            for position, bit in enumerate(bits):
+                if bit:
+                    loads.setdefault(bit, []).append((number, pin, position))
+    for port, (direction, width) in ports.items():
+        if direction == "input" and port not in ("clk", "rst_n"):
+            driven.update([(port, None)] if width is None else [(port, index) for index in range(width)])
+    def connect(load, net):
+        number, pin, position = load
+        if (number, pin) not in parts:
+            expression = instances[number][2][pin].strip()
+            concatenated = expression.startswith("{")
+            parts[number, pin] = (concatenated, [part.strip() for part in expression.strip("{} ").split(",")]
+                                  if concatenated else [expression])
+        parts[number, pin][1][position] = net
+
+    wires = []
+    added = []
+    count = 0
+    for bit in sorted(bit for bit in loads if bit in driven and len(loads[bit]) > fanout):
+        net = bit[0] if bit[1] is None else f"{bit[0]}[{bit[1]}]"
+        if not re.match(r"^[A-Za-z_][A-Za-z0-9_$]*$", bit[0]):
+            net = "\\" + bit[0] + " " + ("" if bit[1] is None else f"[{bit[1]}]")
+        level = loads[bit]
+        while len(level) > fanout:
+            groups = [level[start:start + fanout] for start in range(0, len(level), fanout)]
+            level = []
+            for group in groups:
+                count += 1
+                name = f"stitch_tree_{count}"
+                wires.append(f"  wire {name};\n")
+                for item in group:
+                    if isinstance(item, tuple):
+                        connect(item, name)
+                    else:
+                        added[item][1] = name
+                added.append([f"stitch_buffer_{count}", None, name])
+                level.append(len(added) - 1)
+        for item in level:
+            if isinstance(item, tuple):
+                connect(item, net)
+            else:
+                added[item][1] = net
+    for (number, pin), (concatenated, items) in parts.items():
+        instances[number][2][pin] = "{ " + ", ".join(items) + " }" if concatenated else items[0]
+    text = header + wires
+    for cell, instance, pins in instances:
+        name = instance if re.match(r"^[A-Za-z_][A-Za-z0-9_$]*$", instance) else "\\" + instance + " "
+        text.append(f"  {cell} {name} (\n" + ",\n".join(f"    .{pin}({expression})" for pin, expression in pins.items())
+                    + "\n  );\n")
+    for name, source, load in added:
+        text.append(f"  {buffer} {name} (\n    .A({source}),\n    .Y({load})\n  );\n")
+    text.append("endmodule\n")
+    return "".join(text), count
+
+
 class Unit:
     def __init__(self, box, module, params):
         self.box = box
@@ -182,6 +346,7 @@ class Flow:
         self.args = args
         self.libs = args.libs.split()
         self.kept = args.units.split()
+        self.models = args.models.split()
         self.units = {}
         self.digest = self.design_digest()
         os.makedirs(args.dir, exist_ok=True)
@@ -364,11 +529,36 @@ class Flow:
                                                {box}):
                         fail(f"{unit.box} netlist lacks the instances of {box}")
         os.replace(path + ".tmp", path)
-        return path
+
+        # the timed copy: interface models of the named modules, and buffer trees on wide nets
+        outputs, sequential = library_cells(self.libs)
+        boxes = {name for name, _ in netlist_modules(path)}
+        timed = os.path.join(self.args.dir, "timed.v")
+        counts = []
+        with open(timed + ".tmp", "w") as out:
+            for name, lines in netlist_modules(path):
+                ports = {item[0]: item[1:] for kind, item in module_items(
+                    line for line in lines if DECL_RE.match(line)) if kind == "port"}
+                box = self.units.get(name)
+                note = name
+                if box is not None and box.module in self.models:
+                    text, kept, total = interface_model(lines, ports, outputs, sequential)
+                    note += f" model {kept} of {total} cells"
+                    lines = text.splitlines(keepends=True)
+                if self.args.fanout:
+                    text, added = buffer_trees(lines, ports, outputs, boxes, self.args.fanout, self.args.buffer)
+                    note += f" {added} buffers"
+                    lines = [text]
+                counts.append(note)
+                out.write("".join(lines))
+        os.replace(timed + ".tmp", timed)
+        with open(os.path.join(self.args.dir, "timed.txt"), "w") as out:
+            out.write("\n".join(counts) + "\n")
+        return timed
 
     def boundary_pins(self, netlist):
         """Input pins of cells that read a net from outside their unit, named as the flat netlist names them."""
-        outputs = output_pins(self.libs)
+        outputs, _ = library_cells(self.libs)
 
         # ports of every module, and the kept instances in each
         ports = {}
@@ -488,6 +678,8 @@ class Flow:
         if re.search(r"^(Error|ERROR)", log, flags=re.M):
             fail(f"timing of the stitched netlist reported an error, see {folder}/time.log")
         # a constraint that names nothing or fails is only a warning to both timers
+        if re.search(r"WIR-001", log) and not self.models:
+            fail(f"a net of the timed netlist has no driver, see {folder}/time.log")
         if re.search(r"SDC-002|^Warning.*(not found|unknown)", log, flags=re.M):
             fail(f"a constraint of the stitched netlist was not applied, see {folder}/time.log")
         paths = self.read_paths(paths_file)
@@ -609,8 +801,14 @@ class Flow:
         if timing:
             lines += ["", f"stitched netlist timed by {timing['timer']}: {timing['seconds']:.0f} s, "
                           f"peak {timing['peak_mb']} MB"]
+            if self.models:
+                lines.append("with interface models of " + " ".join(self.models) +
+                             ", which keep only the cells of paths through their ports")
+            if self.args.fanout:
+                lines.append(f"with a tree of {self.args.buffer} on every net of more than "
+                             f"{self.args.fanout} cell loads")
             summary["timing"] = {"timer": timing["timer"], "seconds": timing["seconds"],
-                                 "peak_mb": timing["peak_mb"]}
+                                 "peak_mb": timing["peak_mb"], "models": self.models}
             for label, paths, through in (("wires", timing["paths"], timing.get("crossing")),
                                           ("no_wires", timing.get("bare"), timing.get("crossing_bare"))):
                 if not paths:
@@ -667,6 +865,9 @@ def main():
     parser.add_argument("--effort", default="medium")
     parser.add_argument("--timer", choices=("sta", "gatesyn", "none"), default="gatesyn")
     parser.add_argument("--paths", type=int, default=2000)
+    parser.add_argument("--models", default="")
+    parser.add_argument("--fanout", type=int, default=16)
+    parser.add_argument("--buffer", default="BUFx4f_ASAP7_75t_R")
     parser.add_argument("--reuse", action="store_true")
     parser.add_argument("--steps", default="plan,synth,stitch,time")
     args = parser.parse_args()
