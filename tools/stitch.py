@@ -725,6 +725,10 @@ class Flow:
                         found.append(current)
                         current = None
                 else:
+                    match = re.match(r"^Startpoint (\S+?),", line)
+                    if match:
+                        current = {"pins": [], "start": re.sub(r"/(CLK|CK)$", "", match.group(1))}
+                        continue
                     match = re.match(r"^\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+\S+\s+\S+\s+(\S+)/\S+ -> (\S+) \(", line)
                     if match:
                         if current is None:
@@ -738,7 +742,7 @@ class Flow:
                     match = re.match(r"^\s*(-?[\d.]+)\s+slack", line)
                     if match and current is not None:
                         current["slack"] = float(match.group(1))
-                        current["from"] = current["pins"][0] if current["pins"] else "-"
+                        current["from"] = current.get("start") or (current["pins"][0] if current["pins"] else "-")
                         found.append(current)
                         current = None
         return found
@@ -768,7 +772,7 @@ class Flow:
 
     def describe(self, path, instances):
         units = []
-        for pin in path["pins"] + [path["to"]]:
+        for pin in [path["from"] + "/"] + path["pins"] + [path["to"]]:
             unit = ".".join(self.unit_of(pin, instances)) or "top"
             if not units or units[-1] != unit:
                 units.append(unit)
