@@ -8,7 +8,6 @@ import re
 import shutil
 import subprocess
 import sys
-import time
 from concurrent.futures import ThreadPoolExecutor
 
 NAME = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
