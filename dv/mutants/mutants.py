@@ -8,11 +8,12 @@ run: applies each mutant of a unit marked for CI to a copy of the tree and runs
 the unit's test there. A failing simulation kills the mutant. A build error, a
 missing line or a wall-clock time-out is not a kill.
 apply: writes one row's mutated copy of the tree to a folder.
-equiv: runs the proof of every row marked equivalent against its mutated copy
-under build/mutants_equiv/, an eqy run where dv/mutants/equiv/<id> holds
-<id>.eqy, else a SymbiYosys miter (<id>.sby) that reads the mutated file with
-its module renamed to <module>_mutant. A proof that fails, is undecided or
-cannot run fails the command.
+equiv: runs the proofs of every row marked equivalent against its mutated copy
+under build/mutants_equiv/: an eqy run for each <id>*.eqy in
+dv/mutants/equiv/<id> (one a build), and a SymbiYosys miter (<id>.sby, one
+task a build and level) that reads the mutated file with its module renamed to
+<module>_mutant. A proof that fails, is undecided or cannot run fails the
+command.
 """
 
 import argparse
@@ -321,40 +322,58 @@ def write_renamed(row, folder):
 
 
 def prove_one(row):
-    base = ROOT / "dv/mutants/equiv" / row["id"] / row["id"]
-    eqy_config = base.with_suffix(".eqy")
-    sby_config = base.with_suffix(".sby")
-    if not eqy_config.exists() and not sby_config.exists():
-        return row, "no proof", f"{base.relative_to(ROOT)}.eqy or .sby missing", 0.0
+    base = ROOT / "dv/mutants/equiv" / row["id"]
+    eqy_configs = sorted(base.glob(f"{row['id']}*.eqy"))
+    sby_config = base / f"{row['id']}.sby"
+    if not eqy_configs and not sby_config.exists():
+        return row, "no proof", f"{base.relative_to(ROOT)}/{row['id']}.eqy or .sby missing", 0.0
     folder = ROOT / "build/mutants_equiv" / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     copy_tree(folder / "tree")
     if not apply(row, folder / "tree"):
         return row, "no proof", "line not found", 0.0
-    work = str((folder / "work").relative_to(ROOT))
-    shutil.rmtree(folder / "work", ignore_errors=True)
-    if eqy_config.exists():
-        tool = "eqy"
-        command = ["eqy", "-j", str(EQY_JOBS), "-f", "-d", work, str(eqy_config.relative_to(ROOT))]
-    else:
+    for old in [*folder.glob("work*"), *folder.glob("*.log")]:
+        shutil.rmtree(old) if old.is_dir() else old.unlink()
+
+    # one eqy run per build that has its own configuration, one sby run for all tasks
+    runs = []
+    for config in eqy_configs:
+        work = folder / f"work_{config.stem}"
+        command = ["eqy", "-j", str(EQY_JOBS), "-f", "-d", str(work.relative_to(ROOT)),
+                   str(config.relative_to(ROOT))]
+        runs.append((command, folder / f"{config.stem}.log", [work]))
+    if sby_config.exists():
         if not write_renamed(row, folder):
             return row, "no proof", "module of the mutated file not found", 0.0
-        tool = "sby"
-        command = ["sby", "-f", "--prefix", work, str(sby_config.relative_to(ROOT))]
-    for old in folder.glob("work_*"):
-        shutil.rmtree(old)
+        command = ["sby", "-f", "--prefix", str((folder / "work").relative_to(ROOT)),
+                   str(sby_config.relative_to(ROOT))]
+        runs.append((command, folder / "sby.log", None))
+
+    def prove(command, log_path):
+        with open(log_path, "w") as log:
+            try:
+                return subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+            except FileNotFoundError:
+                print(f"{command[0]} not found", file=log)
+                return None
+
     start = time.monotonic()
-    with open(folder / f"{tool}.log", "w") as log:
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-        except FileNotFoundError:
-            return row, "no proof", f"{tool} not found", 0.0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs)) as pool:
+        codes = list(pool.map(lambda run: prove(run[0], run[1]), runs))
     seconds = time.monotonic() - start
-    # every sby task leaves its own work_<task>, an eqy run and an sby file without tasks work
-    runs = sorted(folder.glob("work_*")) or [folder / "work"]
-    if result.returncode == 0 and runs and all((path / "PASS").exists() for path in runs):
+
+    # every sby task leaves its own work_<task>, an sby file without tasks work
+    taken = {path for _, _, works in runs if works for path in works}
+    failed = []
+    for (command, log_path, works), code in zip(runs, codes):
+        if works is None:
+            works = [path for path in folder.glob("work_*") if path not in taken]
+            works = works or [folder / "work"]
+        if code != 0 or not all((path / "PASS").exists() for path in works):
+            failed.append(str(log_path.relative_to(ROOT)))
+    if not failed:
         return row, "proved", "", seconds
-    return row, "not proved", f"see {(folder / f'{tool}.log').relative_to(ROOT)}", seconds
+    return row, "not proved", "see " + ", ".join(failed), seconds
 
 
 def equiv(args):
