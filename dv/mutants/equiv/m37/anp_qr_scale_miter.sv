@@ -1,15 +1,20 @@
 module anp_qr_scale_miter
   import anp_pkg::*;
   import anp_qr_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    ingest_qr_valid,
-    input cplx16_t                 ingest_qr_data,
-    input logic    [          4:0] ingest_qr_beat,
-    input logic    [  NOISE_W-1:0] ingest_qr_noise,
-    input mtag_t                   ingest_qr_tag,
-    input desc_t   [NUM_BANKS-1:0] store_qr_desc
+#(
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX),
+    localparam int unsigned BEAT_W      = $clog2(beats_per_group(LAYERS_MAX)),
+    localparam int unsigned CTX_W       = step_ctx_width(1'b0, LAYERS_MAX) + PU_W
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ingest_qr_valid,
+    input cplx16_t                   ingest_qr_data,
+    input logic    [BEAT_PORT_W-1:0] ingest_qr_beat,
+    input logic    [    NOISE_W-1:0] ingest_qr_noise,
+    input mtag_t                     ingest_qr_tag,
+    input desc_t   [  NUM_BANKS-1:0] store_qr_desc
 );
 
   // reset in the first cycle, free after it
@@ -23,8 +28,8 @@ module anp_qr_scale_miter
     assume (started || !rst_n);
   end
 
-  // the ingest sends the 32 beats of a group in order
-  logic [4:0] beat_q;
+  // the ingest sends the beats of a group in order, 32 or 64 of them
+  logic [BEAT_W-1:0] beat_q;
   logic       gold_ready;
   logic       mutant_ready;
 
@@ -37,22 +42,23 @@ module anp_qr_scale_miter
   end
 
   always_comb begin
-    assume (!ingest_qr_valid || ingest_qr_beat == beat_q);
+    assume (!ingest_qr_valid || ingest_qr_beat == BEAT_PORT_W'(beat_q));
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    gold_valid;
-  logic    [ROW_W-1:0] gold_row;
-  row_t    gold_data;
-  qr_ctx_t gold_ctx;
-  logic    mutant_valid;
-  logic    [ROW_W-1:0] mutant_row;
-  row_t    mutant_data;
-  qr_ctx_t mutant_ctx;
+  logic                        gold_valid;
+  logic   [     ROW_W-1:0]     gold_row;
+  cplxa_t [LAYERS_MAX-1:0]     gold_data;
+  logic   [     CTX_W-1:0]     gold_ctx;
+  logic                        mutant_valid;
+  logic   [     ROW_W-1:0]     mutant_row;
+  cplxa_t [LAYERS_MAX-1:0]     mutant_data;
+  logic   [     CTX_W-1:0]     mutant_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_qr_scale #(
-      .QAM1024(1'b1)
+      .QAM1024   (1'b1),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_gold (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -70,7 +76,8 @@ module anp_qr_scale_miter
   );
 
   anp_qr_scale_mutant #(
-      .QAM1024(1'b1)
+      .QAM1024   (1'b1),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_mutant (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -134,8 +141,21 @@ module anp_qr_scale_miter
   a_power_read :
   assert property (@(posedge clk) !rst_n || !u_gold.power_last_q || power_written_q);
 
+  // the 8-layer build's rows out read a copy of the noise rows, taken with the last beat of a
+  // group, and by a_power_read that copy follows a write of the rows
+  logic hold_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_written_q <= 1'b0;
+    end else if (edges_q == 2'd3 && u_gold.power_last_q) begin
+      hold_written_q <= 1'b1;
+    end
+  end
+
   a_row_read :
   assert property (@(posedge clk) !rst_n
-      || !(u_gold.fetch_valid_q && u_gold.fetch_row_q >= ROW_W'(NUM_ANT)) || row_written_q);
+      || !(u_gold.fetch_valid_q && u_gold.fetch_row_q >= ROW_W'(NUM_ANT))
+      || ((LAYERS_MAX > NUM_LAYERS) ? hold_written_q : row_written_q));
 
 endmodule

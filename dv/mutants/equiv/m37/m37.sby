@@ -1,3 +1,7 @@
+[tasks]
+q1024
+l8_q1024
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top anp_qr_scale_miter anp_pkg.sv anp_qr_pkg.sv anp_ram_pkg.sv anp_ram_1r1w.sv anp_qr_seed.sv anp_qr_isqrt.sv anp_qr_rsqrt.sv anp_qr_scale.sv anp_qr_scale_mutant.sv anp_qr_scale_miter.sv
+q1024: read_slang -D FORMAL --top anp_qr_scale_miter anp_pkg.sv anp_qr_pkg.sv anp_ram_pkg.sv anp_ram_1r1w.sv anp_qr_seed.sv anp_qr_isqrt.sv anp_qr_rsqrt.sv anp_qr_scale.sv anp_qr_scale_mutant.sv anp_qr_scale_miter.sv
+l8_q1024: read_slang -D FORMAL --top anp_qr_scale_miter anp_pkg.sv anp_qr_pkg.sv anp_ram_pkg.sv anp_ram_1r1w.sv anp_qr_seed.sv anp_qr_isqrt.sv anp_qr_rsqrt.sv anp_qr_scale.sv anp_qr_scale_mutant.sv anp_qr_scale_miter.sv -G LAYERS_MAX=8
 prep -top anp_qr_scale_miter
 
 [files]
