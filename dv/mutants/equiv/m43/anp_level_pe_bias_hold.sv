@@ -1,7 +1,8 @@
 module anp_level_pe_bias_hold
   import anp_pkg::*;
 #(
-    parameter int LEVEL = 2
+    parameter int LEVEL = 2,
+    parameter int LAYERS_MAX = 4
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -14,7 +15,8 @@ module anp_level_pe_bias_hold
 );
 
   localparam int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
-  localparam int AXIS_STAGE = ((LEVEL % 2) == 0 && LEVEL > 1) ? 3 : 0;
+  localparam int CANCEL_STAGES = (LEVEL / 2 < NUM_LAYERS) ? 3 : 4;
+  localparam int AXIS_STAGE = ((LEVEL % 2) == 0 && LEVEL > 1) ? CANCEL_STAGES : 0;
   localparam int GRID_STAGE = AXIS_STAGE + 2;
   localparam int BIAS_W = BETA_W + 2 * 5;
 
@@ -52,10 +54,11 @@ module anp_level_pe_bias_hold
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe_mutant #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN),
-      .QAM256  (1'b1),
-      .QAM1024 (1'b1)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM256    (1'b1),
+      .QAM1024   (1'b1),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),

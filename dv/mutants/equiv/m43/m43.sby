@@ -1,6 +1,10 @@
 [tasks]
 level2
 level3
+level2_l8
+level3_l8
+level8_l8
+level9_l8
 
 [options]
 mode prove
@@ -11,6 +15,10 @@ abc pdr
 [script]
 level2: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=2 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
 level3: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=3 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
+level2_l8: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=2 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
+level3_l8: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=3 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
+level8_l8: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=8 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
+level9_l8: read_slang -D FORMAL --top anp_level_pe_bias_hold -G LEVEL=9 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe_mutant.sv anp_level_pe_bias_hold.sv
 prep -top anp_level_pe_bias_hold
 
 [files]

@@ -1,6 +1,10 @@
 [tasks]
 level2
 level3
+level2_l8
+level3_l8
+level8_l8
+level9_l8
 
 [options]
 mode prove
@@ -11,6 +15,10 @@ abc orpos; pdr
 [script]
 level2: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=2 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
 level3: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=3 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+level2_l8: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=2 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+level3_l8: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=3 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+level8_l8: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=8 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
+level9_l8: read_slang -D FORMAL --top anp_level_pe_unit_miter -G LEVEL=9 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_unit_miter.sv
 prep -top anp_level_pe_unit_miter
 
 [files]
