@@ -1,7 +1,9 @@
 module anp_level_pe_miter
   import anp_pkg::*;
 #(
-    parameter int LEVEL = 2
+    parameter int LEVEL = 2,
+    parameter bit QAM1024 = 1'b0,
+    parameter int LAYERS_MAX = 4
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -14,7 +16,7 @@ module anp_level_pe_miter
 );
 
   localparam int CHILDREN = CAP_LOW;
-  localparam int AXIS_STAGE = 3;
+  localparam int AXIS_STAGE = (LEVEL / 2 < NUM_LAYERS) ? 3 : 4;
 
   // reset in the first cycle, free after it
   logic started = 1'b0;
@@ -55,8 +57,10 @@ module anp_level_pe_miter
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -74,8 +78,10 @@ module anp_level_pe_miter
   );
 
   anp_level_pe_mutant #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),
