@@ -1,20 +1,21 @@
 module anp_level_pe_rows_miter
   import anp_pkg::*;
 #(
-    parameter int LEVEL   = 1,
-    parameter bit QAM256  = QAM256_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter int LEVEL      = 1,
+    parameter bit QAM256     = QAM256_DEF,
+    parameter bit QAM1024    = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         lane_pe_valid,
-    input logic                         lane_pe_first,
-    input logic                         lane_pe_last,
-    input logic        [       K_W-1:0] lane_pe_k,
-    input lvl_ctx_t                     lane_pe_ctx,
-    input cplxz_t                       other_z,
-    input cplx16_t     [NUM_LAYERS-2:0] other_r_off,
-    input lvl_parent_t [           1:0] lane_pe_parent
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             lane_pe_valid,
+    input logic                             lane_pe_first,
+    input logic                             lane_pe_last,
+    input logic        [           K_W-1:0] lane_pe_k,
+    input lvl_ctx_t                         lane_pe_ctx,
+    input cplxz_t                           other_z,
+    input cplx16_t     [NUM_LAYERS_MAX-2:0] other_r_off,
+    input lvl_parent_t [               1:0] lane_pe_parent
 );
 
   localparam int CHILDREN = (LEVEL < 2) ? CAP_TOP : CAP_LOW;
@@ -40,10 +41,11 @@ module anp_level_pe_rows_miter
   surv_t [2*CHILDREN-1:0] other_block;
 
   anp_level_pe #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN),
-      .QAM256  (QAM256),
-      .QAM1024 (QAM1024)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -61,10 +63,11 @@ module anp_level_pe_rows_miter
   );
 
   anp_level_pe #(
-      .LEVEL   (LEVEL),
-      .CHILDREN(CHILDREN),
-      .QAM256  (QAM256),
-      .QAM1024 (QAM1024)
+      .LEVEL     (LEVEL),
+      .CHILDREN  (CHILDREN),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_other (
       .clk           (clk),
       .rst_n         (rst_n),

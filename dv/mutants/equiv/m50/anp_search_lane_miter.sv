@@ -1,9 +1,10 @@
 module anp_search_lane_miter
   import anp_pkg::*;
 #(
-    parameter int KMAX    = KMAX_DEF,
-    parameter bit QAM256  = QAM256_DEF,
-    parameter bit QAM1024 = QAM1024_DEF
+    parameter int KMAX       = KMAX_DEF,
+    parameter bit QAM256     = QAM256_DEF,
+    parameter bit QAM1024    = QAM1024_DEF,
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,9 +28,10 @@ module anp_search_lane_miter
   lctx_t        mutant_ctx;
 
   anp_search_lane #(
-      .KMAX   (KMAX),
-      .QAM256 (QAM256),
-      .QAM1024(QAM1024)
+      .KMAX      (KMAX),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_gold (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -45,9 +47,10 @@ module anp_search_lane_miter
   );
 
   anp_search_lane_mutant #(
-      .KMAX   (KMAX),
-      .QAM256 (QAM256),
-      .QAM1024(QAM1024)
+      .KMAX      (KMAX),
+      .QAM256    (QAM256),
+      .QAM1024   (QAM1024),
+      .LAYERS_MAX(LAYERS_MAX)
   ) u_mutant (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -62,6 +65,8 @@ module anp_search_lane_miter
       .lane_llr_ctx   (mutant_ctx)
   );
 
+  localparam int LEVELS = levels(LAYERS_MAX);
+
   function automatic lvl_ctx_t without_rows(input lvl_ctx_t ctx);
     without_rows = ctx;
     without_rows.z = '0;
@@ -70,7 +75,7 @@ module anp_search_lane_miter
 
   // the context FIFOs, elements and sorters are cut, and as each is the same RTL in both lanes
   // and starts from the same state, its outputs are taken equal and its inputs are checked
-  for (genvar level = 1; level <= NUM_LEVELS; level++) begin : g_boundary
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_boundary
     int offset;
 
     assign offset = u_gold.record_offset(level);
@@ -89,7 +94,7 @@ module anp_search_lane_miter
     end
   end
 
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
     always_comb begin
       assume (u_gold.g_level[level].pe_sort_valid == u_mutant.g_level[level].pe_sort_valid);
       assume (u_gold.g_level[level].pe_sort_first == u_mutant.g_level[level].pe_sort_first);

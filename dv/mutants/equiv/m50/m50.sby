@@ -2,6 +2,9 @@
 lane lane_tasks
 lane_no256 lane_tasks
 lane_q1024 lane_tasks
+lane_l8 lane_tasks
+lane_l8_no256 lane_tasks
+lane_l8_q1024 lane_tasks
 level1 element
 level3 element
 level5 element
@@ -14,6 +17,30 @@ level1_q1024 element
 level3_q1024 element
 level5_q1024 element
 level7_q1024 element
+level1_l8 element
+level3_l8 element
+level5_l8 element
+level7_l8 element
+level9_l8 element
+level11_l8 element
+level13_l8 element
+level15_l8 element
+level1_l8_no256 element
+level3_l8_no256 element
+level5_l8_no256 element
+level7_l8_no256 element
+level9_l8_no256 element
+level11_l8_no256 element
+level13_l8_no256 element
+level15_l8_no256 element
+level1_l8_q1024 element
+level3_l8_q1024 element
+level5_l8_q1024 element
+level7_l8_q1024 element
+level9_l8_q1024 element
+level11_l8_q1024 element
+level13_l8_q1024 element
+level15_l8_q1024 element
 
 [options]
 mode prove
@@ -25,6 +52,9 @@ abc scorr; pdr
 lane: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=1 -G QAM1024=0
 lane_no256: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=0 -G QAM1024=0
 lane_q1024: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=1 -G QAM1024=1
+lane_l8: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8
+lane_l8_no256: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8
+lane_l8_q1024: read_slang -D FORMAL --top anp_search_lane_miter --blackboxed-module anp_fifo --blackboxed-module anp_level_pe --blackboxed-module anp_survivor_sorter anp_pkg.sv anp_fifo.sv anp_level_cancel.sv anp_level_pe.sv anp_batcher_merge.sv anp_feedback_merge.sv anp_survivor_sorter.sv anp_search_lane.sv anp_search_lane_mutant.sv anp_search_lane_miter.sv -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8
 level1: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=1 -G QAM256=1 -G QAM1024=0 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
 level3: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=3 -G QAM256=1 -G QAM1024=0 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
 level5: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=5 -G QAM256=1 -G QAM1024=0 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
@@ -37,6 +67,30 @@ level1_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=1 -G Q
 level3_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=3 -G QAM256=1 -G QAM1024=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
 level5_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=5 -G QAM256=1 -G QAM1024=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
 level7_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=7 -G QAM256=1 -G QAM1024=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level1_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=1 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level3_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=3 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level5_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=5 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level7_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=7 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level9_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=9 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level11_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=11 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level13_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=13 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level15_l8: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=15 -G QAM256=1 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level1_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=1 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level3_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=3 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level5_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=5 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level7_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=7 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level9_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=9 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level11_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=11 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level13_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=13 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level15_l8_no256: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=15 -G QAM256=0 -G QAM1024=0 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level1_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=1 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level3_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=3 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level5_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=5 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level7_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=7 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level9_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=9 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level11_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=11 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level13_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=13 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
+level15_l8_q1024: read_slang -D FORMAL --top anp_level_pe_rows_miter -G LEVEL=15 -G QAM256=1 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_rows_miter.sv
 lane_tasks: prep -top anp_search_lane_miter
 lane_tasks: cutpoint -blackbox
 element: prep -top anp_level_pe_rows_miter
