@@ -2,14 +2,19 @@
 # pair_valid_s3 is set, and both leave reset together, so the reset value of
 # pair_first_s3 is never used. Both flops stay unmatched, so the partition sees
 # them together with the base and next values they select, and k-induction
-# closes at depth 3.
+# closes at depth 3. The soft stage is read with the parameters its generator
+# gives it in the build.
 
 [gold]
-read_slang rtl/anp_pkg.sv rtl/back/anp_llr_soft.sv --top anp_llr_soft
+read_slang rtl/anp_pkg.sv rtl/back/anp_llr_soft.sv rtl/back/anp_llr_gen.sv --top anp_llr_gen --keep-hierarchy
+hierarchy -top anp_llr_soft$anp_llr_gen.g_soft.u_soft
+rename anp_llr_soft$anp_llr_gen.g_soft.u_soft anp_llr_soft
 prep -top anp_llr_soft
 
 [gate]
-read_slang build/mutants_equiv/m12/tree/rtl/anp_pkg.sv build/mutants_equiv/m12/tree/rtl/back/anp_llr_soft.sv --top anp_llr_soft
+read_slang build/mutants_equiv/m12/tree/rtl/anp_pkg.sv build/mutants_equiv/m12/tree/rtl/back/anp_llr_soft.sv build/mutants_equiv/m12/tree/rtl/back/anp_llr_gen.sv --top anp_llr_gen --keep-hierarchy
+hierarchy -top anp_llr_soft$anp_llr_gen.g_soft.u_soft
+rename anp_llr_soft$anp_llr_gen.g_soft.u_soft anp_llr_soft
 prep -top anp_llr_soft
 
 [match anp_llr_soft]

@@ -1,9 +1,12 @@
 module anp_llr_gen_odd
   import anp_pkg::*;
 #(
-    parameter bit SOFT_OUTPUT = SOFT_OUTPUT_DEF,
-    parameter bit QAM256 = QAM256_DEF,
-    parameter int unsigned LLR_W = LLR_W_DEF
+    parameter  bit          SOFT_OUTPUT = SOFT_OUTPUT_DEF,
+    parameter  bit          QAM256      = QAM256_DEF,
+    parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  int unsigned LLR_W       = LLR_W_DEF,
+    parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    localparam int unsigned OUT_BITS    = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -14,7 +17,7 @@ module anp_llr_gen_odd
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
-    output logic    [NUM_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
 );
 
   // symbols lie on the odd-integer grid
@@ -23,7 +26,7 @@ module anp_llr_gen_odd
   always_comb begin
     entry_odd = lane_llr_entry;
     for (int entry = 0; entry < 2; entry++) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
         entry_odd[entry].x[layer].re[0] = 1'b1;
         entry_odd[entry].x[layer].im[0] = 1'b1;
       end
@@ -33,7 +36,9 @@ module anp_llr_gen_odd
   anp_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
-      .LLR_W      (LLR_W)
+      .QAM1024    (QAM1024),
+      .LLR_W      (LLR_W),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_gen (
       .clk           (clk),
       .rst_n         (rst_n),

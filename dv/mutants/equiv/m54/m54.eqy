@@ -3,13 +3,13 @@
 # inputs on the odd-integer grid of the interface.
 
 [gold]
-read_slang rtl/anp_pkg.sv rtl/back/anp_llr_soft.sv rtl/back/anp_llr_gen.sv dv/mutants/equiv/m54/anp_llr_gen_odd1024.sv --top anp_llr_gen_odd1024
-prep -top anp_llr_gen_odd1024
+read_slang rtl/anp_pkg.sv rtl/back/anp_llr_soft.sv rtl/back/anp_llr_gen.sv dv/mutants/equiv/m18/anp_llr_gen_odd.sv --top anp_llr_gen_odd -G QAM1024=1
+prep -top anp_llr_gen_odd
 flatten
 
 [gate]
-read_slang build/mutants_equiv/m54/tree/rtl/anp_pkg.sv build/mutants_equiv/m54/tree/rtl/back/anp_llr_soft.sv build/mutants_equiv/m54/tree/rtl/back/anp_llr_gen.sv dv/mutants/equiv/m54/anp_llr_gen_odd1024.sv --top anp_llr_gen_odd1024
-prep -top anp_llr_gen_odd1024
+read_slang build/mutants_equiv/m54/tree/rtl/anp_pkg.sv build/mutants_equiv/m54/tree/rtl/back/anp_llr_soft.sv build/mutants_equiv/m54/tree/rtl/back/anp_llr_gen.sv dv/mutants/equiv/m18/anp_llr_gen_odd.sv --top anp_llr_gen_odd -G QAM1024=1
+prep -top anp_llr_gen_odd
 flatten
 
 # sat settles most partitions at once, and PDR carries the odd grid from the
