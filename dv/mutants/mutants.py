@@ -333,7 +333,10 @@ def prove_one(row):
     if not apply(row, folder / "tree"):
         return row, "no proof", "line not found", 0.0
     for old in [*folder.glob("work*"), *folder.glob("*.log")]:
-        shutil.rmtree(old) if old.is_dir() else old.unlink()
+        if old.is_dir():
+            shutil.rmtree(old)
+        else:
+            old.unlink()
 
     # one eqy run per build that has its own configuration, one sby run for all tasks
     runs = []
@@ -352,7 +355,8 @@ def prove_one(row):
     def prove(command, log_path):
         with open(log_path, "w") as log:
             try:
-                return subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+                return result.returncode
             except FileNotFoundError:
                 print(f"{command[0]} not found", file=log)
                 return None
