@@ -76,5 +76,5 @@ not yet run, with its reason.
      - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
    * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
      - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
-   * - The equivalent mutants are not proved again on the 8-layer RTL
-     - The rows marked equivalent (m05, m12, m16, m18, m37, m43 to m45, m50, m54 and m55) were proved on the RTL before the 8-layer option. The option moved their lines and rewrote the code around several of them, and m16 and m50 were planted again on the lines that now do the same job (``doc/verification.rst``, Mutants). ``make mutants-equiv`` was not run on the new RTL, because the proof of m16 alone took about an hour on 8 cores, so these rows are not proved for the present design
+   * - The equivalent mutants are proved in four builds and at chosen levels
+     - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45 and m50 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane

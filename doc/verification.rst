@@ -42,7 +42,7 @@ set.
    * - ``coverage``
      - Every declared test runs in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. A unit test that does not build or pass there is listed in the report and left out of the merge, and a failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) also run only in the simulator, because each would need a coverage build of the 8-layer top of its own, and the coverage build of the 8-layer top took 876 s on one thread of the loaded build machine (516 s for the default top). Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Lines and branches of the synthesizable RTL must reach 90%, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its proofs took about an hour and three quarters in all. ``python3 dv/mutants/mutants.py equiv ID`` proves one row
+     - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its rows were last proved in separate runs of ``python3 dv/mutants/mutants.py equiv`` on the loaded build machine, each row within two hours (Mutants below). ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
      - Every declared test. Unit tests of each area, the model's independent checks (``model_independent``, and ``model_correlated_1024`` and ``model_llr_1024`` of the 1024-QAM build), the simulation forms of the proofs (``formal_sim_*``) and the top-level cases (``top_*``)
 
@@ -777,7 +777,9 @@ job state of the rotation unit (``job_open_q``, ``job_bank_q``,
 as concurrent SVA under random traffic.
 
 Mutant ``m05`` is proved by a SymbiYosys miter of the original and the mutated
-level element instead of eqy, one task each for levels 2, 4 and 6. The mutant
+level element instead of eqy, one task for each real level from 2 on in each
+build (levels 2, 4 and 6, and 2 to 14 in the 8-layer builds, where the
+elements of layers 4 to 7 have a fourth cancellation stage). The mutant
 copies the stage parameters also on non-first beats and while an idle stage
 holds a first flag, and these copies differ from the original only when a
 vector opens without a first beat. The lane never sends one, because the root
@@ -1392,33 +1394,36 @@ partitions took 10 minutes on two cores shared with the other proofs.
 m43, m44 and m45 load the scaled bias and the PED unit of the level element
 also on non-first beats and on an idle stage that holds a first flag, the same
 kind of change as m05. Each is proved on level 2, which has the cancellation
-stages, and on level 3, with the lane framing of m05. The miter of m44 and
-m45 compares the original and the mutant, and PDR proves in under a minute a
-level that the flags of the multiply, grid and select stages agree and that
-every read of ``mul_unit``, ``grid_unit`` and ``select_unit`` sees equal
-values in both. The same miter for the select bias of m43 takes the
-multipliers of the grid stage into the proof, and PDR had not closed it after
-35 minutes. m43 is therefore proved on the mutant alone. Once a first beat has
-loaded the select bias, the grid stage still holds the bias and PED unit of
-that load whenever the mutant loads again, so the extra loads write the value
-already held, and every valid beat of the grid stage comes after such a load.
-PDR proves this in about five minutes for the two levels.
+stages, and on level 3, with the lane framing of m05, and in the 8-layer
+1024-QAM build also on levels 8 and 9, whose real element has four
+cancellation stages. The miter of m44 and m45 compares the original and the
+mutant, and PDR proves in under a minute a level that the flags of the
+multiply, grid and select stages agree and that every read of ``mul_unit``,
+``grid_unit`` and ``select_unit`` sees equal values in both. The same miter
+for the select bias of m43 takes the multipliers of the grid stage into the
+proof, and PDR had not closed it after 35 minutes. m43 is therefore proved on
+the mutant alone. Once a first beat has loaded the select bias, the grid stage
+still holds the bias and PED unit of that load whenever the mutant loads
+again, so the extra loads write the value already held, and every valid beat
+of the grid stage comes after such a load. PDR proves this for each level.
 Cover runs outside the table reached the reads of the miters of m37 and m44
 and the extra loads of m43.
 
 m37 sets the square-root flag of the QR scaling stage out of reset, which
 writes the noise products, rows and powers once in the first three cycles
 after reset and no other state. Its miter feeds the 32 beats of each group in
-order, as the channel ingest does. PDR proves in under a minute that the noise
-flags agree from the third cycle on and that every read of ``noise_row_q`` and
-``noise_power_q`` follows a later write of the noise pipeline, which writes
-every layer again from operands that are equal in both.
+order (64 in the 8-layer build), as the channel ingest does. PDR proves in
+under a minute that the noise flags agree from the third cycle on and that
+every read of ``noise_row_q`` and ``noise_power_q`` follows a later write of
+the noise pipeline, which writes every layer again from operands that are
+equal in both.
 
 m50 fills the bits of a level's record below its offset with ones instead of
 zeros. These bits hold the rows and cores of earlier layers, and of them a
 level reads only ``z`` and ``r_off`` of its own layer at an imaginary level,
 whose element does not use them. The proof has two parts, and each is run in
-the default, the no-256-QAM and the 1024-QAM build.
+the default, the no-256-QAM and the 1024-QAM build and in the 8-layer form of
+each.
 
 The first part is a miter of the original and the mutated lane at KMAX 32 in
 which the context FIFOs, the level elements and the sorters of both lanes are
@@ -1433,10 +1438,11 @@ asserted instead, the miter of the default build fails, which shows that it
 sees the filled bits.
 
 The second part is a miter of two elements at each imaginary level (1, 3, 5
-and 7) whose inputs differ only in ``z`` and ``r_off``. Nothing in the element
-reads those fields at these levels, so the optimization before the proof
-merges the two copies and PDR closes at once. At level 6 the same script
-leaves both copies (3,145 cells against 37 at level 7, 1024-QAM build).
+and 7, and 9 to 15 in the 8-layer builds) whose inputs differ only in ``z``
+and every entry of ``r_off``. Nothing in the element reads those fields at
+these levels, so the optimization before the proof merges the two copies and
+PDR closes at once. At level 6 the same script leaves both copies (3,145 cells
+against 37 at level 7, 1024-QAM build).
 
 The registers that the two parts model, those of the lane itself and of the
 imaginary elements, start from zero in both copies, because the merge and the
@@ -1501,9 +1507,96 @@ rows name pass on the unmutated tree.
 
 The rows marked equivalent follow their lines in the same way.
 m16 is now on the pair stage of ``power_pair_q``, which takes every pair of
-layers, and m50 on ``level_record``, which lost its cast to ``record_t``. Their
-proofs were made on the RTL before the option and were not run again
-(``doc/known_issues.rst``).
+layers, and m50 on ``level_record``, which lost its cast to ``record_t``. The
+line of every such row still holds the row's text at the row's line number.
+
+Equivalent rows on the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row marked equivalent is proved again on the present RTL in the default,
+1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds, where the build
+elaborates its line, and m50 also in the three builds without 256-QAM, as
+before. A SymbiYosys proof has one task for each build and level, and an eqy
+proof has one file for each build (``m16.eqy``, ``m16_l8.eqy``,
+``m16_q1024.eqy`` and ``m16_l8_q1024.eqy``). ``make mutants-equiv`` runs the
+files of a row side by side. The times below are wall-clock times of one run
+on the shared build machine at a load average of 40 to 80, much of it from
+these proofs themselves. The three default tasks of m05, which took about a
+minute and a half before, took 7 minutes in this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 44 20
+
+   * - Row
+     - Mutated line
+     - Builds and levels proved
+     - Time
+   * - m05
+     - Every build
+     - Default and 1024-QAM at levels 2, 4 and 6, ``LAYERS_MAX=8`` and
+       8-layer 1024-QAM at levels 2 to 14
+     - 56 minutes
+   * - m12
+     - Every build with soft output
+     - Default, 1024-QAM, ``LAYERS_MAX=8``, 8-layer 1024-QAM
+     - 56 minutes
+   * - m16
+     - Every build
+     - Default, 1024-QAM, ``LAYERS_MAX=8``, 8-layer 1024-QAM
+     - 44 minutes
+   * - m18
+     - Every build with 256-QAM
+     - Default, 1024-QAM, ``LAYERS_MAX=8``, 8-layer 1024-QAM
+     - 55 minutes
+   * - m37
+     - 1024-QAM builds
+     - 1024-QAM, 8-layer 1024-QAM
+     - 1 minute
+   * - m43
+     - 1024-QAM builds
+     - 1024-QAM at levels 2 and 3, 8-layer 1024-QAM at levels 2, 3, 8 and 9
+     - 16 minutes
+   * - m44, m45
+     - 1024-QAM builds
+     - 1024-QAM at levels 2 and 3, 8-layer 1024-QAM at levels 2, 3, 8 and 9
+     - under a minute each
+   * - m50
+     - Every build
+     - Default, no-256-QAM, 1024-QAM and the 8-layer form of each, the
+       lane miter and the imaginary levels
+     - 101 minutes
+   * - m54, m55
+     - 1024-QAM builds
+     - 1024-QAM, 8-layer 1024-QAM
+     - 40 minutes, side by side
+
+Every row above was run by ``python3 dv/mutants/mutants.py equiv``. The runner
+of m18 was stopped before its four eqy runs ended, to start m54 and m55 beside
+them, and the results of those runs were read from their eqy summaries. All four
+passed. The builds with 4-bit LLRs or hard output only, and those without
+256-QAM for rows other than m50, were not run. They hold the mutated lines at other widths,
+apart from m12's soft stage, which the hard-output build does not have.
+
+Besides the build parameters, five harnesses were changed. The eqy files of
+m16 take the undefined value that a function call leaves on the input of each
+noise product multiplier, while the enable of its register is low, as the
+other input of that multiplexer on both sides, as synthesis does. The two
+multipliers then merge, and PDR closes each noise product partition in under
+a minute, where the earlier proof gave them to a SAT pass without a time
+limit. The miter of m37 named the QR types ``row_t`` and ``qr_ctx_t``, which
+the 8-layer option removed, and counted 32 beats a group. It now declares the
+outputs at the widths of the build and counts the 32 or 64 beats of a group.
+The rows out of the 8-layer build read ``noise_hold_q``, a copy of the noise
+rows taken with the last beat of a group, so in that build the miter asserts
+that every read of a noise row follows a copy taken after the cycles in which
+the mutant writes. The second miter of m50 drove three ``r_off`` entries of the
+other element, as many as the context held before the 8-layer option, and the
+other four entries were zero in that copy. It now drives all seven. m12 was
+proved on the soft stage at its module defaults, which no build uses. It is
+now read through the LLR generator of the build, whose instance sets the label
+count and side-band width. m18 and m54 share one odd-grid wrapper, which sets
+the low bit of the symbols of all eight layers.
 
 Netlist checks
 --------------
