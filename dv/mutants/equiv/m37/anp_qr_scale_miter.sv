@@ -30,8 +30,8 @@ module anp_qr_scale_miter
 
   // the ingest sends the beats of a group in order, 32 or 64 of them
   logic [BEAT_W-1:0] beat_q;
-  logic       gold_ready;
-  logic       mutant_ready;
+  logic              gold_ready;
+  logic              mutant_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,14 +46,14 @@ module anp_qr_scale_miter
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        gold_valid;
-  logic   [     ROW_W-1:0]     gold_row;
-  cplxa_t [LAYERS_MAX-1:0]     gold_data;
-  logic   [     CTX_W-1:0]     gold_ctx;
-  logic                        mutant_valid;
-  logic   [     ROW_W-1:0]     mutant_row;
-  cplxa_t [LAYERS_MAX-1:0]     mutant_data;
-  logic   [     CTX_W-1:0]     mutant_ctx;
+  logic                    gold_valid;
+  logic   [     ROW_W-1:0] gold_row;
+  cplxa_t [LAYERS_MAX-1:0] gold_data;
+  logic   [     CTX_W-1:0] gold_ctx;
+  logic                    mutant_valid;
+  logic   [     ROW_W-1:0] mutant_row;
+  cplxa_t [LAYERS_MAX-1:0] mutant_data;
+  logic   [     CTX_W-1:0] mutant_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_qr_scale #(
