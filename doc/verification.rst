@@ -1548,7 +1548,7 @@ minute and a half before, took 7 minutes in this run.
    * - m18
      - Every build with 256-QAM
      - Default, 1024-QAM, ``LAYERS_MAX=8``, 8-layer 1024-QAM
-     - 55 minutes
+     - 55 minutes, 8.5 minutes in a second run
    * - m37
      - 1024-QAM builds
      - 1024-QAM, 8-layer 1024-QAM
@@ -1571,10 +1571,11 @@ minute and a half before, took 7 minutes in this run.
      - 1024-QAM, 8-layer 1024-QAM
      - 40 minutes, side by side
 
-Every row above was run by ``python3 dv/mutants/mutants.py equiv``. The runner
-of m18 was stopped before its four eqy runs ended, to start m54 and m55 beside
-them, and the results of those runs were read from their eqy summaries. All four
-passed. The builds with 4-bit LLRs or hard output only, and those without
+Every row above was proved by ``python3 dv/mutants/mutants.py equiv``. The
+first runner of m18 was stopped before its four eqy runs ended, to start m54
+and m55 beside them, and those runs passed. A second run of the runner then
+proved m18 in 8.5 minutes at a load average of 5 to 15, which shows how much
+of the times above is the load. The builds with 4-bit LLRs or hard output only, and those without
 256-QAM for rows other than m50, were not run. They hold the mutated lines at other widths,
 apart from m12's soft stage, which the hard-output build does not have.
 
