@@ -89,11 +89,11 @@ nothing else running on the machine:
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``). The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``), and the three 8-layer builds (``LAYERS_MAX=8``, with ``QAM1024=1``, and with one lane, hard output, no 256-QAM and ``KMAX=8``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
      - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
    * - ``elab``
-     - The synthesis front end reads each of the seven builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``
+     - The synthesis front end reads each of the ten builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256`` and on ``LAYERS_MAX=6`` with ``LAYERS_MAX must be 4 or 8``
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
