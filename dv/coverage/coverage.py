@@ -45,6 +45,16 @@ SKIPPED = {
     'top_l8_basic_llr_w4': L8_OPTION_REASON,
     'top_l8_basic_kmax4': L8_OPTION_REASON,
 }
+# unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;
+# any other unit test that does not pass in Verilator fails the target
+UNSUPPORTED = ('Verilator refuses a construct of its checker (doc/known_issues.rst, simulation '
+               'forms of the reorder and configuration proofs)')
+LEFT_OUT = {
+    'formal_sim_reorder': UNSUPPORTED,
+    'formal_sim_reorder_small': UNSUPPORTED,
+    'formal_sim_config': UNSUPPORTED,
+}
+KNOWN_FAILING = pathlib.Path('dv/known_failing.txt')
 VERILATOR_FLAGS = ['--binary', '--timing', '--assert', '--coverage-line', '--coverage-user',
                    '-Wno-fatal', '-Wno-lint', '-Wno-style']
 
@@ -503,6 +513,16 @@ def main():
         say('Unit tests left out of the merge (they do not pass in Verilator):')
         for test in left_out:
             say(f'  {test.name}: {test.verdict}')
+    allowed = dict(LEFT_OUT)
+    if KNOWN_FAILING.exists():
+        for line in KNOWN_FAILING.read_text().splitlines():
+            name = line.split('#')[0].split()[:1]
+            if name:
+                allowed[name[0]] = 'known failing'
+    for test in left_out:
+        if test.name not in allowed:
+            problems.append(f'unit test {test.name} did not pass in Verilator and has no reason '
+                            f'to be left out: {test.verdict}')
 
     # merge and annotate
     data = [str(test.data) for test in tests if test.data]
