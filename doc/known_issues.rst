@@ -25,7 +25,7 @@ not yet run, with its reason.
    * - The full-rate cases at K=3 and K=4 of the 8-layer build have no interval limit
      - ``top_l8_full_rate_k3`` and ``top_l8_full_rate_k4`` check every output against the model with the lanes' FIFO assertions on, and print the issue interval (gaps of 2 cycles, one long gap at the job change while the next channel is in the QR unit). The specification sets no rate for K below 16, so the interval is not checked
    * - The per-landing coverage counts the default build only
-     - To bring ``.ci/run`` back to about 30 minutes on 8 cores and under 100 on two, its coverage step (``make coverage``) counts only the tests of the default build. The lines and branches that only the 1024-QAM, 8-layer and other builds elaborate are counted by ``make coverage-full`` alone, which runs outside ``.ci/run`` and must pass before every landing that changes the RTL. Every test still runs in the simulator in ``.ci/run``. The timed runs on 8 and on two cores are in ``doc/verification.rst`` (Checks in the per-landing run)
+     - To bring ``.ci/run`` back to about 30 minutes on 8 cores and under 100 on two, its coverage step (``make coverage``) counts only the tests of the default build. The lines and branches that only the 1024-QAM, 8-layer and other builds elaborate are counted by ``make coverage-full`` alone, which runs outside ``.ci/run`` and must pass before every landing that changes the RTL. Every test still runs in the simulator in ``.ci/run``. The run took 24 minutes on 8 cores and 50 on two (``doc/verification.rst``, Checks in the per-landing run)
    * - Below BER 1e-3 the 1024-QAM error rate still falls more slowly than that of floating point
      - ``make accuracy-1024`` meets the 0.3 dB target with 0.17 dB at K=16, 0.06 dB at K=32 and 0.03 dB with QPSK layers (``README.rst``, Measured results), and the K=16 curve alone on the random stream of ``--seed 4`` gave 0.14 dB. Below 1e-3 the model still parts from the floating-point K-best at K=16 (3.45e-4 against 1.94e-4 at 47 dB, where it gave 4.96e-4 before t of the column steps had its two extra bits), so the loss at a lower target rate would be larger. The rest comes from the precision of the working matrix and q in the column steps: with the experiment ``--column-step-bits 2,2,2`` the K=16 losses were 0.03 and 0.09 dB on the two streams (``dv/model/README.rst``), at the cost of wider multipliers, accumulators and row RAMs
    * - ``model_llr_1024`` fails

@@ -65,8 +65,14 @@ every landing that changes the RTL.
    * - ``make coverage-full``
      - Every declared test in Verilator but the six listed under ``coverage`` below, with the counts of every build merged, in ``build/coverage_full``
 
-The timed runs of ``.ci/run`` on a clean clone with ``HOME`` unset and
-nothing else running on the machine:
+The timed runs of ``.ci/run`` on a clean clone with an empty ``HOME``. Both
+passed (385 tests passed, 1 known failing). The machine was not idle: an
+equivalence check ran beside the 8-core run, and synthesis, simulation and
+proof jobs held the other six cores during the two-core run. The commits
+between a94d8f5 and df205a3 limit each coverage run by processor time, fail
+the coverage step on a unit test left out without a reason, and change
+documents, mutant proof harnesses and the unread-input rows, none of which
+adds a build or a run to ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -76,11 +82,11 @@ nothing else running on the machine:
      - Minutes
      - Commit
    * - 8
-     - M
-     - X
+     - 24 (coverage step 10.1)
+     - df205a3
    * - 2 (``taskset -c 0,1``)
-     - N
-     - X
+     - 50 (coverage step 23.4)
+     - a94d8f5
 
 .. list-table::
    :header-rows: 1
