@@ -46,7 +46,7 @@ system time of its make target on the shared build machine, was:
      - commit bb32f65, 58 builds, 161 tests
    * - ``mutants``
      - 12.9
-     - commit a607095, 41 rows
+     - commit a607095, 41 rows (49 since m57 to m70)
    * - ``test``
      - 20.9
      - commit a607095, 386 tests
@@ -1571,8 +1571,9 @@ common start state other than zero is therefore covered only for the cut
 FIFOs, sorters and real elements. The proofs are unbounded (PDR after signal
 correspondence in ABC).
 
-``make mutants`` runs the 41 rows with status ``ci``. Run one row at a time on
-one core, they took 13 minutes, 6 for the 26 release rows and 7 for the 15
+``make mutants`` ran the 41 rows with status ``ci`` before the draw of m57 to
+m70 (49 rows since, all killed in both timed runs of ``.ci/run``). Run one row
+at a time on one core, those 41 took 13 minutes, 6 for the 26 release rows and 7 for the 15
 rows of the 1024-QAM build. The regs rows take longest among the new rows
 (about 40 s), because the script builds all 21 tests of the unit before the
 first one runs. Spread over the 8 workers of an 8-core run, these row times
