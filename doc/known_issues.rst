@@ -14,8 +14,6 @@ not yet run, with its reason.
      - ``make synth SYNTH_BUILD=LAYERS_MAX=8`` ran out of the build machine's 23 GB twice: flat, after 15 minutes at 19.6 GB, and with the search lanes and the QR unit kept whole (``SYNTH_KEEP="anp_search_lane anp_qr"``, ``tools/README.rst``), after 21 minutes at 17.3 GB beside other jobs. A third run, of the one-lane 8-layer build (``SYNTH_BUILD="LAYERS_MAX=8 NUM_LANES=1"``), ended the same way after 7 minutes at 15.4 GB beside another synthesis, and a fourth, of the 8-layer build with the level elements and sorters kept whole, after 9 minutes at 12.3 GB beside layouts and simulations. A run on a machine with more memory, or with nothing else running, is the next step. Each search lane of that build synthesizes alone to 2.1 million cells in about 13 GB, so the whole build is about 5 million cells. Every unit of the build synthesized alone meets 2.5 ns (README.rst, Synthesis), the latest being the search lane with 0 ps to spare. The 8-layer 1024-QAM build, which is larger still, was not tried whole for the same reason. Paths between units are timed only where a unit's port constraints stand for its neighbours
    * - The 8-layer 1024-QAM search lane synthesized alone misses 2.5 ns by 253 ps
      - ``make synth TOP=anp_search_lane SYNTH_BUILD="LAYERS_MAX=8 QAM1024=1"`` gives 2.9 million cells and misses the clock by 253 ps by the layout estimate, on the grid-bias product of level 2 (``mul_beta`` to ``grid_bias``), which that estimate times with longer wires. The same element logic meets the clock in the 1024-QAM lane of 4 layers (42 ps) and in the 8-layer 1024-QAM elements synthesized alone (39 to 54 ps at levels 6, 14 and 15), and the 8-layer lane without 1024-QAM meets it with 0 ps. The lane is laid out element by element, as in the other builds, so the flat lane's wire estimate is not the figure a layout gives
-   * - The routed 8-layer 1024-QAM level element of level 8 is not proved equal to its RTL
-     - The layout ``level_pe_cancel_q1024_l8`` passes at WC and BC, but ``make equiv-level_pe_cancel_q1024_l8`` gave no answer in one run with its time budget cut to 1,425 s to fit beside other jobs (3,600 s by default). The other 18 layouts of the 8-layer build's units, the 1024-QAM elements of levels 14 and 15 among them, are proved (README.rst, Layouts). A run at the full budget, or the two-step check of the 1024-QAM elements, is the next step
    * - The whole 8-layer build is not laid out
      - Its units are laid out one by one (README.rst, Layouts), as the default build's are, and the paths between units are covered by the port constraints of each unit. No reduced top of the 8-layer build was laid out
    * - The default build's register map differs from release 1.0 in bits that release 1.0 did not store
