@@ -15,7 +15,7 @@ not yet run, with its reason.
    * - The flat 8-layer 1024-QAM search lane misses 2.5 ns by 253 ps
      - ``make synth TOP=anp_search_lane SYNTH_BUILD="LAYERS_MAX=8 QAM1024=1"`` gives 2.9 million cells and misses the clock by 253 ps by the layout estimate, on the grid-bias product of level 2 (``mul_beta`` to ``grid_bias``), which that estimate times with the wires of a die of the whole lane. Synthesized by units as the lane is laid out (``make synth-stitched TOP=anp_search_lane SYNTH_BUILD="LAYERS_MAX=8 QAM1024=1"``), every element and sorter meets the clock, level 2's element with 30 ps on the same product, and the latest path between units has +1,192 ps with pin loads alone, so the figure by units stands and no RTL change was made (README.rst, Synthesis). The product lies inside one element, and the lane is laid out element by element
    * - The whole 8-layer build is not laid out
-     - Its units are laid out one by one (README.rst, Layouts), as the default build's are, and the paths between units are covered by the port constraints of each unit. No reduced top of the 8-layer build was laid out
+     - Its units are laid out one by one (README.rst, Layouts), as the default build's are, and the paths between units are covered by the port constraints of each unit and timed in synthesis by ``make synth-stitched`` (row above). No reduced top of the 8-layer build was laid out
    * - The default build's register map differs from release 1.0 in bits that release 1.0 did not store
      - CFG0 bit 3 (the top bit of LAYERS), CFG3 bits 4 to 7 (Q1024 of layers 4 to 7) and CFG4 at 0x034 are stored and decoded in every build, as the specification requires, so they read back what was written, and 0x034 no longer answers with ``pslverr``. A release 1.0 register sequence with those bits at zero configures the same jobs (``regs_release``, ``top_release_regs``). The register file synthesized alone is 4.5% larger than on the release commit (417.2 against 399.4 um2), 13 register bits of them from this option; the whole default build stays 0.02% above release 1.0
    * - The aligned-column channel of the 8-layer cases is correlated, not aligned
