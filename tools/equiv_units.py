@@ -9,16 +9,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-NAME = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
-MODULE_RE = re.compile(r"^\s*module\s+(" + NAME + r")\s*[(;#]?")
-INSTANCE_RE = re.compile(r"^\s*(" + NAME + r")\s+(" + NAME + r")\s*\(")
-BOX_COMMENT_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)\s*$")
-PARAM_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
+from netlist_names import BOX_COMMENT_RE, INSTANCE_RE, MODULE_RE, NAME, PARAM_RE, plain
+
 LITERAL_RE = re.compile(r"^(\d*)'(s?)([bodh])([0-9a-fA-F_xzXZ]+)$")
-
-
-def plain(name):
-    return name[1:] if name.startswith("\\") else name
 
 
 def literal_value(text):

@@ -10,19 +10,12 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
-NAME = r"(?:\\\S+|[A-Za-z_][A-Za-z0-9_$]*)"
-MODULE_RE = re.compile(r"^\s*module\s+(" + NAME + r")\s*[(;#]?")
-INSTANCE_RE = re.compile(r"^\s*(" + NAME + r")\s+(" + NAME + r")\s*\(")
-BOX_COMMENT_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)\s*$")
-PARAM_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
+from netlist_names import BOX_COMMENT_RE, INSTANCE_RE, MODULE_RE, NAME, PARAM_RE, plain
+
 LITERAL_RE = re.compile(r"^(\d*)'(s?)([bodh])([0-9a-fA-F_]+)$")
 RESULT_RE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
                        r"the clock of (\d+) ps is (met with (\d+) ps to spare|missed by (\d+) ps)")
 LATEST_RE = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?);")
-
-
-def plain(name):
-    return name[1:] if name.startswith("\\") else name
 
 
 def literal_value(text):
