@@ -14,6 +14,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+from summarize import read_known_failing  # noqa: E402
+
 TARGET = 90.0
 TOP_BENCH = 'tb_top'
 COVER_SOURCES = ['dv/coverage/anp_top_cov.sv', 'dv/coverage/anp_top_cov_bind.sv']
@@ -513,12 +516,7 @@ def main():
         say('Unit tests left out of the merge (they do not pass in Verilator):')
         for test in left_out:
             say(f'  {test.name}: {test.verdict}')
-    allowed = dict(LEFT_OUT)
-    if KNOWN_FAILING.exists():
-        for line in KNOWN_FAILING.read_text().splitlines():
-            name = line.split('#')[0].split()[:1]
-            if name:
-                allowed[name[0]] = 'known failing'
+    allowed = {**LEFT_OUT, **read_known_failing(KNOWN_FAILING)}
     for test in left_out:
         if test.name not in allowed:
             problems.append(f'unit test {test.name} did not pass in Verilator and has no reason '
