@@ -50,6 +50,12 @@ Ports
    * - ``s_samp_tready``
      - out
      - Sample stream ready
+   * - ``s_prior_tdata[PRIOR_DATA_W-1:0]``, ``s_prior_tuser[7:0]``, ``s_prior_tlast``, ``s_prior_tvalid``
+     - in
+     - Prior stream, the a-priori LLRs of one RE a beat (see A-priori input build). Not read in a build without ``PRIOR_INPUT``
+   * - ``s_prior_tready``
+     - out
+     - Prior stream ready, low in a build without ``PRIOR_INPUT``
    * - ``m_out_tdata[OUT_DATA_W-1:0]``, ``m_out_tuser[15:0]``, ``m_out_tlast``, ``m_out_tvalid``
      - out
      - Result stream, one beat per RE
@@ -64,7 +70,10 @@ All three streams follow AXI4-Stream rules: a beat transfers in a cycle with
 ``tvalid`` and ``tready`` both high, and ``m_out`` holds its data stable while
 ``tvalid`` is high and ``tready`` is low. ``OUT_DATA_W`` is ``B*LLR_W + B``
 in soft-output builds and ``B`` in the hard-only build, with ``B`` = 32 label
-bits, or 40 in a build with ``QAM1024``.
+bits, or 40 in a build with ``QAM1024`` (64 and 80 in the 8-layer build).
+``PRIOR_DATA_W`` is ``B*LLR_W``. The ``s_prior`` ports exist in every build,
+and a build without ``PRIOR_INPUT`` ignores their inputs, so its integration
+ties ``s_prior_tvalid`` low.
 
 Input stages
 ~~~~~~~~~~~~
@@ -100,6 +109,9 @@ neither ``tready`` depends on an input port.
        cycle t or the bank that is next after them is READY in cycle t, and
        the rotation unit's output queue of 6 vectors has room for two more,
        counting a vector issued in cycle t-1
+   * - ``s_prior``
+     - 1 beat
+     - ``PRIOR_INPUT`` is 1 and ENABLE is 1
 
 The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
 most one beat every 2 cycles, which is the rate of the rotation unit. A beat
@@ -150,7 +162,7 @@ states, so these outputs are decoded from the access in the same cycle.
    * - ``prdata``
      - ``psel``, ``penable``, ``pwrite``, ``paddr``
      - Read multiplexer of the access
-   * - ``s_chan_tready``, ``s_samp_tready``, ``m_out_*``, ``irq``
+   * - ``s_chan_tready``, ``s_samp_tready``, ``s_prior_tready``, ``m_out_*``, ``irq``
      - none
      - Driven from flops, or from gates on flops only (``irq``, ``m_out_tlast``, ``m_out_tuser``)
 
@@ -180,6 +192,10 @@ Build parameters
      - 0
      - 0, 1
      - 1 adds 1024-QAM per layer (see 1024-QAM build). Needs ``QAM256`` = 1; elaboration stops with a message otherwise
+   * - ``PRIOR_INPUT``
+     - 0
+     - 0, 1
+     - 1 adds the a-priori LLR input ``s_prior`` and extrinsic output (see A-priori input build). Needs ``SOFT_OUTPUT`` = 1; elaboration stops with a message otherwise
    * - ``LAYERS_MAX``
      - 4
      - 4, 8
@@ -354,11 +370,11 @@ and acts as an access made in that cycle.
    * - 0x02C
      - ``CFG3``
      - RW
-     - Shadow. ``[7:0]`` Q1024, bit n selects 1024-QAM for layer n. ``[11:8]`` NOISE_EXP
+     - Shadow. ``[7:0]`` Q1024, bit n selects 1024-QAM for layer n. ``[11:8]`` NOISE_EXP, ``[12]`` PRIOR_EN
    * - 0x030
      - ``BUILD1``
      - RO
-     - ``[0]`` QAM1024, ``[1]`` LAYERS8 (LAYERS_MAX is 8). Other bits read zero
+     - ``[0]`` QAM1024, ``[1]`` LAYERS8 (LAYERS_MAX is 8), ``[2]`` PRIOR_INPUT. Other bits read zero
    * - 0x034
      - ``CFG4``
      - RW
@@ -381,7 +397,7 @@ and acts as an access made in that cycle.
      - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
 
 Shadow fields reset to zero. Bits not named in the table are not stored and
-read zero. CFG0 bit 3, CFG3 bits 4 to 7 and CFG4 are stored and decoded in
+read zero. CFG0 bit 3, CFG3 bits 4 to 7 and 12, and CFG4 are stored and decoded in
 every build. Release 1.0 did not store them, so a release 1.0 part reads them
 as zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
 CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
@@ -391,6 +407,10 @@ and 3 for 256-QAM, for layer n. When Q1024 bit n is set, layer n is 1024-QAM
 and MODn is not read, except by the 256-QAM check of a build without QAM256,
 which reads MODn as release 1.0 did. LLR_SCALE is unsigned with 4 fractional bits.
 BIT_ORDER selects the bit order within a layer (see LLR generation).
+PRIOR_EN makes the job read priors on ``s_prior`` (see A-priori input build).
+It is stored and decoded in every build. The commit that copies the shadow set
+also keeps, with the pending set, the factor 16/LLR_SCALE from a constant
+table, so a job that starts in the next cycle takes it.
 
 .. list-table:: IRQ_STATUS, IRQ_ENABLE and COMMIT_ERR bits
    :header-rows: 1
@@ -428,8 +448,8 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
      - A filled bank was discarded without samples (slot mismatch)
      - SUBCARRIERS above GROUP_SIZE x GROUPS_PER_BANK
    * - 7
-     - none
-     - none
+     - ``PRIOR_FRAME``
+     - A framing error on ``s_prior``
      - LLR_CLIP is 0 or above 2^(LLR_W-1)-1 (soft-output builds only)
    * - 8
      - none
@@ -439,6 +459,10 @@ BIT_ORDER selects the bit order within a layer (see LLR generation).
      - none
      - none
      - NOISE_EXP not zero in a build without QAM1024
+   * - 10
+     - none
+     - none
+     - PRIOR_EN set in a build without PRIOR_INPUT, or with LLR_SCALE 0
 
 ``irq`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE. It
 follows a write to either register from the cycle after the access completes. Writing
@@ -1027,6 +1051,133 @@ The coarser PED unit of a job of 5 to 8 layers keeps the sum of twice as many
 dimensions inside the 16-bit PED, and the exponent of the noise scale takes it
 out again, so the LLR rule is unchanged.
 
+A-priori input build
+~~~~~~~~~~~~~~~~~~~~
+
+A build with ``PRIOR_INPUT`` = 1 takes a-priori LLRs from a channel decoder on
+``s_prior`` and returns extrinsic LLRs, so that detection and decoding can
+iterate. It follows every rule above, including those of the 1024-QAM and
+8-layer builds where they apply, with the changes listed here for jobs with
+PRIOR_EN = 1 (prior jobs). A job with PRIOR_EN = 0 follows the rules above
+exactly and gives the ``m_out`` beats and statistics of the same job in a build
+without the option. A build with ``PRIOR_INPUT`` = 0 never reads ``s_prior``,
+holds ``s_prior_tready`` low and refuses PRIOR_EN at commit. ``PRIOR_INPUT`` = 1
+with ``SOFT_OUTPUT`` = 0 stops elaboration with a message.
+
+Prior stream. One ``s_prior`` beat carries the a-priori LLRs of one RE of a
+prior job, in the order of ``s_samp``. Code ``L[s]`` in
+``tdata[s*LLR_W +: LLR_W]`` is the signed prior of ``m_out`` LLR slot ``s``
+(bit ``b`` of layer ``l``, in the job's bit order), in the output's scale
+(LLR_SCALE/16 per natural unit) and positive for bit 0. ``tuser[7:0]`` carries
+the slot number of the job and ``tlast`` marks the job's last RE. Each code is
+clipped to ``[-LLR_CLIP, LLR_CLIP]`` as it is taken, and codes of slots outside
+the job's layers and modulation are not read. The rotation unit takes an RE of
+a prior job only when the ``s_samp`` stage and the ``s_prior`` stage both hold
+a beat of it, so either stream can hold back the other. A pad RE, and every RE
+of a prior job after its priors are cut (see below), takes no ``s_prior`` beat
+and has zero priors.
+
+.. list-table:: Prior framing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Behaviour
+   * - ``s_prior`` beat with the open prior job's slot number and ``tlast`` before the job's last RE
+     - ``PRIOR_FRAME``. The beat is used. The job's priors are cut: its later REs have zero priors and take no beat
+   * - The job's last RE, as ``s_samp`` framed it (by count, by ``tlast`` or by the pad RE of a slot change), taken without a beat carrying ``tlast``, priors not cut
+     - ``PRIOR_FRAME``. Beats of that slot number up to and including the next ``tlast`` are dropped before the next prior job reads a beat. A beat of another slot number ends the drop and is handled as below
+   * - ``s_prior`` beat of an older slot number than the open prior job's
+     - ``PRIOR_FRAME``. The beat is dropped
+   * - ``s_prior`` beat of a newer slot number than the open prior job's
+     - ``PRIOR_FRAME``. The job's priors are cut. The beat waits for its own job
+   * - Slot change, ``s_samp`` framing error or skipped job
+     - The rules above apply to the job as ``s_samp`` framed it. A skipped job's beats are older than the next prior job's and are dropped by the slot rule
+   * - Reset
+     - ``s_prior_tready`` is low while reset is asserted and in the cycle it is released. The stage is emptied, and the next beat is taken as the first beat of a job
+
+The beat at the ``s_prior`` stage output is examined only while ENABLE is 1 and
+a prior job is open on the sample side with its priors not cut. Beats wait in
+the stage while a job without priors is open, so a source may send priors ahead
+of their job. The stage holds one beat and takes the next in the cycle after
+its beat leaves, so beats, dropped or used, pass at most one every 2 cycles.
+
+Prior weight and PED unit. The QR unit gives every group of a prior job a PED
+unit ``p``, which may be negative, and a prior weight mantissa ``Wm`` with 5
+fraction bits, so that one prior code is worth ``W = Wm / 32`` PED LSB. With
+the group's noise value ``n`` and ``n' = max(n, 1)``, the job's LLR_SCALE ``F``
+(1 to 255) and ``f = bitlen(F)``, the group's exponent g, the job's NOISE_EXP
+``NE`` (0 in a build without 1024-QAM) and the coarsening ``c`` of the 8-layer
+build (0 otherwise):
+
+1. ``rm = floor(2^(f+7) / F + 1/2)``, in 128 to 256, is read from a constant
+   table of F at commit and kept with the job's configuration, so that
+   ``16 / F = rm * 2^-(f+3)``.
+2. ``X = n' * rm`` and ``k = 2g - NE - c - f - 10``.
+3. ``p = min(15, max(-16, 3 - bitlen(X) - k))``.
+4. ``h = k + p + 5``. ``Wm = usat_12(X << h)`` for h of at least 0, else
+   ``Wm = usat_12(rnd(X, -h))``.
+5. Noise scale: ``(y, s) = RSQRT(n')``, mantissa ``usat_16((y*y) >> 16)`` and
+   exponent ``E = max(0, 41 + 2g - 2s - NE + p - c)``.
+
+Where step 3 does not clamp, ``Wm`` is in 128 to 256 and W is 4 to 8 PED LSB.
+Below ``p = -16`` the weight grows with the noise (up to ``Wm`` = 4095), and
+above ``p = 15`` it falls below 4 PED LSB and, far above, to 0. The noise floor ``n' = 1`` sets the unit
+and the noise scale of a group with zero noise, so priors enter the metric also
+at zero noise. The QR unit's scaling, column steps and noise rows use ``n``
+unchanged. A group of a job without priors has ``Wm = 0`` and the PED unit and
+noise scale of its build.
+
+Prior mapping. For each RE the rotation unit maps the clipped codes of used
+slots to detection order with the group's permutation. Bit ``b`` of layer
+``l < N`` (slot ``s = BL*l + b``, ``BL`` = 8, or 10 with 1024-QAM) of a layer
+with ``B = log2(P)`` bits an axis belongs to the real axis (I) with label index
+``n = b / 2`` when ``b`` is even and to the imaginary axis (Q) with ``n = (b -
+1) / 2`` when it is odd, for BIT_ORDER 0, and to the real axis with ``n = b``
+for ``b < B`` and to the imaginary axis with ``n = b - B`` for
+``B <= b < 2B``, for BIT_ORDER 1. Slots with ``b >= 2B`` are not read. The
+layer is detection index ``j`` with ``perm[N-1-j] = l``. Each bit gets the sign
+``neg = (L < 0)`` and the penalty ``pen = rnd(|L| * Wm, 5)``, at most 16,252.
+
+Metric. At level ``2j`` (``2j+1``) the penalty of axis value ``s`` of the
+layer's constellation is
+``T[s] = min(0xFFFF, sum_n pen_n * (a_n(s) != neg_n))`` over the axis's B
+label bits, with ``a_n(s)`` the Gray label bit of Labels (LLR generation). The
+child PED is
+
+``PED = min(0xFFFF, PED_parent + (delta >> (17 - p + c)) + T[s])``
+
+with ``delta`` as in Search. The children, their ranks and the sort key are
+those of Search, so a parent's children need not come in PED order. With
+``narrow`` set, level 2 of a prior job forms the first ``min(4, P)`` children
+of each parent in Schnorr-Euchner order, keeps the 2 first in key order and
+marks the others invalid. A child outside the cap is never formed, whatever
+its prior.
+
+Extrinsic LLRs. The hard bits are those of the first entry. For each bit with
+ML bit value ``a`` (``sg = +1`` for ``a = 0``, else ``-1``) and prior ``L``,
+the counter-hypothesis is found as in LLR generation, and
+
+``v = ((delta * M * F) >> E) - sg * 16 * L``, ``mag = (|v| + 8) >> 4``
+
+The LLR is ``sg * min(mag, LLR_CLIP)`` for ``v >= 0`` and
+``-sg * min(mag, LLR_CLIP)`` otherwise, and it is clipped when
+``mag > LLR_CLIP``. A bit without a counter-hypothesis, or whose
+counter-hypothesis has PED 0xFFFF, has the LLR ``sg * LLR_CLIP`` and counts as
+clipped. For ``L = 0`` and a counter below 0xFFFF this is the rule of LLR
+generation.
+
+Statistics. STAT_CLIP counts the clipped extrinsic LLRs. STAT_SAT and the
+saturated-PED flag keep their rule.
+
+A prior job follows these rules whatever its codes are. With every code zero its
+LLRs are those of the same job without priors up to the quantization of its own
+PED unit and the saturation rule, so the two can differ by a few codes, and a hard
+bit whose LLR is near zero can differ. One code is worth 4 to 8 PED LSB, so a
+natural unit is ``LLR_SCALE/4`` to ``LLR_SCALE/2`` PED LSB, and a small
+LLR_SCALE gives a coarse metric (below 16, coarser than 4 PED LSB per natural
+unit).
+
 Statistics
 ~~~~~~~~~~
 
@@ -1053,3 +1204,9 @@ unit. The block issues one vector every 4 cycles at K=16 with 8 layers, 8
 antennas and 256-QAM. The target latency is at most 380 cycles at K=16 for
 every job of that build. A job of 1 to 4 layers passes through levels 8 to 15
 with their timing, so its latency there is longer than in the default build.
+
+In the a-priori input build a prior job takes one RE every 2 cycles when both
+``s_samp`` and ``s_prior`` offer a beat that often. The block issues one vector
+every 4 cycles at K=16 with 4 layers, 8 antennas and 256-QAM with neither input
+stalled, and the target latency from a vector's last sample to its output beat
+is at most 200 cycles at K=16 (380 in the 8-layer build with the option).

@@ -5,6 +5,7 @@ package anp_pkg;
   localparam bit SOFT_OUTPUT_DEF = 1'b1;
   localparam bit QAM256_DEF = 1'b1;
   localparam bit QAM1024_DEF = 1'b0;
+  localparam bit PRIOR_INPUT_DEF = 1'b0;
   localparam int unsigned LAYERS_MAX_DEF = 4;
   localparam int unsigned KMAX_DEF = 32;
   localparam int unsigned LLR_W_DEF = 8;
@@ -93,6 +94,16 @@ package anp_pkg;
   localparam int unsigned STATS_DEPTH = 8;
   localparam int unsigned RESULT_DEPTH = 32;
   localparam int unsigned RESULT_DEPTH_MAX = 64;
+  // a-priori input
+  localparam int unsigned LLR_W_MAX = 8;
+  localparam int unsigned AXIS_BITS_MAX = 5;
+  localparam int unsigned PEN_W = 14;
+  localparam int unsigned WM_W = 12;
+  localparam int unsigned WM_FRAC = 5;
+  localparam int unsigned RM_W = 9;
+  localparam int unsigned RF_W = 4;
+  localparam int unsigned PD_W = 5;
+  localparam int unsigned PED_DOWN_MAX = 16;
 
   typedef enum logic [MOD_CODE_W-1:0] {
     MOD_QPSK    = 3'd0,
@@ -132,8 +143,11 @@ package anp_pkg;
     logic signed [SYM_W_MAX-1:0] re;
   } sym_t;
 
-  // job configuration
+  // job configuration, prior fields on top
   typedef struct packed {
+    logic prior_en;
+    logic [RM_W-1:0] prior_rm;
+    logic [RF_W-1:0] prior_rf;
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
     mod_e [NUM_LAYERS_MAX-1:0] modulation;
@@ -171,6 +185,8 @@ package anp_pkg;
 
   // group entry, rows and columns in qr step order
   typedef struct packed {
+    logic [WM_W-1:0] prior_wm;
+    logic [PD_W-1:0] ped_down;
     cplx16_t [NUM_LAYERS_MAX-1:0][NUM_ANT-1:0] qh;
     logic [NUM_LAYERS_MAX-1:0][R_W-1:0] r_diag;
     cplx16_t [NUM_OFFDIAG_MAX-1:0] r_off;
@@ -187,6 +203,8 @@ package anp_pkg;
 
   // vector context, level fields in detection order
   typedef struct packed {
+    logic prior_en;
+    logic [PD_W-1:0] ped_down;
     logic [K_W-1:0] k;
     logic [LAYERS_W-1:0] layers;
     mod_e [NUM_LAYERS_MAX-1:0] modulation;
@@ -207,6 +225,23 @@ package anp_pkg;
     logic pad;
   } vctx_t;
 
+  // prior of one label bit, penalty in ped lsb
+  typedef struct packed {
+    logic neg;
+    logic [PEN_W-1:0] pen;
+  } bprior_t;
+  // priors of one axis, label bit n at index n
+  typedef struct packed {
+    bprior_t [AXIS_BITS_MAX-1:0] bits;
+  } aprior_t;
+  // priors of one re, detection index j, axis 0 real and 1 imaginary
+  typedef struct packed {
+    aprior_t [NUM_LAYERS_MAX-1:0][1:0] axis;
+  } dprior_t;
+  // clipped prior codes of one re in m_out slot order, sign-extended
+  typedef struct packed {
+    logic [NUM_BITS_MAX-1:0][LLR_W_MAX-1:0] code;
+  } pcode_t;
   // rotated observation of one RE
   typedef struct packed {
     cplxz_t [NUM_LAYERS_MAX-1:0] z;
@@ -215,6 +250,9 @@ package anp_pkg;
 
   // per-layer slice used by one pair of levels
   typedef struct packed {
+    logic prior_en;
+    logic [PD_W-1:0] ped_down;
+    aprior_t [1:0] prior;
     logic used;
     mod_e modulation;
     logic narrow;
@@ -229,6 +267,7 @@ package anp_pkg;
 
   // fields the llr generator needs
   typedef struct packed {
+    logic prior_en;
     logic [LAYERS_W-1:0] layers;
     mod_e [NUM_LAYERS_MAX-1:0] modulation;
     logic [NUM_LAYERS_MAX-1:0][PERM_W-1:0] perm;
@@ -320,12 +359,15 @@ package anp_pkg;
     return k * layers_max - k * (k + 1) / 2 + (j - k - 1);
   endfunction
 
-  // group entry bits a build stores: its layers, ped_unit only with 1024-QAM
-  function automatic int unsigned grp_entry_width(input bit qam1024, input int unsigned layers_max = 4);
+  // group entry bits a build stores: its layers, ped_unit with 1024-QAM or priors, the prior
+  // fields only with priors
+  function automatic int unsigned grp_entry_width(input bit qam1024, input int unsigned layers_max = 4,
+                                                  input bit prior = 1'b0);
     return layers_max * NUM_ANT * CPLX_W + layers_max * R_W
         + offdiag_count(layers_max) * CPLX_W
         + layers_max * (perm_width(layers_max) + BETA_W + RHO_W)
-        + NSM_W + NSE_W + EXP_W + (qam1024 ? PU_W : 0);
+        + NSM_W + NSE_W + EXP_W + ((qam1024 || prior) ? PU_W : 0)
+        + (prior ? PD_W + WM_W : 0);
   endfunction
 
   // label bits of a build, per layer and per re
@@ -387,6 +429,11 @@ package anp_pkg;
     end
   endfunction
 
+  // prior data bits of a build
+  function automatic int unsigned prior_data_width(input bit qam1024, input int unsigned layers_max,
+                                                   input int unsigned llr_w);
+    return out_bits(qam1024, layers_max) * llr_w;
+  endfunction
   // points per real axis
   function automatic logic [5:0] axis_points(input mod_e modulation);
     case (modulation)
