@@ -7,6 +7,7 @@ module tb_regs
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
     parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT     = PRIOR_INPUT_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -53,6 +54,7 @@ module tb_regs
       .QAM256         (QAM256),
       .QAM1024        (QAM1024),
       .LAYERS_MAX     (LAYERS_MAX),
+      .PRIOR_INPUT    (PRIOR_INPUT),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -77,6 +79,7 @@ module tb_regs
       .ingest_regs_frame_err(pulses.chan_frame),
       .rot_regs_frame_err   (pulses.samp_frame),
       .rot_regs_job_skip    (pulses.job_skip),
+      .rot_regs_prior_err   (pulses.prior_err),
       .pack_regs_stat_valid (pulses.stat_valid),
       .pack_regs_stat_job_id(pulses.stat_job_id),
       .pack_regs_stat_clip  (pulses.stat_clip),
@@ -91,6 +94,7 @@ module tb_regs
       .QAM256         (QAM256),
       .QAM1024        (QAM1024),
       .LAYERS_MAX     (LAYERS_MAX),
+      .PRIOR_INPUT    (PRIOR_INPUT),
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK)
@@ -318,19 +322,19 @@ module tb_regs
     write_with(ADDR_CTRL, {30'b0, 1'b1, enable_bit}, 4'h1, access_pulses);
   endtask
 
-  task automatic clear_irq(logic [6:0] bits);
-    write_reg(ADDR_IRQ_STATUS, {25'b0, bits});
+  task automatic clear_irq(logic [7:0] bits);
+    write_reg(ADDR_IRQ_STATUS, {24'b0, bits});
   endtask
 
   task automatic expect_cfg(string what, cfg_words_t words);
     @(negedge clk);
-    if (regs_ingest_cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX)) begin
+    if (regs_ingest_cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX, PRIOR_INPUT)) begin
       fail($sformatf(
            "%s: regs_ingest_cfg %0h, expected %0h",
            what,
            regs_ingest_cfg,
            words_to_cfg(
-               words, QAM1024, LAYERS_MAX
+               words, QAM1024, LAYERS_MAX, PRIOR_INPUT
            )
            ));
     end
@@ -344,9 +348,9 @@ module tb_regs
       return;
     end
     record = started_jobs[count-1];
-    if (record.cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX)) begin
+    if (record.cfg !== words_to_cfg(words, QAM1024, LAYERS_MAX, PRIOR_INPUT)) begin
       fail($sformatf(
-           "%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words, QAM1024, LAYERS_MAX)));
+           "%s: job took %0h, expected %0h", what, record.cfg, words_to_cfg(words, QAM1024, LAYERS_MAX, PRIOR_INPUT)));
     end
     expect_value({what, " job id"}, 64'(record.job_id), 64'(job_id));
     expect_value({what, " slot"}, 64'(record.slot), 64'(slot));
@@ -367,7 +371,7 @@ module tb_regs
     read_expect(ADDR_CFG1, 32'h0);
     read_expect(ADDR_CFG2, 32'h0);
     read_expect(ADDR_CFG3, 32'h0);
-    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX));
+    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX, PRIOR_INPUT));
     read_expect(ADDR_CFG4, 32'h0);
     read_expect(ADDR_STAT_JOB, 32'h0, 32'h100);
     read_expect(ADDR_STAT_POP, 32'h0);
@@ -379,7 +383,7 @@ module tb_regs
 
   function automatic reasons_t rule_reasons(cfg_words_t words);
     return commit_reasons(words, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W, GROUPS_PER_BANK,
-                          LAYERS_MAX);
+                          LAYERS_MAX, PRIOR_INPUT);
   endfunction
 
   // refused and accepted commits
@@ -400,7 +404,7 @@ module tb_regs
     end else begin
       last_refused = expected;
     end
-    read_expect(ADDR_COMMIT_ERR, {22'b0, last_refused});
+    read_expect(ADDR_COMMIT_ERR, {21'b0, last_refused});
     read_expect(ADDR_IRQ_STATUS, (expected != '0) ? 32'(IRQ_COMMIT_ERR) : 32'h0);
     read_expect(ADDR_STATUS, {30'b0, armed ? 2'b11 : 2'b10}, 32'h3);
     if (armed) expect_cfg(name, pending);
@@ -433,7 +437,7 @@ module tb_regs
     write_shadow(cfg_with_k(base, 0));
     commit();
     read_expect(ADDR_STATUS, 32'h0, 32'h3);
-    read_expect(ADDR_COMMIT_ERR, {22'b0, ERR_K});
+    read_expect(ADDR_COMMIT_ERR, {21'b0, ERR_K});
     clear_irq(IRQ_COMMIT_ERR);
     last_refused = ERR_K;
 
@@ -619,7 +623,7 @@ module tb_regs
 
     // committing the changed shadow is refused and the active set stays
     commit();
-    read_expect(ADDR_COMMIT_ERR, {22'b0, ERR_K | ERR_SIZE_ZERO | (SOFT_OUTPUT ? ERR_LLR_CLIP : '0)
+    read_expect(ADDR_COMMIT_ERR, {21'b0, ERR_K | ERR_SIZE_ZERO | (SOFT_OUTPUT ? ERR_LLR_CLIP : '0)
                 });
     expect_cfg("active after refusal", base);
     pulse(start_pulse(8'd7));
@@ -1048,9 +1052,9 @@ module tb_regs
     read_expect(ADDR_CFG3, CFG3_BITS);
     write_cfg3(32'h0);
     write_with(ADDR_CFG3, 32'hFFFF_FFFF, 4'b1110, '0);
-    read_expect(ADDR_CFG3, 32'h0000_0F00);
+    read_expect(ADDR_CFG3, 32'h0000_1F00);
     write_with(ADDR_CFG3, 32'h0000_0A05, 4'b0001, '0);
-    read_expect(ADDR_CFG3, 32'h0000_0F05);
+    read_expect(ADDR_CFG3, 32'h0000_1F05);
     write_with(ADDR_CFG3, 32'h0000_0A05, 4'b0010, '0);
     read_expect(ADDR_CFG3, 32'h0000_0A05);
     write_cfg3(32'h0);
@@ -1231,7 +1235,7 @@ module tb_regs
     noise_refused = QAM1024 ? '0 : ERR_NOISE_EXP;
     base_codes = QAM256 ? 12'b011_010_001_000 : 12'b010_010_001_000;
 
-    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX));
+    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX, PRIOR_INPUT));
     read_expect(ADDR_CFG3, 32'h0);
 
     // an armed set first, so that a refusal is seen to keep it
@@ -1312,7 +1316,7 @@ module tb_regs
       pulse(start_pulse(8'd41));
       expect_started("job after refusal", 2, pending, 1, 8'd41);
     end
-    read_expect(ADDR_COMMIT_ERR, {22'b0, last_refused});
+    read_expect(ADDR_COMMIT_ERR, {21'b0, last_refused});
   endtask
 
   // layer counts 5 to 8, CFG4 and the bits the 8-layer option adds
@@ -1351,7 +1355,7 @@ module tb_regs
     qam256_refused = QAM256 ? '0 : ERR_QAM256;
 
     // the new bits are stored and read back in every build
-    read_expect(ADDR_BUILD1, {30'b0, WIDE, QAM1024});
+    read_expect(ADDR_BUILD1, {29'b0, PRIOR_INPUT, WIDE, QAM1024});
     read_expect(ADDR_CFG4, 32'h0);
     write_cfg4(32'hFFFF_FFFF);
     read_expect(ADDR_CFG4, 32'h0000_00FF);
@@ -1493,6 +1497,10 @@ module tb_regs
     cfg.symbols = words.cfg1[23:16];
     cfg.llr_scale = words.cfg2[7:0];
     cfg.llr_clip = words.cfg2[14:8];
+    if (PRIOR_INPUT) begin
+      cfg.prior_rm = prior_scale_ref(int'(words.cfg2[7:0])).rm;
+      cfg.prior_rf = prior_scale_ref(int'(words.cfg2[7:0])).rf;
+    end
     return cfg;
   endfunction
 
@@ -1568,6 +1576,202 @@ module tb_regs
     if (refusals != (QAM256 ? 0 : 499)) fail($sformatf("%0d refusals", refusals));
   endtask
 
+  // PRIOR_EN, the scale table, PRIOR_FRAME and BUILD1 bit 2
+  task automatic expect_prior(string what, logic prior_en, int scale);
+    prior_scale_t expected;
+    expected = PRIOR_INPUT ? prior_scale_ref(scale) : '0;
+    @(negedge clk);
+    expect_value({what, " prior_en"}, 64'(regs_ingest_cfg.prior_en), 64'(prior_en));
+    expect_value({what, " prior_rm"}, 64'(regs_ingest_cfg.prior_rm), 64'(expected.rm));
+    expect_value({what, " prior_rf"}, 64'(regs_ingest_cfg.prior_rf), 64'(expected.rf));
+  endtask
+
+  task automatic check_scale_ref(int scale, int rm, int rf);
+    prior_scale_t value;
+    value = prior_scale_ref(scale);
+    expect_value($sformatf("reference rm of %0d", scale), 64'(value.rm), 64'(rm));
+    expect_value($sformatf("reference f of %0d", scale), 64'(value.rf), 64'(rf));
+  endtask
+
+  task automatic test_prior();
+    cfg_words_t base;
+    cfg_words_t words;
+    cfg_words_t pending;
+    logic armed;
+    reasons_t last_refused;
+    reasons_t prior_refused;
+    reasons_t expected;
+    pulses_t prior_pulse;
+    pulses_t together;
+    int clip;
+    int accepted;
+
+    base = good_cfg();
+    pending = '0;
+    armed = 1'b0;
+    last_refused = '0;
+    prior_refused = PRIOR_INPUT ? '0 : ERR_PRIOR;
+    clip = (CLIP_MAX > 63) ? 63 : CLIP_MAX;
+    accepted = 0;
+
+    // reference values worked out by hand
+    check_scale_ref(0, 0, 0);
+    check_scale_ref(1, 256, 1);
+    check_scale_ref(3, 171, 2);
+    check_scale_ref(5, 205, 3);
+    check_scale_ref(7, 146, 3);
+    check_scale_ref(16, 256, 5);
+    check_scale_ref(127, 129, 7);
+    check_scale_ref(128, 256, 8);
+    check_scale_ref(129, 254, 8);
+    check_scale_ref(255, 129, 8);
+
+    // BUILD1 and CFG3 bit 12 in every build
+    read_expect(ADDR_BUILD1, build1_word(QAM1024, LAYERS_MAX, PRIOR_INPUT));
+    read_expect(ADDR_CFG3, 32'h0);
+    write_cfg3(make_cfg3(8'h00, 0, 1'b1));
+    read_expect(ADDR_CFG3, 32'h0000_1000);
+    write_with(ADDR_CFG3, 32'h0, 4'b1101, '0);
+    read_expect(ADDR_CFG3, 32'h0000_1000);
+    write_with(ADDR_CFG3, 32'hFFFF_EFFF, 4'b0010, '0);
+    read_expect(ADDR_CFG3, 32'h0000_0F00);
+    write_with(ADDR_CFG3, 32'hFFFF_FFFF, 4'b0010, '0);
+    read_expect(ADDR_CFG3, 32'h0000_1F00);
+    write_cfg3(32'h0);
+
+    // refusals and the pending set
+    commit_expect("base", base, '0, pending, armed, last_refused);
+    expect_prior("base", 1'b0, 16);
+    words = base;
+    words.cfg3 = make_cfg3(8'h00, 0, 1'b1);
+    commit_expect("prior", words, prior_refused, pending, armed, last_refused);
+    expect_prior("after prior", PRIOR_INPUT, 16);
+    words.cfg2 = make_cfg2(0, clip);
+    commit_expect("prior with scale 0", words, ERR_PRIOR, pending, armed, last_refused);
+    expect_prior("after prior with scale 0", PRIOR_INPUT, 16);
+    words.cfg3 = '0;
+    commit_expect("scale 0 without prior", words, '0, pending, armed, last_refused);
+    expect_prior("scale 0 without prior", 1'b0, 0);
+    words = cfg_with_k(base, 0);
+    words.cfg2 = make_cfg2(0, clip);
+    words.cfg3 = make_cfg3(8'h00, 0, 1'b1);
+    commit_expect("k 0 and prior with scale 0", words, ERR_K | ERR_PRIOR, pending, armed,
+                  last_refused);
+    words = base;
+    words.cfg3 = make_cfg3(8'h01, 2, 1'b1);
+    expected = prior_refused | (QAM1024 ? '0 : (ERR_Q1024 | ERR_NOISE_EXP));
+    commit_expect("prior, 1024-qam and noise exp", words, expected, pending, armed, last_refused);
+    if (expected == '0) expect_prior("prior, 1024-qam and noise exp", 1'b1, 16);
+    words.cfg2 = make_cfg2(0, 0);
+    expected = ERR_PRIOR | (QAM1024 ? '0 : (ERR_Q1024 | ERR_NOISE_EXP))
+        | (SOFT_OUTPUT ? ERR_LLR_CLIP : '0);
+    commit_expect("prior, scale 0 and clip 0", words, expected, pending, armed, last_refused);
+
+    // the table for every LLR_SCALE, with and without PRIOR_EN
+    for (int scale = 0; scale < 256; scale++) begin
+      words = base;
+      words.cfg2 = make_cfg2(scale, clip);
+      words.cfg3 = make_cfg3(8'h00, 0, 1'b1);
+      expected = (PRIOR_INPUT && scale != 0) ? '0 : ERR_PRIOR;
+      commit_expect($sformatf("prior at scale %0d", scale), words, expected, pending, armed,
+                    last_refused);
+      if (expected == '0) begin
+        expect_prior($sformatf("prior at scale %0d", scale), 1'b1, scale);
+        accepted++;
+      end
+      words.cfg3 = '0;
+      commit_expect($sformatf("scale %0d", scale), words, '0, pending, armed, last_refused);
+      expect_prior($sformatf("scale %0d", scale), 1'b0, scale);
+    end
+    expect_value("accepted commits with PRIOR_EN", 64'(accepted), 64'(PRIOR_INPUT ? 255 : 0));
+
+    // a job takes the set, and a refusal keeps it
+    words = base;
+    words.cfg2 = make_cfg2(200, clip);
+    words.cfg3 = make_cfg3(8'h00, 0, 1'b1);
+    commit_expect("final", words, prior_refused, pending, armed, last_refused);
+    set_enable(1'b1);
+    pulse(start_pulse(8'd70));
+    expect_started("final job", 1, pending, 0, 8'd70);
+    expect_prior("final job", PRIOR_INPUT, PRIOR_INPUT ? 200 : 16);
+    clear_irq(IRQ_CFG_TAKEN);
+    armed = 1'b0;
+    words.cfg2 = make_cfg2(0, clip);
+    commit_expect("refused after start", words, ERR_PRIOR, pending, armed, last_refused);
+    pulse(start_pulse(8'd71));
+    expect_started("job after refusal", 2, pending, 1, 8'd71);
+
+    // a job that starts in the cycle after a commit takes the new scale
+    words = base;
+    words.cfg2 = make_cfg2(100, clip);
+    words.cfg3 = make_cfg3(8'h00, 0, 1'b1);
+    write_shadow(words);
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= ADDR_CTRL;
+    pwdata <= {30'b0, 1'b1, enable_bit};
+    pstrb <= 4'h1;
+    @(negedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pulses <= start_pulse(8'd72);
+    @(negedge clk);
+    pulses <= '0;
+    if (prior_refused == '0) pending = words;
+    expect_started("job in the cycle after a commit", 3, pending, 2, 8'd72);
+    expect_prior("job in the cycle after a commit", PRIOR_INPUT, PRIOR_INPUT ? 100 : 16);
+    read_expect(ADDR_STATUS, 32'h2, 32'h3);
+
+    // PRIOR_FRAME sets only in a build with the option, its enable is stored in every build
+    prior_pulse = '0;
+    prior_pulse.prior_err = 1'b1;
+    clear_irq(8'hFF);
+    pulse(prior_pulse);
+    read_expect(ADDR_IRQ_STATUS, PRIOR_INPUT ? 32'(IRQ_PRIOR_FRAME) : 32'h0);
+    expect_value("irq with PRIOR_FRAME masked", 64'(irq), 64'(0));
+    write_reg(ADDR_IRQ_ENABLE, 32'(IRQ_PRIOR_FRAME));
+    read_expect(ADDR_IRQ_ENABLE, 32'(IRQ_PRIOR_FRAME));
+    expect_value("irq with PRIOR_FRAME enabled", 64'(irq), 64'(PRIOR_INPUT));
+    write_reg(ADDR_IRQ_ENABLE, 32'h7F);
+    expect_value("irq with the other enables", 64'(irq), 64'(0));
+    write_reg(ADDR_IRQ_ENABLE, 32'(IRQ_PRIOR_FRAME));
+
+    // a clear needs byte lane 0, and a set in the clearing cycle wins
+    write_with(ADDR_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110, '0);
+    read_expect(ADDR_IRQ_STATUS, PRIOR_INPUT ? 32'(IRQ_PRIOR_FRAME) : 32'h0);
+    write_with(ADDR_IRQ_STATUS, 32'(IRQ_PRIOR_FRAME), 4'hF, prior_pulse);
+    read_expect(ADDR_IRQ_STATUS, PRIOR_INPUT ? 32'(IRQ_PRIOR_FRAME) : 32'h0);
+    expect_value("irq after lost clear", 64'(irq), 64'(PRIOR_INPUT));
+    clear_irq(IRQ_PRIOR_FRAME);
+    read_expect(ADDR_IRQ_STATUS, 32'h0);
+    expect_value("irq after clear", 64'(irq), 64'(0));
+
+    // with other sources in one cycle, then cleared on its own
+    together = prior_pulse;
+    together.chan_frame = 1'b1;
+    together.samp_frame = 1'b1;
+    pulse(together);
+    read_expect(ADDR_IRQ_STATUS,
+                32'(IRQ_CHAN_FRAME | IRQ_SAMP_FRAME) | (PRIOR_INPUT ? 32'(IRQ_PRIOR_FRAME) : 32'h0));
+    clear_irq(IRQ_PRIOR_FRAME);
+    read_expect(ADDR_IRQ_STATUS, 32'(IRQ_CHAN_FRAME | IRQ_SAMP_FRAME));
+    expect_value("irq with PRIOR_FRAME cleared", 64'(irq), 64'(0));
+    pulse(prior_pulse);
+    clear_irq(IRQ_CHAN_FRAME | IRQ_SAMP_FRAME);
+    read_expect(ADDR_IRQ_STATUS, PRIOR_INPUT ? 32'(IRQ_PRIOR_FRAME) : 32'h0);
+
+    // reset clears the bit and its enable
+    apply_reset(2);
+    read_expect(ADDR_IRQ_STATUS, 32'h0);
+    read_expect(ADDR_IRQ_ENABLE, 32'h0);
+    read_expect(ADDR_CFG3, 32'h0);
+    expect_value("irq after reset", 64'(irq), 64'(0));
+  endtask
+
   // random traffic against the model
   function automatic logic [31:0] random_cfg0();
     int layers;
@@ -1609,6 +1813,10 @@ module tb_regs
     if (pick == 0) return $urandom();
     if (pick == 1) return make_cfg3(8'($urandom()), $urandom_range(15, 0));
     if (pick == 2) return make_cfg3(8'($urandom()), 0);
+    if (PRIOR_INPUT) begin
+      return QAM1024 ? make_cfg3(8'($urandom()), $urandom_range(15, 0), 1'($urandom())) :
+          make_cfg3(8'h0, 0, 1'($urandom()));
+    end
     return QAM1024 ? make_cfg3(8'($urandom()), $urandom_range(15, 0)) : 32'h0;
   endfunction
 
@@ -1686,6 +1894,7 @@ module tb_regs
         next_pulses.chan_frame = ($urandom_range(60, 0) == 0);
         next_pulses.samp_frame = ($urandom_range(60, 0) == 0);
         next_pulses.job_skip   = ($urandom_range(80, 0) == 0);
+        if (PRIOR_INPUT) next_pulses.prior_err = ($urandom_range(60, 0) == 0);
       end
       pulses <= next_pulses;
       if ($urandom_range(150, 0) == 0) begin
@@ -1725,7 +1934,7 @@ module tb_regs
               1'($urandom_range(1, 0)),
               1'($urandom_range(5, 0) != 0)
             };
-            ADDR_IRQ_STATUS: data = ($urandom_range(1, 0) == 0) ? $urandom() : 32'h7F;
+            ADDR_IRQ_STATUS: data = ($urandom_range(1, 0) == 0) ? $urandom() : 32'(IRQ_BITS);
             default: ;
           endcase
           psel <= 1'b1;
@@ -1772,6 +1981,8 @@ module tb_regs
     $display("lost clears %0d reads checked %0d writes %0d commits with CFG3 set %0d",
              u_model.w1c_lost, u_model.reads_checked, u_model.writes_done, u_model.commits_q1024);
     $display("commits of 5 to 8 layers accepted %0d", u_model.commits_wide);
+    $display("commits with PRIOR_EN accepted %0d, PRIOR_FRAME events %0d", u_model.commits_prior,
+             u_model.prior_frames);
     if (u_model.commits_accepted < 20) fail("too few accepted commits");
     if (u_model.commits_refused < 20) fail("too few refused commits");
     if (u_model.commits_at_start < 1) fail("no commit met a job start");
@@ -1782,6 +1993,8 @@ module tb_regs
     if (u_model.reads_checked < 1000) fail("too few reads");
     if (u_model.commits_q1024 < 10) fail("too few commits with CFG3 set");
     if (LAYERS_MAX > 4 && u_model.commits_wide < 10) fail("too few commits of 5 to 8 layers");
+    if (PRIOR_INPUT && u_model.commits_prior < 10) fail("too few commits with PRIOR_EN");
+    if (PRIOR_INPUT && u_model.prior_frames < 10) fail("too few PRIOR_FRAME events");
   endtask
 
   // test selection
@@ -1823,6 +2036,7 @@ module tb_regs
       "regs_q1024": test_q1024();
       "regs_release": test_release();
       "regs_layers": test_layers();
+      "regs_prior": test_prior();
       default: fail("unknown test");
     endcase
 

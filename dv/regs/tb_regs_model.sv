@@ -7,6 +7,7 @@ module tb_regs_model
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
     parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT     = PRIOR_INPUT_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -45,8 +46,8 @@ module tb_regs_model
   logic        [7:0] last_job_id;
   logic              started;
   logic        [7:0] last_slot;
-  logic        [6:0] irq_status;
-  logic        [6:0] irq_enable;
+  logic        [7:0] irq_status;
+  logic        [7:0] irq_enable;
   reasons_t          commit_err;
   stat_entry_t       fifo             [$];
 
@@ -62,6 +63,8 @@ module tb_regs_model
   int                w1c_lost;
   int                commits_q1024;
   int                commits_wide;
+  int                commits_prior;
+  int                prior_frames;
   int                reads_checked;
   int                writes_done;
   int                errors_signalled;
@@ -82,9 +85,9 @@ module tb_regs_model
         value[5:4] = store_regs_bank_state[1];
         value[6]   = (fifo.size() > 0);
       end
-      ADDR_IRQ_STATUS: value[6:0] = irq_status;
-      ADDR_IRQ_ENABLE: value[6:0] = irq_enable;
-      ADDR_COMMIT_ERR: value[9:0] = commit_err;
+      ADDR_IRQ_STATUS: value[7:0] = irq_status;
+      ADDR_IRQ_ENABLE: value[7:0] = irq_enable;
+      ADDR_COMMIT_ERR: value[10:0] = commit_err;
       ADDR_JOB_INFO: begin
         value[7:0] = last_job_id;
         value[8] = started;
@@ -95,7 +98,7 @@ module tb_regs_model
       ADDR_CFG2: value = shadow.cfg2;
       ADDR_CFG3: value = shadow.cfg3;
       ADDR_CFG4: value = shadow.cfg4;
-      ADDR_BUILD1: value = build1_word(QAM1024, LAYERS_MAX);
+      ADDR_BUILD1: value = build1_word(QAM1024, LAYERS_MAX, PRIOR_INPUT);
       ADDR_STAT_JOB: begin
         if (fifo.size() > 0) begin
           value[7:0] = fifo[0].job_id;
@@ -142,8 +145,8 @@ module tb_regs_model
       automatic logic access = psel && penable && reset_done;
       automatic logic write_access = access && pwrite;
       automatic logic [31:0] mask = byte_mask(pstrb);
-      automatic logic [6:0] set_bits = '0;
-      automatic logic [6:0] clear_bits = '0;
+      automatic logic [7:0] set_bits = '0;
+      automatic logic [7:0] clear_bits = '0;
       automatic logic next_armed = armed;
       automatic cfg_words_t next_pending = pending;
       automatic cfg_words_t next_active = active;
@@ -179,9 +182,10 @@ module tb_regs_model
         end
         if (regs_rot_enable !== enable)
           mismatch("regs_rot_enable", 64'(regs_rot_enable), 64'(enable));
-        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX)) begin
+        if (regs_ingest_cfg !== words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX,
+                                             PRIOR_INPUT)) begin
           $error("%0t model: regs_ingest_cfg is %0h, expected %0h", $time, regs_ingest_cfg,
-                 words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX));
+                 words_to_cfg(armed ? pending : active, QAM1024, LAYERS_MAX, PRIOR_INPUT));
           errors++;
         end
         if (regs_ingest_job_id !== job_id)
@@ -213,10 +217,11 @@ module tb_regs_model
               if (pwdata[1]) begin
                 automatic reasons_t reasons;
                 reasons = commit_reasons(shadow, KMAX, QAM256, QAM1024, SOFT_OUTPUT, LLR_W,
-                                         GROUPS_PER_BANK, LAYERS_MAX);
+                                         GROUPS_PER_BANK, LAYERS_MAX, PRIOR_INPUT);
                 if (pulses.job_start) commits_at_start++;
                 if (shadow.cfg3 != '0) commits_q1024++;
                 if (shadow.cfg0[3:0] > 4'd4 && reasons == '0) commits_wide++;
+                if (shadow.cfg3[CFG3_PRIOR_EN] && reasons == '0) commits_prior++;
                 if (reasons != '0) begin
                   commits_refused++;
                   commit_err <= reasons;
@@ -230,8 +235,8 @@ module tb_regs_model
               end
             end
           end
-          ADDR_IRQ_STATUS: clear_bits = pwdata[6:0] & mask[6:0];
-          ADDR_IRQ_ENABLE: irq_enable <= (irq_enable & ~mask[6:0]) | (pwdata[6:0] & mask[6:0]);
+          ADDR_IRQ_STATUS: clear_bits = pwdata[7:0] & mask[7:0];
+          ADDR_IRQ_ENABLE: irq_enable <= (irq_enable & ~mask[7:0]) | (pwdata[7:0] & mask[7:0]);
           ADDR_CFG0: next_shadow.cfg0 = ((shadow.cfg0 & ~mask) | (pwdata & mask)) & CFG0_BITS;
           ADDR_CFG1: next_shadow.cfg1 = ((shadow.cfg1 & ~mask) | (pwdata & mask)) & CFG1_BITS;
           ADDR_CFG2: next_shadow.cfg2 = ((shadow.cfg2 & ~mask) | (pwdata & mask)) & CFG2_BITS;
@@ -262,6 +267,12 @@ module tb_regs_model
       if (pulses.chan_frame) set_bits |= IRQ_CHAN_FRAME;
       if (pulses.samp_frame) set_bits |= IRQ_SAMP_FRAME;
       if (pulses.job_skip) set_bits |= IRQ_JOB_SKIPPED;
+
+      // without the option there is no prior stream, so PRIOR_FRAME never sets
+      if (pulses.prior_err && PRIOR_INPUT) begin
+        set_bits |= IRQ_PRIOR_FRAME;
+        prior_frames++;
+      end
       if ((clear_bits & set_bits) != '0) w1c_lost++;
       if (set_bits != '0) errors_signalled++;
       irq_status <= (irq_status & ~clear_bits) | set_bits;

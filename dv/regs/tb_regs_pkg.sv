@@ -50,9 +50,9 @@ package tb_regs_pkg;
   localparam logic [31:0] CFG0_BITS = 32'h1F3F_FFFF;
   localparam logic [31:0] CFG1_BITS = 32'h00FF_0FFF;
   localparam logic [31:0] CFG2_BITS = 32'h0000_7FFF;
-  localparam logic [31:0] CFG3_BITS = 32'h0000_0FFF;
+  localparam logic [31:0] CFG3_BITS = 32'h0000_1FFF;
   localparam logic [31:0] CFG4_BITS = 32'h0000_00FF;
-  localparam logic [31:0] IRQ_BITS = 32'h0000_007F;
+  localparam logic [31:0] IRQ_BITS = 32'h0000_00FF;
 
   // control bits
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
@@ -71,20 +71,24 @@ package tb_regs_pkg;
   localparam logic [6:0] IRQ_SAMP_FRAME = 7'h10;
   localparam logic [6:0] IRQ_STATS_OVF = 7'h20;
   localparam logic [6:0] IRQ_JOB_SKIPPED = 7'h40;
+  localparam logic [7:0] IRQ_PRIOR_FRAME = 8'h80;
 
   // commit reasons
-  typedef logic [9:0] reasons_t;
+  typedef logic [10:0] reasons_t;
 
-  localparam reasons_t ERR_K = 10'h001;
-  localparam reasons_t ERR_DIMENSIONS = 10'h002;
-  localparam reasons_t ERR_LAYERS_ANTENNAS = 10'h004;
-  localparam reasons_t ERR_QAM256 = 10'h008;
-  localparam reasons_t ERR_GROUP_SIZE = 10'h010;
-  localparam reasons_t ERR_SIZE_ZERO = 10'h020;
-  localparam reasons_t ERR_GROUP_LIMIT = 10'h040;
-  localparam reasons_t ERR_LLR_CLIP = 10'h080;
-  localparam reasons_t ERR_Q1024 = 10'h100;
-  localparam reasons_t ERR_NOISE_EXP = 10'h200;
+  localparam reasons_t ERR_K = 11'h001;
+  localparam reasons_t ERR_DIMENSIONS = 11'h002;
+  localparam reasons_t ERR_LAYERS_ANTENNAS = 11'h004;
+  localparam reasons_t ERR_QAM256 = 11'h008;
+  localparam reasons_t ERR_GROUP_SIZE = 11'h010;
+  localparam reasons_t ERR_SIZE_ZERO = 11'h020;
+  localparam reasons_t ERR_GROUP_LIMIT = 11'h040;
+  localparam reasons_t ERR_LLR_CLIP = 11'h080;
+  localparam reasons_t ERR_Q1024 = 11'h100;
+  localparam reasons_t ERR_NOISE_EXP = 11'h200;
+  localparam reasons_t ERR_PRIOR = 11'h400;
+
+  localparam int CFG3_PRIOR_EN = 12;
 
   // cfg_t modulation codes
   localparam logic [2:0] CODE_QAM1024 = 3'd4;
@@ -108,6 +112,7 @@ package tb_regs_pkg;
     logic chan_frame;
     logic samp_frame;
     logic job_skip;
+    logic prior_err;
     logic stat_valid;
     logic [7:0] stat_job_id;
     clip_count_t stat_clip;
@@ -154,12 +159,31 @@ package tb_regs_pkg;
     return word;
   endfunction
 
-  function automatic logic [31:0] make_cfg3(logic [7:0] q1024, int noise_exp);
+  function automatic logic [31:0] make_cfg3(logic [7:0] q1024, int noise_exp, bit prior_en = 1'b0);
     logic [31:0] word;
     word = '0;
     word[7:0] = q1024;
     word[11:8] = 4'(noise_exp);
+    word[CFG3_PRIOR_EN] = prior_en;
     return word;
+  endfunction
+
+  // 16/LLR_SCALE = rm * 2^-(f+3) with f = bitlen(F), worked out in floating point
+  typedef struct packed {
+    logic [8:0] rm;
+    logic [3:0] rf;
+  } prior_scale_t;
+
+  function automatic prior_scale_t prior_scale_ref(int scale);
+    prior_scale_t result;
+    int length;
+    result = '0;
+    if (scale == 0) return result;
+    length = 0;
+    while ((2 ** length) <= scale) length++;
+    result.rf = 4'(length);
+    result.rm = 9'(int'($floor((2.0 ** (length + 7)) / real'(scale) + 0.5)));
+    return result;
   endfunction
 
   // MOD4 to MOD7
@@ -173,8 +197,10 @@ package tb_regs_pkg;
   endfunction
 
   // the configuration carried by the shadow words, layers beyond the build zero
-  function automatic cfg_t words_to_cfg(cfg_words_t words, bit qam1024, int layers_max);
+  function automatic cfg_t words_to_cfg(cfg_words_t words, bit qam1024, int layers_max,
+                                        bit prior_input = 1'b0);
     cfg_t cfg;
+    prior_scale_t scale;
     cfg.layers   = words.cfg0[3:0];
     cfg.antennas = words.cfg0[7:4];
     for (int layer = 0; layer < 8; layer++) begin
@@ -194,13 +220,17 @@ package tb_regs_pkg;
     cfg.symbols = words.cfg1[23:16];
     cfg.llr_scale = words.cfg2[7:0];
     cfg.llr_clip = words.cfg2[14:8];
+    scale = prior_input ? prior_scale_ref(int'(words.cfg2[7:0])) : '0;
+    cfg.prior_en = prior_input && words.cfg3[CFG3_PRIOR_EN];
+    cfg.prior_rm = scale.rm;
+    cfg.prior_rf = scale.rf;
     return cfg;
   endfunction
 
   // reasons for refusing a commit, integer arithmetic
   function automatic reasons_t commit_reasons(cfg_words_t words, int kmax, bit qam256, bit qam1024,
                                               bit soft_output, int llr_w, int groups_per_bank,
-                                              int layers_max);
+                                              int layers_max, bit prior_input = 1'b0);
     int layers;
     int antennas;
     int k;
@@ -240,6 +270,7 @@ package tb_regs_pkg;
     if (soft_output && (llr_clip == 0 || llr_clip > (2 ** (llr_w - 1)) - 1))
       reasons |= ERR_LLR_CLIP;
     if (!qam1024 && noise_exp != 0) reasons |= ERR_NOISE_EXP;
+    if (words.cfg3[CFG3_PRIOR_EN] && (!prior_input || words.cfg2[7:0] == 8'd0)) reasons |= ERR_PRIOR;
     return reasons;
   endfunction
 
@@ -256,8 +287,8 @@ package tb_regs_pkg;
     return word;
   endfunction
 
-  function automatic logic [31:0] build1_word(bit qam1024, int layers_max);
-    return {30'b0, layers_max == 8, qam1024};
+  function automatic logic [31:0] build1_word(bit qam1024, int layers_max, bit prior_input = 1'b0);
+    return {29'b0, prior_input, layers_max == 8, qam1024};
   endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);

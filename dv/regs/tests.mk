@@ -373,3 +373,143 @@ regs_commit_layers8_small.top      := tb_regs
 regs_commit_layers8_small.seed     := 544
 regs_commit_layers8_small.params   := $(REGS_LAYERS8) $(REGS_SMALL)
 regs_commit_layers8_small.plusargs := +test=regs_commit
+
+
+# a-priori input option, its register bits in every build
+REGS_PRIOR := PRIOR_INPUT=1
+
+TESTS += regs_prior
+regs_prior.f        := dv/regs/tb_regs.f
+regs_prior.top      := tb_regs
+regs_prior.seed     := 601
+regs_prior.plusargs := +test=regs_prior
+
+TESTS += regs_prior_small
+regs_prior_small.f        := dv/regs/tb_regs.f
+regs_prior_small.top      := tb_regs
+regs_prior_small.seed     := 602
+regs_prior_small.params   := $(REGS_SMALL)
+regs_prior_small.plusargs := +test=regs_prior
+
+TESTS += regs_prior_layers8
+regs_prior_layers8.f        := dv/regs/tb_regs.f
+regs_prior_layers8.top      := tb_regs
+regs_prior_layers8.seed     := 603
+regs_prior_layers8.params   := $(REGS_LAYERS8)
+regs_prior_layers8.plusargs := +test=regs_prior
+
+
+# a-priori input build
+
+TESTS += regs_prior_prior
+regs_prior_prior.f        := dv/regs/tb_regs.f
+regs_prior_prior.top      := tb_regs
+regs_prior_prior.seed     := 611
+regs_prior_prior.params   := $(REGS_PRIOR)
+regs_prior_prior.plusargs := +test=regs_prior
+
+TESTS += regs_prior_prior_llr6
+regs_prior_prior_llr6.f        := dv/regs/tb_regs.f
+regs_prior_prior_llr6.top      := tb_regs
+regs_prior_prior_llr6.seed     := 612
+regs_prior_prior_llr6.params   := $(REGS_PRIOR) $(REGS_LLR6)
+regs_prior_prior_llr6.plusargs := +test=regs_prior
+
+TESTS += regs_prior_prior_qam1024
+regs_prior_prior_qam1024.f        := dv/regs/tb_regs.f
+regs_prior_prior_qam1024.top      := tb_regs
+regs_prior_prior_qam1024.seed     := 613
+regs_prior_prior_qam1024.params   := $(REGS_PRIOR) $(REGS_QAM1024)
+regs_prior_prior_qam1024.plusargs := +test=regs_prior
+
+TESTS += regs_prior_prior_layers8
+regs_prior_prior_layers8.f        := dv/regs/tb_regs.f
+regs_prior_prior_layers8.top      := tb_regs
+regs_prior_prior_layers8.seed     := 614
+regs_prior_prior_layers8.params   := $(REGS_PRIOR) $(REGS_LAYERS8)
+regs_prior_prior_layers8.plusargs := +test=regs_prior
+
+TESTS += regs_commit_prior
+regs_commit_prior.f        := dv/regs/tb_regs.f
+regs_commit_prior.top      := tb_regs
+regs_commit_prior.seed     := 621
+regs_commit_prior.params   := $(REGS_PRIOR)
+regs_commit_prior.plusargs := +test=regs_commit
+
+TESTS += regs_shadow_prior
+regs_shadow_prior.f        := dv/regs/tb_regs.f
+regs_shadow_prior.top      := tb_regs
+regs_shadow_prior.seed     := 622
+regs_shadow_prior.params   := $(REGS_PRIOR)
+regs_shadow_prior.plusargs := +test=regs_shadow
+
+TESTS += regs_commit_meet_prior
+regs_commit_meet_prior.f        := dv/regs/tb_regs.f
+regs_commit_meet_prior.top      := tb_regs
+regs_commit_meet_prior.seed     := 623
+regs_commit_meet_prior.params   := $(REGS_PRIOR)
+regs_commit_meet_prior.plusargs := +test=regs_commit_meet
+
+TESTS += regs_irq_prior
+regs_irq_prior.f        := dv/regs/tb_regs.f
+regs_irq_prior.top      := tb_regs
+regs_irq_prior.seed     := 624
+regs_irq_prior.params   := $(REGS_PRIOR)
+regs_irq_prior.plusargs := +test=regs_irq
+
+TESTS += regs_apb_prior
+regs_apb_prior.f        := dv/regs/tb_regs.f
+regs_apb_prior.top      := tb_regs
+regs_apb_prior.seed     := 625
+regs_apb_prior.params   := $(REGS_PRIOR)
+regs_apb_prior.plusargs := +test=regs_apb
+
+TESTS += regs_reset_prior
+regs_reset_prior.f        := dv/regs/tb_regs.f
+regs_reset_prior.top      := tb_regs
+regs_reset_prior.seed     := 626
+regs_reset_prior.params   := $(REGS_PRIOR)
+regs_reset_prior.plusargs := +test=regs_reset
+regs_reset_prior.dut      := tb_regs.u_dut
+
+TESTS += regs_random_prior
+regs_random_prior.f        := dv/regs/tb_regs.f
+regs_random_prior.top      := tb_regs
+regs_random_prior.seed     := 627
+regs_random_prior.params   := $(REGS_PRIOR)
+regs_random_prior.plusargs := +test=regs_random
+
+TESTS += regs_random_prior_qam1024
+regs_random_prior_qam1024.f        := dv/regs/tb_regs.f
+regs_random_prior_qam1024.top      := tb_regs
+regs_random_prior_qam1024.seed     := 628
+regs_random_prior_qam1024.params   := $(REGS_PRIOR) $(REGS_QAM1024)
+regs_random_prior_qam1024.plusargs := +test=regs_random
+
+TESTS += regs_random_prior_layers8
+regs_random_prior_layers8.f        := dv/regs/tb_regs.f
+regs_random_prior_layers8.top      := tb_regs
+regs_random_prior_layers8.seed     := 629
+regs_random_prior_layers8.params   := $(REGS_PRIOR) $(REGS_LAYERS8)
+regs_random_prior_layers8.plusargs := +test=regs_random
+
+TESTS += regs_q1024_prior
+regs_q1024_prior.f        := dv/regs/tb_regs.f
+regs_q1024_prior.top      := tb_regs
+regs_q1024_prior.seed     := 630
+regs_q1024_prior.params   := $(REGS_PRIOR)
+regs_q1024_prior.plusargs := +test=regs_q1024
+
+TESTS += regs_layers_prior
+regs_layers_prior.f        := dv/regs/tb_regs.f
+regs_layers_prior.top      := tb_regs
+regs_layers_prior.seed     := 631
+regs_layers_prior.params   := $(REGS_PRIOR)
+regs_layers_prior.plusargs := +test=regs_layers
+
+TESTS += regs_release_prior
+regs_release_prior.f        := dv/regs/tb_regs.f
+regs_release_prior.top      := tb_regs
+regs_release_prior.seed     := 632
+regs_release_prior.params   := $(REGS_PRIOR)
+regs_release_prior.plusargs := +test=regs_release

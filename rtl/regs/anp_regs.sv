@@ -6,6 +6,7 @@ module anp_regs
     parameter bit QAM256          = QAM256_DEF,
     parameter bit QAM1024         = QAM1024_DEF,
     parameter int LAYERS_MAX      = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT     = PRIOR_INPUT_DEF,
     parameter int KMAX            = KMAX_DEF,
     parameter int LLR_W           = LLR_W_DEF,
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF
@@ -30,6 +31,7 @@ module anp_regs
     input  logic                             ingest_regs_frame_err,
     input  logic                             rot_regs_frame_err,
     input  logic                             rot_regs_job_skip,
+    input  logic                             rot_regs_prior_err,
     input  logic                             pack_regs_stat_valid,
     input  logic        [      JOB_ID_W-1:0] pack_regs_stat_job_id,
     input  logic        [STAT_CNT_W_MAX-1:0] pack_regs_stat_clip,
@@ -76,6 +78,7 @@ module anp_regs
   localparam int CFG2_LLR_CLIP = 8;
   localparam int CFG3_Q1024 = 0;
   localparam int CFG3_NOISE_EXP = 8;
+  localparam int CFG3_PRIOR_EN = 12;
   localparam int CFG4_MOD = 0;
 
   localparam int BUILD_NUM_LANES = 0;
@@ -86,6 +89,7 @@ module anp_regs
   localparam int BUILD_GROUPS = 16;
   localparam int BUILD1_QAM1024 = 0;
   localparam int BUILD1_LAYERS8 = 1;
+  localparam int BUILD1_PRIOR_INPUT = 2;
 
   localparam int STATUS_ARMED = 0;
   localparam int STATUS_CONFIGURED = 1;
@@ -107,6 +111,7 @@ module anp_regs
   localparam int CLIP_CNT_W = stat_cnt_width(LAYERS_MAX);
 
   typedef struct packed {
+    logic prior_frame;
     logic job_skipped;
     logic stats_ovf;
     logic samp_frame;
@@ -130,9 +135,11 @@ module anp_regs
     logic bit_order;
     logic [NUM_LAYERS_MAX-1:0] q1024;
     logic [NEXP_W-1:0] noise_exp;
+    logic prior_en;
   } shadow_t;
 
   typedef struct packed {
+    logic prior;
     logic noise_exp;
     logic q1024;
     logic llr_clip;
@@ -147,6 +154,24 @@ module anp_regs
 
   localparam int IRQ_W = $bits(irq_bits_t);
   localparam int COMMIT_ERR_W = $bits(commit_err_t);
+
+  // 16/LLR_SCALE as rm * 2^-(f+3), with rm = floor(2^(f+7)/F + 1/2) and f = bitlen(F)
+  typedef struct packed {
+    logic [RM_W-1:0] rm;
+    logic [RF_W-1:0] rf;
+  } prior_scale_t;
+
+  localparam int SCALES = 1 << LLR_SCALE_W;
+
+  function automatic prior_scale_t [SCALES-1:0] prior_scale_table();
+    int unsigned length;
+    prior_scale_table = '0;
+    for (int unsigned scale = 1; scale < SCALES; scale++) begin
+      length = $clog2(scale + 1);
+      prior_scale_table[scale].rf = RF_W'(length);
+      prior_scale_table[scale].rm = RM_W'(((1 << (length + 8)) + scale) / (2 * scale));
+    end
+  endfunction
 
   logic                             reset_done_q;
   logic                             apb_access;
@@ -189,6 +214,7 @@ module anp_regs
   shadow_t                          shadow_d;
   logic                             shadow_en;
   cfg_t                             shadow_cfg;
+  prior_scale_t                     prior_scale;
   cfg_t                             pending_q;
   cfg_t                             active_q;
 
@@ -308,6 +334,7 @@ module anp_regs
     cfg3_word = '0;
     cfg3_word[CFG3_Q1024+:NUM_LAYERS_MAX] = shadow_q.q1024;
     cfg3_word[CFG3_NOISE_EXP+:NEXP_W] = shadow_q.noise_exp;
+    cfg3_word[CFG3_PRIOR_EN] = shadow_q.prior_en;
   end
 
   always_comb begin
@@ -335,6 +362,7 @@ module anp_regs
     shadow_d.llr_clip = cfg2_next[CFG2_LLR_CLIP+:LLR_CLIP_W];
     shadow_d.q1024 = cfg3_next[CFG3_Q1024+:NUM_LAYERS_MAX];
     shadow_d.noise_exp = cfg3_next[CFG3_NOISE_EXP+:NEXP_W];
+    shadow_d.prior_en = cfg3_next[CFG3_PRIOR_EN];
   end
 
   assign shadow_en = cfg0_write || cfg1_write || cfg2_write || cfg3_write || cfg4_write;
@@ -345,6 +373,15 @@ module anp_regs
     end else if (shadow_en) begin
       shadow_q <= shadow_d;
     end
+  end
+
+  // the scale factor is read in the commit cycle, so no divider sits behind LLR_SCALE
+  if (PRIOR_INPUT) begin : g_prior_scale
+    localparam prior_scale_t [SCALES-1:0] PRIOR_SCALE = prior_scale_table();
+
+    assign prior_scale = PRIOR_SCALE[shadow_q.llr_scale];
+  end else begin : g_no_prior_scale
+    assign prior_scale = '0;
   end
 
   // configuration the shadow set commits
@@ -365,6 +402,9 @@ module anp_regs
     shadow_cfg.llr_clip = shadow_q.llr_clip;
     shadow_cfg.bit_order = shadow_q.bit_order;
     shadow_cfg.noise_exp = '0;
+    shadow_cfg.prior_en = PRIOR_INPUT && shadow_q.prior_en;
+    shadow_cfg.prior_rm = prior_scale.rm;
+    shadow_cfg.prior_rf = prior_scale.rf;
     if (QAM1024) begin
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         if (shadow_q.q1024[layer]) shadow_cfg.modulation[layer] = MOD_QAM1024;
@@ -407,6 +447,7 @@ module anp_regs
     commit_check.llr_clip = SOFT_OUTPUT && ((shadow_q.llr_clip == '0) || llr_clip_high);
     commit_check.q1024 = !QAM1024 && ((shadow_q.q1024 & layer_used) != '0);
     commit_check.noise_exp = !QAM1024 && (shadow_q.noise_exp != '0);
+    commit_check.prior = shadow_q.prior_en && (!PRIOR_INPUT || (shadow_q.llr_scale == '0));
   end
 
   assign commit_request = ctrl_write && pstrb[0] && pwdata[CTRL_COMMIT];
@@ -524,6 +565,7 @@ module anp_regs
     irq_set.samp_frame = rot_regs_frame_err;
     irq_set.stats_ovf = stats_irq_overflow;
     irq_set.job_skipped = rot_regs_job_skip;
+    irq_set.prior_frame = PRIOR_INPUT && rot_regs_prior_err;
   end
 
   assign irq_clear = irq_status_write ? irq_bits_t'(pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : '0;
@@ -586,6 +628,7 @@ module anp_regs
       ADDR_BUILD1: begin
         read_word[BUILD1_QAM1024] = QAM1024;
         read_word[BUILD1_LAYERS8] = (LAYERS_MAX == 8);
+        read_word[BUILD1_PRIOR_INPUT] = PRIOR_INPUT;
       end
       ADDR_CFG4: read_word = cfg4_word;
       ADDR_STAT_JOB: begin

@@ -1,6 +1,7 @@
 bind anp_regs anp_regs_chk #(
     .QAM1024     (QAM1024),
     .LAYERS_MAX  (LAYERS_MAX),
+    .PRIOR_INPUT (PRIOR_INPUT),
     .IRQ_W       (IRQ_W),
     .COMMIT_ERR_W(COMMIT_ERR_W)
 ) u_regs_chk (
@@ -19,6 +20,8 @@ bind anp_regs anp_regs_chk #(
     .shadow_modulation    (shadow_q.modulation),
     .shadow_q1024         (shadow_q.q1024),
     .shadow_noise_exp     (shadow_q.noise_exp),
+    .shadow_prior_en      (shadow_q.prior_en),
+    .shadow_llr_scale     (shadow_q.llr_scale),
     .pending_q            (pending_q),
     .active_q             (active_q),
     .commit_request       (commit_request),
@@ -30,6 +33,7 @@ bind anp_regs anp_regs_chk #(
     .regs_ingest_cfg      (regs_ingest_cfg),
     .regs_ingest_enable   (regs_ingest_enable),
     .regs_rot_enable      (regs_rot_enable),
+    .rot_regs_prior_err   (rot_regs_prior_err),
     .irq_status_q         (irq_status_q),
     .irq_enable_q         (irq_enable_q),
     .irq                  (irq)

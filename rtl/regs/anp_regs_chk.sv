@@ -3,8 +3,9 @@ module anp_regs_chk
 #(
     parameter bit QAM1024      = QAM1024_DEF,
     parameter int LAYERS_MAX   = LAYERS_MAX_DEF,
-    parameter int IRQ_W        = 7,
-    parameter int COMMIT_ERR_W = 10
+    parameter bit PRIOR_INPUT  = PRIOR_INPUT_DEF,
+    parameter int IRQ_W        = 8,
+    parameter int COMMIT_ERR_W = 11
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -21,6 +22,8 @@ module anp_regs_chk
     input logic [NUM_LAYERS_MAX-1:0][MOD_W-1:0] shadow_modulation,
     input logic [NUM_LAYERS_MAX-1:0]            shadow_q1024,
     input logic [        NEXP_W-1:0]            shadow_noise_exp,
+    input logic                                 shadow_prior_en,
+    input logic [   LLR_SCALE_W-1:0]            shadow_llr_scale,
     input cfg_t                                 pending_q,
     input cfg_t                                 active_q,
     input logic                                 commit_request,
@@ -32,6 +35,7 @@ module anp_regs_chk
     input cfg_t                                 regs_ingest_cfg,
     input logic                                 regs_ingest_enable,
     input logic                                 regs_rot_enable,
+    input logic                                 rot_regs_prior_err,
     input logic [         IRQ_W-1:0]            irq_status_q,
     input logic [         IRQ_W-1:0]            irq_enable_q,
     input logic                                 irq
@@ -50,6 +54,8 @@ module anp_regs_chk
   localparam int ERR_DIMENSIONS = 1;
   localparam int ERR_Q1024 = 8;
   localparam int ERR_NOISE_EXP = 9;
+  localparam int ERR_PRIOR = 10;
+  localparam int IRQ_PRIOR_FRAME = 7;
 
   logic [NUM_LAYERS_MAX-1:0] q1024_used;
   logic                      layers_refused;
@@ -58,6 +64,21 @@ module anp_regs_chk
   logic                      codes_in_build;
   logic                      sets_in_build;
   logic                      pending_formed;
+  logic                      prior_refused;
+  logic                      prior_in_build;
+  logic                      pending_scale_ok;
+
+  // rm = floor(2^(f+7)/F + 1/2) holds exactly when (2rm - 1) F <= 2^(f+8) < (2rm + 1) F
+  function automatic logic scale_matches(logic [RM_W-1:0] rm, logic [RF_W-1:0] rf,
+                                         logic [LLR_SCALE_W-1:0] scale);
+    int unsigned length;
+    longint unsigned power;
+    length = $clog2(int'(scale) + 1);
+    if (!PRIOR_INPUT || (scale == '0)) return (rm == '0) && (rf == '0);
+    power = longint'(1) << (length + 8);
+    return (int'(rf) == length) && ((2 * longint'(rm) - 1) * scale <= power)
+        && (power < (2 * longint'(rm) + 1) * scale);
+  endfunction
 
   always_comb begin
     for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
@@ -95,10 +116,19 @@ module anp_regs_chk
     end
   end
 
+  assign prior_refused = shadow_prior_en && (!PRIOR_INPUT || (shadow_llr_scale == '0));
+  assign pending_scale_ok = scale_matches(pending_q.prior_rm, pending_q.prior_rf, shadow_llr_scale);
+
+  // prior fields stay zero without the option
+  assign prior_in_build = PRIOR_INPUT || ((pending_q.prior_en == 1'b0) && (active_q.prior_en == 1'b0)
+      && (pending_q.prior_rm == '0) && (pending_q.prior_rf == '0) && (active_q.prior_rm == '0)
+      && (active_q.prior_rf == '0));
+
   // the pending set a commit of the current shadow set would give
   always_comb begin
     pending_formed = (pending_q.noise_exp == (QAM1024 ? shadow_noise_exp : '0))
-        && (pending_q.layers == shadow_layers);
+        && (pending_q.layers == shadow_layers)
+        && (pending_q.prior_en == (PRIOR_INPUT && shadow_prior_en)) && pending_scale_ok;
     for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if (QAM1024 && shadow_q1024[layer]) begin
         if (pending_q.modulation[layer] != MOD_QAM1024) pending_formed = 1'b0;
@@ -216,6 +246,35 @@ module anp_regs_chk
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       commit_request && !QAM1024 && noise_exp_set |-> commit_refuse);
 
+  // prior reason
+  a_prior_refused :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_refuse |=> commit_err_q[ERR_PRIOR] == $past(
+      prior_refused
+  ));
+
+  a_prior_refuses :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_request && prior_refused |-> commit_refuse);
+
+  a_prior_in_build :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) prior_in_build);
+
+  a_prior_scale_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      pending_q.prior_en |-> (pending_q.prior_rm >= RM_W'(128)) && (pending_q.prior_rm <= RM_W'(256))
+      && (pending_q.prior_rf != '0) && (pending_q.prior_rf <= RF_W'(LLR_SCALE_W)));
+
+  // PRIOR_FRAME
+  if (PRIOR_INPUT) begin : g_prior_frame
+    a_prior_frame_set :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        rot_regs_prior_err |=> irq_status_q[IRQ_PRIOR_FRAME]);
+  end else begin : g_no_prior_frame
+    a_prior_frame_quiet :
+    assert property (@(posedge clk) disable iff (!chk_rst_n) !irq_status_q[IRQ_PRIOR_FRAME]);
+  end
+
   a_offered_cfg :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       regs_ingest_cfg == (armed_q ? pending_q : active_q));
@@ -252,6 +311,16 @@ module anp_regs_chk
   c_layers_above_four :
   cover property (@(posedge clk) disable iff (!chk_rst_n)
       commit_request && (shadow_layers > LAYERS_W'(NUM_LAYERS)));
+
+  c_prior_commit :
+  cover property (@(posedge clk) disable iff (!chk_rst_n) commit_accept && shadow_prior_en);
+
+  c_prior_refused_scale :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      commit_refuse && shadow_prior_en && (shadow_llr_scale == '0));
+
+  c_prior_frame :
+  cover property (@(posedge clk) disable iff (!chk_rst_n) rot_regs_prior_err);
 
   c_refused_at_start :
   cover property (@(posedge clk) disable iff (!chk_rst_n) commit_refuse && ingest_regs_job_start);

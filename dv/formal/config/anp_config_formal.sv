@@ -203,6 +203,15 @@ module anp_config_formal
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .s_prior_tdata       ('0),
+      .s_prior_tuser       ('0),
+      .s_prior_tlast       (1'b0),
+      .s_prior_tvalid      (1'b0),
+      .s_prior_tready      (),
+      .rot_prior_enable    (),
+      .rot_regs_prior_err  (),
+      .rot_disp_prior      (),
+      .rot_disp_code       (),
       .regs_rot_enable     (regs_rot_enable),
       .rot_regs_frame_err  (rot_regs_frame_err),
       .rot_regs_job_skip   (rot_regs_job_skip),
@@ -250,6 +259,10 @@ module anp_config_formal
   // the register file's cfg in a build without 1024-QAM, whose descriptors the store keeps
   // without noise_exp and the top modulation bit
   assume property (@(posedge clk) regs_ingest_cfg.noise_exp == '0);
+
+  // and without the a-priori input, whose prior fields the store does not keep
+  assume property (@(posedge clk) !regs_ingest_cfg.prior_en && regs_ingest_cfg.prior_rm == '0
+      && regs_ingest_cfg.prior_rf == '0);
 
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer_mod
     assume property (@(posedge clk) regs_ingest_cfg.modulation[layer] inside

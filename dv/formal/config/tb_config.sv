@@ -128,6 +128,9 @@ module tb_config #(
     cfg.subcarriers = SUBC_W'($urandom_range(1, int'(cfg.group_size) * GROUPS_PER_BANK));
     cfg.symbols = SYMB_W'($urandom_range(1, SYMBOLS_LIMIT));
     cfg.noise_exp = '0;
+    cfg.prior_en = 1'b0;
+    cfg.prior_rm = '0;
+    cfg.prior_rf = '0;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       cfg.modulation[layer] = mod_e'(cfg.modulation[layer][MOD_W-1:0]);
     end
