@@ -16,6 +16,15 @@ MOD_CODE_W = 3
 LAYERS_W = 4
 PERM_W = 3
 Z_W_MAX = 24
+NUM_BITS_MAX = 80
+LLR_W_MAX = 8
+AXIS_BITS_MAX = 5
+PEN_W = 14
+WM_W = 12
+WM_FRAC = 5
+PD_W = 5
+RM_W = 9
+RF_W = 4
 
 
 class Packer:
@@ -42,6 +51,9 @@ def padded(values, count, fill=0):
 
 
 def pack_cfg(p, cfg):
+    p.add(cfg.get('prior_en', 0), 1)
+    p.add(cfg.get('prior_rm', 0), RM_W)
+    p.add(cfg.get('prior_rf', 0), RF_W)
     p.add(cfg['layers'], LAYERS_W)
     p.add(cfg['antennas'], 4)
     for code in reversed(padded(cfg['modulation'], NUM_LAYERS_MAX)):
@@ -66,6 +78,8 @@ def pack_desc(cfg, job_id, slot):
 
 def pack_entry(entry):
     p = Packer()
+    p.add(entry.get('prior_wm', 0), WM_W)
+    p.add(entry.get('ped_down', 0), PD_W)
     for row in reversed(padded(entry['qh'], NUM_LAYERS_MAX, [(0, 0)] * NUM_ANT)):
         for ant in reversed(range(NUM_ANT)):
             p.cplx(row[ant], 16)
@@ -90,6 +104,8 @@ def pack_vec(z_det, ctx):
     p = Packer()
     for value in reversed(padded(z_det, NUM_LAYERS_MAX, (0, 0))):
         p.cplx(value, Z_W_MAX)
+    p.add(ctx.get('prior_en', 0), 1)
+    p.add(ctx.get('ped_down', 0), PD_W)
     p.add(ctx['k'], 6)
     p.add(ctx['layers'], LAYERS_W)
     for value in reversed(padded(ctx['modulation'], NUM_LAYERS_MAX)):
@@ -238,7 +254,242 @@ def edge_job(rng, job_id, slot, qam1024, layers_max):
     return job, beats
 
 
-def build(rng, scenario, job_total, qam1024, layers_max):
+def log2(value):
+    return value.bit_length() - 1
+
+
+def axis_bits(modulation):
+    return log2(model.AXIS_POINTS[modulation])
+
+
+class PriorSource:
+    """Prior jobs, their group weights and the s_prior stream, drawn from their own generator
+    so that the sample stream of a seed is the same with and without priors."""
+
+    FAULTS = ['none'] * 5 + ['early', 'midlast', 'short', 'notlast', 'extra', 'stale', 'missing',
+                             'as_sent']
+
+    def __init__(self, rng, qam1024, layers_max, llr_w, share=0.7):
+        self.rng = rng
+        self.share = share
+        self.qam1024 = qam1024
+        self.layers_max = layers_max
+        self.llr_w = llr_w
+        self.slots = model.out_bits(qam1024, layers_max)
+        self.beats = []
+
+    def clip_limit(self):
+        return (1 << (self.llr_w - 1)) - 1
+
+    def random_code(self):
+        top = 1 << (self.llr_w - 1)
+        pick = self.rng.random()
+        if pick < 0.15:
+            return self.rng.choice([-top, top - 1, -top + 1])
+        if pick < 0.3:
+            return 0
+        if pick < 0.6:
+            return self.rng.randint(-4, 4)
+        return self.rng.randint(-top, top - 1)
+
+    def beat(self, slot, tlast, codes=None):
+        if codes is None:
+            codes = [self.random_code() for _ in range(self.slots)]
+        self.beats.append((slot, tlast, codes))
+
+    def random_wm(self):
+        pick = self.rng.random()
+        if pick < 0.1:
+            return self.rng.choice([0, 1, (1 << WM_W) - 1])
+        if pick < 0.7:
+            return self.rng.randint(128, 256)
+        return self.rng.randint(0, (1 << WM_W) - 1)
+
+    def set_job(self, job, prior_en):
+        cfg = job['cfg']
+        if self.llr_w < LLR_W_MAX:
+            cfg['llr_clip'] = self.rng.randint(1, self.clip_limit())
+        cfg['prior_en'] = prior_en
+        if prior_en:
+            if cfg['llr_scale'] == 0:
+                cfg['llr_scale'] = self.rng.randint(1, 255)
+            scale = cfg['llr_scale']
+            cfg['prior_rf'] = scale.bit_length()
+            cfg['prior_rm'] = ((1 << (scale.bit_length() + 8)) // scale + 1) // 2
+            for entry in job['entries']:
+                unit = self.rng.randint(-16, 15)
+                entry['prior_wm'] = self.random_wm()
+                entry['ped_unit'] = max(unit, 0)
+                entry['ped_down'] = max(-unit, 0)
+
+    def job(self, job, res, sent, clean=False, final=False):
+        slot = job['slot']
+        prior_en = final or self.rng.random() < self.share
+        self.set_job(job, int(prior_en))
+        if not prior_en:
+            # a source that sends priors for a job without them
+            if not clean and self.rng.random() < 0.1:
+                for _ in range(self.rng.randint(1, 2)):
+                    self.beat(slot, self.rng.randint(0, 1))
+            return
+        fault = 'none' if clean else self.rng.choice(self.FAULTS)
+        if not clean and sent < res and self.rng.random() < 0.5:
+            fault = 'as_sent'
+        if res == 1 and fault in ('early', 'midlast', 'short'):
+            fault = 'none'
+        # as many beats as the samples sent, none with tlast, so that the next job's beat can
+        # wait at the stage when a slot change closes this one
+        if fault == 'as_sent':
+            for _ in range(sent):
+                self.beat(slot, 0)
+            return
+        if fault == 'missing':
+            return
+        if fault == 'stale':
+            for _ in range(self.rng.randint(1, 3)):
+                self.beat((slot - self.rng.randint(1, 100)) % 256, self.rng.randint(0, 1))
+        length = res
+        if fault in ('early', 'short'):
+            length = self.rng.randint(1 if fault == 'early' else 0, res - 1)
+        # a tlast inside a full stream leaves beats of the job that its later REs must not read
+        middle = self.rng.randint(0, res - 2) if fault == 'midlast' else -1
+        for index in range(length):
+            self.beat(slot, int(index == middle or
+                                (index == length - 1 and fault not in ('short', 'notlast'))))
+        if fault == 'notlast':
+            extra = self.rng.randint(0, 2)
+            for index in range(extra):
+                self.beat(slot, int(index == extra - 1))
+        if fault == 'extra':
+            for _ in range(self.rng.randint(1, 3)):
+                self.beat(slot, self.rng.randint(0, 1))
+
+    def edge(self, job, res):
+        # the largest penalty, 127 * 4095
+        self.set_job(job, 1)
+        top = 1 << (self.llr_w - 1)
+        job['cfg']['llr_clip'] = self.clip_limit()
+        for entry in job['entries']:
+            entry['prior_wm'] = (1 << WM_W) - 1
+        for index in range(res):
+            codes = [self.rng.choice([-top, top - 1, -top + 1, 0, 1, -1]) for _ in range(self.slots)]
+            self.beat(job['slot'], int(index == res - 1), codes)
+
+
+def prior_codes(cfg, data, qam1024):
+    """Codes of the slots a job reads, clipped to its LLR_CLIP, in m_out slot order."""
+    codes = [0] * NUM_BITS_MAX
+    clip = cfg['llr_clip']
+    per_layer = model.bits_per_layer(qam1024)
+    for layer in range(cfg['layers']):
+        for bit in range(2 * axis_bits(cfg['modulation'][layer])):
+            slot = per_layer * layer + bit
+            codes[slot] = max(-clip, min(clip, data[slot]))
+    return codes
+
+
+def prior_map(cfg, entry, codes, qam1024):
+    """Sign and penalty of each label bit in detection order, from the mapping rule."""
+    prior = [[[(0, 0)] * AXIS_BITS_MAX for _ in range(2)] for _ in range(NUM_LAYERS_MAX)]
+    layers = cfg['layers']
+    per_layer = model.bits_per_layer(qam1024)
+    weight = entry.get('prior_wm', 0)
+    for index in range(layers):
+        layer = entry['perm'][layers - 1 - index]
+        bits = axis_bits(cfg['modulation'][layer])
+        for bit in range(2 * bits):
+            if cfg['bit_order'] == 0:
+                axis, label = bit % 2, bit // 2
+            elif bit < bits:
+                axis, label = 0, bit
+            else:
+                axis, label = 1, bit - bits
+            code = codes[per_layer * layer + bit]
+            prior[index][axis][label] = (int(code < 0), model.rnd(abs(code) * weight, WM_FRAC))
+    return prior
+
+
+def pack_prior(prior):
+    p = Packer()
+    for index in reversed(range(NUM_LAYERS_MAX)):
+        for axis in (1, 0):
+            for label in reversed(range(AXIS_BITS_MAX)):
+                neg, pen = prior[index][axis][label]
+                assert 0 <= pen < (1 << PEN_W)
+                p.add(neg, 1)
+                p.add(pen, PEN_W)
+    return p.hex()
+
+
+def pack_codes(codes):
+    p = Packer()
+    for code in reversed(codes):
+        p.add(code, LLR_W_MAX)
+    return p.hex()
+
+
+def pack_prior_beat(codes, llr_w):
+    p = Packer()
+    for code in reversed(codes):
+        p.add(code, llr_w)
+    return p.hex()
+
+
+class PriorFraming:
+    """The prior framing rules, applied to the jobs as the sample stream frames them."""
+
+    def __init__(self, beats):
+        self.beats = beats
+        self.next = 0
+        self.errors = 0
+        self.drop = False
+        self.drop_slot = 0
+        self.cut = False
+        self.cases = dict(taken=0, older=0, newer=0, early=0, unended=0, dropped=0)
+
+    def start(self):
+        self.cut = False
+
+    def take(self, slot, last):
+        """Codes of the beat that an RE of an uncut prior job takes, None once its priors are cut."""
+        while True:
+            if self.next >= len(self.beats):
+                raise RuntimeError('an RE of slot %d waits for a prior beat that never comes' % slot)
+            beat_slot, tlast, data = self.beats[self.next]
+            if self.drop and beat_slot == self.drop_slot:
+                self.cases['dropped'] += 1
+                self.next += 1
+                self.drop = not tlast
+                continue
+            self.drop = False
+            if older(beat_slot, slot):
+                self.cases['older'] += 1
+                self.errors += 1
+                self.next += 1
+                continue
+            if newer(beat_slot, slot):
+                self.cases['newer'] += 1
+                self.errors += 1
+                self.cut = True
+                return None
+            self.next += 1
+            self.cases['taken'] += 1
+            if tlast and not last:
+                self.cases['early'] += 1
+                self.errors += 1
+                self.cut = True
+            if last and not tlast:
+                self.unended(slot)
+            return data
+
+    def unended(self, slot):
+        self.cases['unended'] += 1
+        self.errors += 1
+        self.drop = True
+        self.drop_slot = slot
+
+
+def build(rng, scenario, job_total, qam1024, layers_max, source=None):
     jobs = []
     beats = []
     slot = rng.randint(0, 255)
@@ -248,6 +499,8 @@ def build(rng, scenario, job_total, qam1024, layers_max):
         job, edge_beats = edge_job(rng, 0, slot, qam1024, layers_max)
         jobs.append(job)
         beats += edge_beats
+        if source:
+            source.edge(job, len(edge_beats))
         slot = (slot + 1) % 256
         first = 1
     for job_id in range(first, job_total):
@@ -278,6 +531,7 @@ def build(rng, scenario, job_total, qam1024, layers_max):
         fault = 'none' if short or rate else rng.choice(
             ['none'] * 6 + ['early_tlast', 'no_tlast', 'extra', 'cut', 'skip', 'stale_before'])
         scale = rng.choice([0, 0, 300, 4000])
+        sent = res
         if fault == 'skip':
             job['skipped'] = True
         else:
@@ -290,6 +544,7 @@ def build(rng, scenario, job_total, qam1024, layers_max):
                 length = rng.randint(1, res - 1)
             if fault == 'cut' and res > 1:
                 length = rng.randint(1, res - 1)
+            sent = length
             for index in range(length):
                 tlast = int(index == length - 1)
                 if fault in ('no_tlast', 'extra', 'cut'):
@@ -298,27 +553,39 @@ def build(rng, scenario, job_total, qam1024, layers_max):
             if fault == 'extra':
                 for _ in range(rng.randint(1, 3)):
                     beats.append((slot, rng.randint(0, 1), random_samples(rng, 0)))
+        if source:
+            source.job(job, res, sent, clean=short or rate)
         slot = (slot + 1) % 256
     # a final clean job closes the stream
     cfg = random_cfg(rng, True, qam1024, layers_max)
     jobs.append(dict(cfg=cfg, job_id=job_total & 0xFF, slot=slot, count=groups_of(cfg),
                      entries=[random_entry(rng, 0, qam1024, layers_max)
                               for _ in range(groups_of(cfg))]))
+    if source:
+        res = cfg['subcarriers'] * cfg['symbols']
+        source.job(jobs[-1], res, res, clean=True, final=True)
     for index in range(cfg['subcarriers'] * cfg['symbols']):
         beats.append((slot, int(index == cfg['subcarriers'] * cfg['symbols'] - 1),
                       random_samples(rng, 0)))
     return jobs, beats
 
 
-def vector(job, entry, y, last, pad):
+def vector(job, entry, y, last, pad, data=None):
     cfg = job['cfg']
+    qam1024 = cfg.get('qam1024', 0)
+    prior_en = cfg.get('prior_en', 0)
     z = model.rotate(entry, y, cfg)
     z_det = [z[cfg['layers'] - 1 - j] for j in range(cfg['layers'])]
     ctx = model.context(entry, cfg, job['job_id'], last, pad)
-    return pack_vec(z_det, ctx)
+    ctx['prior_en'] = prior_en
+    ctx['ped_down'] = entry.get('ped_down', 0) if prior_en else 0
+    ctx['ped_unit'] = entry.get('ped_unit', 0) if qam1024 or prior_en else 0
+    codes = [0] * NUM_BITS_MAX if data is None else prior_codes(cfg, data, qam1024)
+    prior = prior_map(cfg, entry, codes, qam1024)
+    return '%s %s %s' % (pack_vec(z_det, ctx), pack_prior(prior), pack_codes(codes))
 
 
-def expect(jobs, beats, layers_max):
+def expect(jobs, beats, layers_max, framing):
     vectors = []
     frame_errors = 0
     skips = 0
@@ -328,7 +595,10 @@ def expect(jobs, beats, layers_max):
         while True:
             if job is not None:
                 cfg = job['cfg']
+                live = cfg.get('prior_en', 0) and not framing.cut
                 if slot != job['slot']:
+                    if live:
+                        framing.unended(job['slot'])
                     vectors.append(vector(job, model.zero_entry(layers_max), [(0, 0)] * NUM_ANT,
                                           1, 1))
                     frame_errors += 1
@@ -343,7 +613,8 @@ def expect(jobs, beats, layers_max):
                 last = by_count or tlast
                 if tlast != by_count:
                     frame_errors += 1
-                vectors.append(vector(job, entry, y, int(last), 0))
+                data = framing.take(job['slot'], last) if live else None
+                vectors.append(vector(job, entry, y, int(last), 0, data))
                 subcarrier += 1
                 if subcarrier == cfg['subcarriers']:
                     subcarrier = 0
@@ -361,6 +632,7 @@ def expect(jobs, beats, layers_max):
                 continue
             job = candidate
             next_job += 1
+            framing.start()
             subcarrier = 0
             symbol = 0
     return vectors, frame_errors, skips
@@ -374,11 +646,23 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--qam1024', action='store_true', help='the 1024-QAM build')
     parser.add_argument('--layers-max', type=int, choices=(4, 8), default=4)
+    parser.add_argument('--prior', action='store_true', help='the a-priori input build')
+    parser.add_argument('--llr-w', type=int, choices=range(4, 9), default=LLR_W_MAX)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    jobs, beats = build(rng, args.scenario, args.jobs, int(args.qam1024), args.layers_max)
-    vectors, frame_errors, skips = expect(jobs, beats, args.layers_max)
+    source = None
+    if args.prior:
+        # every job of the rate case reads priors
+        source = PriorSource(random.Random(args.seed * 7919 + 1), int(args.qam1024),
+                             args.layers_max, args.llr_w, 1.0 if args.scenario == 'rate' else 0.7)
+    jobs, beats = build(rng, args.scenario, args.jobs, int(args.qam1024), args.layers_max, source)
+    priors = source.beats if source else []
+    framing = PriorFraming([(slot, tlast, data) for slot, tlast, data in priors])
+    vectors, frame_errors, skips = expect(jobs, beats, args.layers_max, framing)
+
+    if args.prior:
+        print('prior beats: ' + ', '.join('%s %d' % item for item in framing.cases.items()))
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, 'jobs.txt'), 'w') as f:
@@ -392,9 +676,12 @@ def main():
     with open(os.path.join(args.out, 'expected.txt'), 'w') as f:
         for line in vectors:
             f.write(line + '\n')
+    with open(os.path.join(args.out, 'priors.txt'), 'w') as f:
+        for slot, tlast, codes in priors:
+            f.write('%x %d %s\n' % (slot, tlast, pack_prior_beat(codes, args.llr_w)))
     with open(os.path.join(args.out, 'counts.txt'), 'w') as f:
         f.write('%d %d %d %d\n' % (len(jobs), len(beats), len(vectors), frame_errors))
-        f.write('%d\n' % skips)
+        f.write('%d %d %d %d\n' % (skips, len(priors), framing.errors, framing.next))
 
 
 if __name__ == '__main__':

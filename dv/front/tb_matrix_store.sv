@@ -2,6 +2,7 @@ module tb_matrix_store #(
     parameter int GROUPS_PER_BANK = 16,
     parameter int RANDOM_CYCLES   = 20000,
     parameter bit QAM1024         = 1'b0,
+    parameter bit PRIOR_INPUT     = 1'b0,
     parameter int LAYERS_MAX      = 4
 );
 
@@ -10,7 +11,9 @@ module tb_matrix_store #(
   localparam int WATCHDOG = 200000;
 
   // RAM word of release 1.0 (1,555 bits) and of the 8-layer build, plus ped_unit with 1024-QAM
-  localparam int RAM_WIDTH = ((LAYERS_MAX > 4) ? 3603 : 1555) + (QAM1024 ? 4 : 0);
+  // or priors, and ped_down and the prior weight with priors
+  localparam int RAM_WIDTH = ((LAYERS_MAX > 4) ? 3603 : 1555) + ((QAM1024 || PRIOR_INPUT) ? 4 : 0)
+      + (PRIOR_INPUT ? 17 : 0);
 
   logic clk;
   logic rst_n;
@@ -39,6 +42,7 @@ module tb_matrix_store #(
   anp_matrix_store #(
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
       .QAM1024        (QAM1024),
+      .PRIOR_INPUT    (PRIOR_INPUT),
       .LAYERS_MAX     (LAYERS_MAX)
   ) u_dut (
       .clk                    (clk),
@@ -88,6 +92,7 @@ module tb_matrix_store #(
   int cycle;
   int reads_checked;
   int ped_unit_reads;
+  int prior_reads;
   int skips_seen;
 
   initial begin
@@ -122,8 +127,8 @@ module tb_matrix_store #(
     return desc_t'(bits);
   endfunction
 
-  // what a build keeps: its own layers, and without 1024-QAM no ped_unit, noise_exp or top
-  // modulation bit
+  // what a build keeps: its own layers, without 1024-QAM no noise_exp or top modulation bit,
+  // without priors no prior fields, and without either no ped_unit
   function automatic grp_entry_t kept_entry(input grp_entry_t entry);
     grp_entry_t result;
     result = entry;
@@ -141,8 +146,12 @@ module tb_matrix_store #(
     for (int index = offdiag_count(LAYERS_MAX); index < NUM_OFFDIAG_MAX; index++) begin
       result.r_off[index] = '0;
     end
-    if (!QAM1024) begin
+    if (!QAM1024 && !PRIOR_INPUT) begin
       result.ped_unit = '0;
+    end
+    if (!PRIOR_INPUT) begin
+      result.ped_down = '0;
+      result.prior_wm = '0;
     end
     return result;
   endfunction
@@ -155,6 +164,11 @@ module tb_matrix_store #(
         result.cfg.modulation[layer] = mod_e'(desc.cfg.modulation[layer] & 3'b011);
       end
       result.cfg.noise_exp = '0;
+    end
+    if (!PRIOR_INPUT) begin
+      result.cfg.prior_en = 1'b0;
+      result.cfg.prior_rm = '0;
+      result.cfg.prior_rf = '0;
     end
     if (LAYERS_MAX <= NUM_LAYERS) begin
       result.cfg.layers[LAYERS_W-1] = 1'b0;
@@ -288,6 +302,9 @@ module tb_matrix_store #(
         reads_checked++;
         if (expected_read.ped_unit != '0) begin
           ped_unit_reads++;
+        end
+        if (expected_read.ped_down != '0 && expected_read.prior_wm != '0) begin
+          prior_reads++;
         end
       end
       if (read_seen) begin
@@ -440,6 +457,7 @@ module tb_matrix_store #(
     errors = 0;
     reads_checked = 0;
     ped_unit_reads = 0;
+    prior_reads = 0;
     skips_seen = 0;
     rst_n = 1'b0;
     idle_inputs();
@@ -478,13 +496,15 @@ module tb_matrix_store #(
       $error("RAM word of %0d bits, expected %0d", $bits(u_dut.entry_wdata), RAM_WIDTH);
       errors++;
     end
-    if (reads_checked < 1000 || skips_seen == 0 || (QAM1024 && ped_unit_reads < 500)) begin
-      $error("too little traffic: %0d reads, %0d with a ped_unit, %0d skips", reads_checked,
-             ped_unit_reads, skips_seen);
+    if (reads_checked < 1000 || skips_seen == 0 || ((QAM1024 || PRIOR_INPUT) && ped_unit_reads < 500)
+        || (PRIOR_INPUT && prior_reads < 500)) begin
+      $error("too little traffic: %0d reads, %0d with a ped_unit, %0d with prior fields, %0d skips",
+             reads_checked, ped_unit_reads, prior_reads, skips_seen);
       errors++;
     end
-    $display("store: %0d reads checked, %0d with a ped_unit, %0d skips, RAM word %0d bits",
-             reads_checked, ped_unit_reads, skips_seen, $bits(u_dut.entry_wdata));
+    $display("store: %0d reads checked, %0d with a ped_unit, %0d with prior fields, %0d skips",
+             reads_checked, ped_unit_reads, prior_reads, skips_seen);
+    $display("store: RAM word %0d bits", $bits(u_dut.entry_wdata));
     if (errors == 0) begin
       $display("TEST PASSED");
     end

@@ -8,6 +8,7 @@ rtl/common/anp_skid.sv
 rtl/front/anp_chan_ingest.sv
 rtl/front/anp_matrix_store.sv
 rtl/front/anp_rotate_mult.sv
+rtl/front/anp_prior_map.sv
 rtl/front/anp_rotate.sv
 rtl/common/anp_chk_reset.sv
 rtl/common/anp_reset_sync_chk.sv

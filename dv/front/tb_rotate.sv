@@ -1,17 +1,26 @@
 module tb_rotate #(
-    parameter bit QAM1024    = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter bit QAM1024     = 1'b0,
+    parameter int LAYERS_MAX  = 4,
+    parameter bit PRIOR_INPUT = 1'b0,
+    parameter int LLR_W       = 8
 );
 
   import anp_pkg::*;
 
   localparam int WATCHDOG = 500000;
+  localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W);
 
   typedef struct {
     logic [SLOT_W-1:0] slot;
     logic tlast;
     logic [SAMP_DATA_W-1:0] data;
   } samp_beat_t;
+
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic tlast;
+    logic [PRIOR_DATA_W-1:0] data;
+  } prior_beat_t;
 
   logic clk;
   logic rst_n;
@@ -20,9 +29,17 @@ module tb_rotate #(
   logic s_samp_tlast;
   logic s_samp_tvalid;
   logic s_samp_tready;
+  logic [PRIOR_DATA_W-1:0] s_prior_tdata;
+  logic [SAMP_USER_W-1:0] s_prior_tuser;
+  logic s_prior_tlast;
+  logic s_prior_tvalid;
+  logic s_prior_tready;
   logic regs_rot_enable;
+  logic rot_samp_enable;
+  logic rot_prior_enable;
   logic rot_regs_frame_err;
   logic rot_regs_job_skip;
+  logic rot_regs_prior_err;
   bank_state_e [NUM_BANKS-1:0] store_bank_state;
   desc_t [NUM_BANKS-1:0] store_bank_desc;
   logic [NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count;
@@ -37,10 +54,14 @@ module tb_rotate #(
   logic rot_disp_valid;
   logic disp_rot_ready;
   vec_t rot_disp_vec;
+  dprior_t rot_disp_prior;
+  pcode_t rot_disp_code;
 
   anp_rotate #(
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT),
+      .LLR_W      (LLR_W)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -49,9 +70,17 @@ module tb_rotate #(
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .s_prior_tdata       (s_prior_tdata),
+      .s_prior_tuser       (s_prior_tuser),
+      .s_prior_tlast       (s_prior_tlast),
+      .s_prior_tvalid      (s_prior_tvalid),
+      .s_prior_tready      (s_prior_tready),
       .regs_rot_enable     (regs_rot_enable),
+      .rot_samp_enable     (rot_samp_enable),
+      .rot_prior_enable    (rot_prior_enable),
       .rot_regs_frame_err  (rot_regs_frame_err),
       .rot_regs_job_skip   (rot_regs_job_skip),
+      .rot_regs_prior_err  (rot_regs_prior_err),
       .store_bank_state    (store_bank_state),
       .store_bank_desc     (store_bank_desc),
       .store_bank_count    (store_bank_count),
@@ -65,7 +94,9 @@ module tb_rotate #(
       .store_rot_rd_entry  (store_rot_rd_entry),
       .rot_disp_valid      (rot_disp_valid),
       .disp_rot_ready      (disp_rot_ready),
-      .rot_disp_vec        (rot_disp_vec)
+      .rot_disp_vec        (rot_disp_vec),
+      .rot_disp_prior      (rot_disp_prior),
+      .rot_disp_code       (rot_disp_code)
   );
 
   // files from the generator
@@ -74,9 +105,14 @@ module tb_rotate #(
   int job_first[$];
   grp_entry_t entries[$];
   samp_beat_t samples[$];
+  prior_beat_t priors[$];
   vec_t expected[$];
+  dprior_t expected_prior[$];
+  pcode_t expected_code[$];
   int expected_frame_errors;
   int expected_skips;
+  int expected_prior_errors;
+  int expected_prior_taken;
   int job_total;
 
   // store stand-in
@@ -91,10 +127,13 @@ module tb_rotate #(
   int errors;
   int cycle;
   int next_sample;
+  int next_prior;
   int next_vector;
   int frame_errors;
   int skips;
+  int prior_errors;
   int valid_pct;
+  int prior_valid_pct;
   int ready_pct;
   int reset_at;
   bit reset_done;
@@ -102,6 +141,7 @@ module tb_rotate #(
   int first_accept_cycle;
   int last_accept_cycle;
   int long_gaps;
+  int first_latency;
   bit check_rate;
   string test_dir;
 
@@ -133,14 +173,29 @@ module tb_rotate #(
     logic [GRP_ENTRY_W-1:0] entry;
     logic [$bits(desc_t)-1:0] desc;
     logic [$bits(vec_t)-1:0] vec;
+    logic [$bits(dprior_t)-1:0] prior;
+    logic [$bits(pcode_t)-1:0] code;
+    logic [PRIOR_DATA_W-1:0] prior_data;
+    int prior_beats;
 
     file = $fopen({test_dir, "/counts.txt"}, "r");
     if (file == 0) begin
       $fatal(1, "no %s/counts.txt", test_dir);
     end
-    void'($fscanf(
-        file, "%d %d %d %d %d", jobs, beats, vectors, expected_frame_errors, expected_skips
-    ));
+    if ($fscanf(
+            file,
+            "%d %d %d %d %d %d %d %d",
+            jobs,
+            beats,
+            vectors,
+            expected_frame_errors,
+            expected_skips,
+            prior_beats,
+            expected_prior_errors,
+            expected_prior_taken
+        ) != 8) begin
+      $fatal(1, "short %s/counts.txt", test_dir);
+    end
     $fclose(file);
     job_total = jobs;
 
@@ -164,10 +219,21 @@ module tb_rotate #(
     end
     $fclose(file);
 
+    file = $fopen({test_dir, "/priors.txt"}, "r");
+    for (int beat = 0; beat < prior_beats; beat++) begin
+      void'($fscanf(file, "%h %d %h", slot, tlast, prior_data));
+      priors.push_back('{slot, tlast[0], prior_data});
+    end
+    if (prior_beats > 0) begin
+      $fclose(file);
+    end
+
     file = $fopen({test_dir, "/expected.txt"}, "r");
     for (int index = 0; index < vectors; index++) begin
-      void'($fscanf(file, "%h", vec));
+      void'($fscanf(file, "%h %h %h", vec, prior, code));
       expected.push_back(vec_t'(vec));
+      expected_prior.push_back(dprior_t'(prior));
+      expected_code.push_back(pcode_t'(code));
     end
     $fclose(file);
   endtask
@@ -268,6 +334,32 @@ module tb_rotate #(
     end
   end
 
+  // prior driver
+  initial begin
+    s_prior_tvalid = 1'b0;
+    s_prior_tdata  = '0;
+    s_prior_tuser  = '0;
+    s_prior_tlast  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        s_prior_tvalid <= 1'b0;
+      end else if (s_prior_tvalid && s_prior_tready) begin
+        next_prior++;
+        s_prior_tvalid <= 1'b0;
+      end
+      #1;
+      if (rst_n && next_prior < priors.size() && (s_prior_tvalid || $urandom_range(
+              0, 99
+          ) < prior_valid_pct)) begin
+        s_prior_tvalid <= 1'b1;
+        s_prior_tdata  <= priors[next_prior].data;
+        s_prior_tuser  <= priors[next_prior].slot;
+        s_prior_tlast  <= priors[next_prior].tlast;
+      end
+    end
+  end
+
   // dispatcher stand-in
   always @(posedge clk) begin
     disp_rot_ready <= ($urandom_range(0, 99) < ready_pct);
@@ -276,6 +368,9 @@ module tb_rotate #(
     end
     if (rst_n && rot_regs_job_skip) begin
       skips++;
+    end
+    if (rst_n && rot_regs_prior_err) begin
+      prior_errors++;
     end
     if (rst_n && rot_disp_valid && first_valid_cycle < 0) begin
       first_valid_cycle = cycle;
@@ -299,6 +394,24 @@ module tb_rotate #(
           end
           errors++;
         end
+        if (rot_disp_prior !== expected_prior[next_vector]) begin
+          $error("cycle %0d vector %0d priors differ", cycle, next_vector);
+          for (int index = 0; index < NUM_LAYERS_MAX; index++) begin
+            for (int axis = 0; axis < 2; axis++) begin
+              if (rot_disp_prior.axis[index][axis] !== expected_prior[next_vector].axis[index][axis]) begin
+                $display("  layer %0d axis %0d %h, expected %h", index, axis,
+                         rot_disp_prior.axis[index][axis],
+                         expected_prior[next_vector].axis[index][axis]);
+              end
+            end
+          end
+          errors++;
+        end
+        if (rot_disp_code !== expected_code[next_vector]) begin
+          $error("cycle %0d vector %0d codes differ\n  %h\n  expected %h", cycle, next_vector,
+                 rot_disp_code, expected_code[next_vector]);
+          errors++;
+        end
         next_vector++;
       end
     end
@@ -311,6 +424,8 @@ module tb_rotate #(
     frame_errors = 0;
     skips = 0;
     next_sample = 0;
+    next_prior = 0;
+    prior_errors = 0;
     next_vector = 0;
     reset_done = 1'b0;
     first_valid_cycle = -1;
@@ -327,6 +442,12 @@ module tb_rotate #(
     if (!$value$plusargs("ready_pct=%d", ready_pct)) begin
       ready_pct = 100;
     end
+    if (!$value$plusargs("prior_valid_pct=%d", prior_valid_pct)) begin
+      prior_valid_pct = valid_pct;
+    end
+    if (!$value$plusargs("first_latency=%d", first_latency)) begin
+      first_latency = -1;
+    end
     if (!$value$plusargs("reset_at=%d", reset_at)) begin
       reset_at = -1;
     end
@@ -337,8 +458,8 @@ module tb_rotate #(
 
     // ready stays low until enabled
     repeat (20) @(negedge clk);
-    if (next_sample != 0) begin
-      $error("samples accepted while disabled");
+    if (next_sample != 0 || next_prior != 0) begin
+      $error("beats accepted while disabled");
       errors++;
     end
     regs_rot_enable = 1'b1;
@@ -352,17 +473,35 @@ module tb_rotate #(
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       next_sample = 0;
+      next_prior = 0;
       next_vector = 0;
       frame_errors = 0;
       skips = 0;
+      prior_errors = 0;
       rst_n = 1'b1;
       reset_done = 1'b1;
     end
 
-    while (next_vector < expected.size() || next_sample < samples.size()) begin
+    while (next_vector < expected.size() || next_sample < samples.size() ||
+           next_prior < expected_prior_taken) begin
       @(negedge clk);
     end
     repeat (30) @(negedge clk);
+
+    // beats that no prior job reads wait in the stage
+    if (next_prior != expected_prior_taken) begin
+      $error("%0d prior beats taken, expected %0d", next_prior, expected_prior_taken);
+      errors++;
+    end
+    if (prior_errors != expected_prior_errors) begin
+      $error("%0d prior framing errors, expected %0d", prior_errors, expected_prior_errors);
+      errors++;
+    end
+    if (first_latency >= 0 && first_valid_cycle - first_accept_cycle != first_latency) begin
+      $error("first vector %0d cycles after the first sample, expected %0d",
+             first_valid_cycle - first_accept_cycle, first_latency);
+      errors++;
+    end
 
     if (frame_errors != expected_frame_errors) begin
       $error("%0d framing errors, expected %0d", frame_errors, expected_frame_errors);
@@ -386,6 +525,7 @@ module tb_rotate #(
         next_vector, frame_errors, skips, first_valid_cycle - first_accept_cycle);
     $display("rotate: %0d samples in %0d cycles, %0d gaps of more than 2 cycles", next_sample,
              last_accept_cycle - first_accept_cycle + 1, long_gaps);
+    $display("rotate: %0d prior beats, %0d prior framing errors", next_prior, prior_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end

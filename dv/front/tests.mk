@@ -21,6 +21,25 @@ front_store_l8_q1024.top    := tb_matrix_store
 front_store_l8_q1024.seed   := 9
 front_store_l8_q1024.params := QAM1024=1 LAYERS_MAX=8
 
+# a-priori input build: ped_unit, ped_down and the prior weight stored with every group
+TESTS += front_store_prior
+front_store_prior.f      := dv/front/tb_matrix_store.f
+front_store_prior.top    := tb_matrix_store
+front_store_prior.seed   := 12
+front_store_prior.params := PRIOR_INPUT=1
+
+TESTS += front_store_prior_q1024
+front_store_prior_q1024.f      := dv/front/tb_matrix_store.f
+front_store_prior_q1024.top    := tb_matrix_store
+front_store_prior_q1024.seed   := 13
+front_store_prior_q1024.params := PRIOR_INPUT=1 QAM1024=1
+
+TESTS += front_store_prior_l8
+front_store_prior_l8.f      := dv/front/tb_matrix_store.f
+front_store_prior_l8.top    := tb_matrix_store
+front_store_prior_l8.seed   := 14
+front_store_prior_l8.params := PRIOR_INPUT=1 LAYERS_MAX=8
+
 TESTS += front_ingest
 front_ingest.f       := dv/front/tb_chan_ingest.f
 front_ingest.top     := tb_chan_ingest
@@ -155,3 +174,144 @@ front_rotate_rate_l8_q1024.seed     := 16
 front_rotate_rate_l8_q1024.params   := QAM1024=1 LAYERS_MAX=8
 front_rotate_rate_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 59 --qam1024 --layers-max 8
 front_rotate_rate_l8_q1024.plusargs := +valid_pct=100 +ready_pct=100 +check_rate
+
+# a-priori input build: framing of both streams, either one the slower, and the mapper
+TESTS += front_rotate_prior
+front_rotate_prior.f        := dv/front/tb_rotate.f
+front_rotate_prior.top      := tb_rotate
+front_rotate_prior.seed     := 17
+front_rotate_prior.params   := PRIOR_INPUT=1
+front_rotate_prior.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 60 --seed 61 --prior
+front_rotate_prior.plusargs := +valid_pct=90 +prior_valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_prior_slow
+front_rotate_prior_slow.f        := dv/front/tb_rotate.f
+front_rotate_prior_slow.top      := tb_rotate
+front_rotate_prior_slow.seed     := 18
+front_rotate_prior_slow.params   := PRIOR_INPUT=1
+front_rotate_prior_slow.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 67 --prior
+front_rotate_prior_slow.plusargs := +valid_pct=95 +prior_valid_pct=20 +ready_pct=90
+
+TESTS += front_rotate_prior_fast
+front_rotate_prior_fast.f        := dv/front/tb_rotate.f
+front_rotate_prior_fast.top      := tb_rotate
+front_rotate_prior_fast.seed     := 19
+front_rotate_prior_fast.params   := PRIOR_INPUT=1
+front_rotate_prior_fast.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 71 --prior
+front_rotate_prior_fast.plusargs := +valid_pct=20 +prior_valid_pct=100 +ready_pct=60 +reset_at=300
+
+TESTS += front_rotate_prior_short
+front_rotate_prior_short.f        := dv/front/tb_rotate.f
+front_rotate_prior_short.top      := tb_rotate
+front_rotate_prior_short.seed     := 20
+front_rotate_prior_short.params   := PRIOR_INPUT=1
+front_rotate_prior_short.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario short --jobs 120 --seed 73 --prior
+front_rotate_prior_short.plusargs := +valid_pct=100 +prior_valid_pct=100 +ready_pct=100
+
+TESTS += front_rotate_prior_edge
+front_rotate_prior_edge.f        := dv/front/tb_rotate.f
+front_rotate_prior_edge.top      := tb_rotate
+front_rotate_prior_edge.seed     := 21
+front_rotate_prior_edge.params   := PRIOR_INPUT=1
+front_rotate_prior_edge.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 30 --seed 79 --prior
+front_rotate_prior_edge.plusargs := +valid_pct=90 +prior_valid_pct=70 +ready_pct=80
+
+# the default build's first vector leaves 9 cycles after its sample, and the prior mapper adds none
+TESTS += front_rotate_prior_rate
+front_rotate_prior_rate.f        := dv/front/tb_rotate.f
+front_rotate_prior_rate.top      := tb_rotate
+front_rotate_prior_rate.seed     := 22
+front_rotate_prior_rate.params   := PRIOR_INPUT=1
+front_rotate_prior_rate.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 23 --prior
+front_rotate_prior_rate.plusargs := +valid_pct=100 +prior_valid_pct=100 +ready_pct=100 +check_rate +first_latency=9
+
+TESTS += front_rotate_prior_llr4
+front_rotate_prior_llr4.f        := dv/front/tb_rotate.f
+front_rotate_prior_llr4.top      := tb_rotate
+front_rotate_prior_llr4.seed     := 23
+front_rotate_prior_llr4.params   := PRIOR_INPUT=1 LLR_W=4
+front_rotate_prior_llr4.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 83 --prior --llr-w 4
+front_rotate_prior_llr4.plusargs := +valid_pct=80 +prior_valid_pct=60 +ready_pct=70
+
+TESTS += front_rotate_prior_q1024
+front_rotate_prior_q1024.f        := dv/front/tb_rotate.f
+front_rotate_prior_q1024.top      := tb_rotate
+front_rotate_prior_q1024.seed     := 24
+front_rotate_prior_q1024.params   := PRIOR_INPUT=1 QAM1024=1
+front_rotate_prior_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 50 --seed 89 --prior --qam1024
+front_rotate_prior_q1024.plusargs := +valid_pct=90 +prior_valid_pct=50 +ready_pct=80
+
+TESTS += front_rotate_prior_edge_q1024
+front_rotate_prior_edge_q1024.f        := dv/front/tb_rotate.f
+front_rotate_prior_edge_q1024.top      := tb_rotate
+front_rotate_prior_edge_q1024.seed     := 25
+front_rotate_prior_edge_q1024.params   := PRIOR_INPUT=1 QAM1024=1
+front_rotate_prior_edge_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 30 --seed 97 --prior --qam1024
+front_rotate_prior_edge_q1024.plusargs := +valid_pct=60 +prior_valid_pct=90 +ready_pct=80
+
+TESTS += front_rotate_prior_l8
+front_rotate_prior_l8.f        := dv/front/tb_rotate.f
+front_rotate_prior_l8.top      := tb_rotate
+front_rotate_prior_l8.seed     := 26
+front_rotate_prior_l8.params   := PRIOR_INPUT=1 LAYERS_MAX=8
+front_rotate_prior_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 50 --seed 101 --prior --layers-max 8
+front_rotate_prior_l8.plusargs := +valid_pct=50 +prior_valid_pct=90 +ready_pct=80 +reset_at=250
+
+TESTS += front_rotate_prior_rate_l8
+front_rotate_prior_rate_l8.f        := dv/front/tb_rotate.f
+front_rotate_prior_rate_l8.top      := tb_rotate
+front_rotate_prior_rate_l8.seed     := 27
+front_rotate_prior_rate_l8.params   := PRIOR_INPUT=1 LAYERS_MAX=8
+front_rotate_prior_rate_l8.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 43 --prior --layers-max 8
+front_rotate_prior_rate_l8.plusargs := +valid_pct=100 +prior_valid_pct=100 +ready_pct=100 +check_rate +first_latency=9
+
+TESTS += front_rotate_prior_l8_q1024
+front_rotate_prior_l8_q1024.f        := dv/front/tb_rotate.f
+front_rotate_prior_l8_q1024.top      := tb_rotate
+front_rotate_prior_l8_q1024.seed     := 28
+front_rotate_prior_l8_q1024.params   := PRIOR_INPUT=1 QAM1024=1 LAYERS_MAX=8
+front_rotate_prior_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario edge --jobs 40 --seed 103 --prior --qam1024 --layers-max 8
+front_rotate_prior_l8_q1024.plusargs := +valid_pct=90 +prior_valid_pct=90 +ready_pct=50
+
+TESTS += front_rotate_prior_rate_l8_q1024
+front_rotate_prior_rate_l8_q1024.f        := dv/front/tb_rotate.f
+front_rotate_prior_rate_l8_q1024.top      := tb_rotate
+front_rotate_prior_rate_l8_q1024.seed     := 29
+front_rotate_prior_rate_l8_q1024.params   := PRIOR_INPUT=1 QAM1024=1 LAYERS_MAX=8
+front_rotate_prior_rate_l8_q1024.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario rate --jobs 6 --seed 59 --prior --qam1024 --layers-max 8
+front_rotate_prior_rate_l8_q1024.plusargs := +valid_pct=100 +prior_valid_pct=100 +ready_pct=100 +check_rate +first_latency=9
+
+# prior mapper alone, one RE every 2 cycles with random gaps
+TESTS += front_prior_map
+front_prior_map.f    := dv/front/tb_prior_map.f
+front_prior_map.top := tb_prior_map
+front_prior_map.seed := 30
+front_prior_map.gen  = python3 dv/front/gen_prior_map.py --out $(TEST_DIR) --jobs 400 --seed 107
+
+TESTS += front_prior_map_q1024
+front_prior_map_q1024.f      := dv/front/tb_prior_map.f
+front_prior_map_q1024.top    := tb_prior_map
+front_prior_map_q1024.seed   := 31
+front_prior_map_q1024.params := QAM1024=1
+front_prior_map_q1024.gen     = python3 dv/front/gen_prior_map.py --out $(TEST_DIR) --jobs 400 --seed 109 --qam1024
+
+TESTS += front_prior_map_l8
+front_prior_map_l8.f      := dv/front/tb_prior_map.f
+front_prior_map_l8.top    := tb_prior_map
+front_prior_map_l8.seed   := 32
+front_prior_map_l8.params := LAYERS_MAX=8
+front_prior_map_l8.gen     = python3 dv/front/gen_prior_map.py --out $(TEST_DIR) --jobs 400 --seed 113 --layers-max 8
+
+TESTS += front_prior_map_l8_q1024
+front_prior_map_l8_q1024.f      := dv/front/tb_prior_map.f
+front_prior_map_l8_q1024.top    := tb_prior_map
+front_prior_map_l8_q1024.seed   := 33
+front_prior_map_l8_q1024.params := QAM1024=1 LAYERS_MAX=8
+front_prior_map_l8_q1024.gen     = python3 dv/front/gen_prior_map.py --out $(TEST_DIR) --jobs 400 --seed 127 --qam1024 --layers-max 8
+
+TESTS += front_prior_map_llr4
+front_prior_map_llr4.f      := dv/front/tb_prior_map.f
+front_prior_map_llr4.top    := tb_prior_map
+front_prior_map_llr4.seed   := 34
+front_prior_map_llr4.params := LLR_W=4
+front_prior_map_llr4.gen     = python3 dv/front/gen_prior_map.py --out $(TEST_DIR) --jobs 400 --seed 131 --llr-w 4

@@ -3,6 +3,7 @@ module anp_matrix_store
 #(
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input  logic                                      clk,
@@ -31,7 +32,7 @@ module anp_matrix_store
 );
 
   localparam int ADDR_W = (GROUPS_PER_BANK > 1) ? $clog2(GROUPS_PER_BANK) : 1;
-  localparam int ENTRY_W = grp_entry_width(QAM1024, LAYERS_MAX);
+  localparam int ENTRY_W = grp_entry_width(QAM1024, LAYERS_MAX, PRIOR_INPUT);
   localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
   localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
 
@@ -39,7 +40,8 @@ module anp_matrix_store
     $error("LAYERS_MAX must be 4 or 8");
   end
 
-  // fields of a build in their grp_entry_t order, ped_unit appended with 1024-QAM
+  // fields of a build in their grp_entry_t order, ped_unit appended with 1024-QAM or priors and
+  // the prior fields below it
   typedef struct packed {
     cplx16_t [LAYERS_MAX-1:0][NUM_ANT-1:0] qh;
     logic [LAYERS_MAX-1:0][R_W-1:0] r_diag;
@@ -72,6 +74,11 @@ module anp_matrix_store
       end
       result.cfg.noise_exp = '0;
     end
+    if (!PRIOR_INPUT) begin
+      result.cfg.prior_en = 1'b0;
+      result.cfg.prior_rm = '0;
+      result.cfg.prior_rf = '0;
+    end
     if (LAYERS_MAX <= NUM_LAYERS) begin
       result.cfg.layers[LAYERS_W-1] = 1'b0;
       for (int layer = NUM_LAYERS; layer < NUM_LAYERS_MAX; layer++) begin
@@ -98,7 +105,11 @@ module anp_matrix_store
     stored_wdata.exponent = qr_store_entry.exponent;
   end
 
-  if (QAM1024) begin : g_ped_unit
+  if (PRIOR_INPUT) begin : g_prior
+    assign entry_wdata = {
+      stored_wdata, qr_store_entry.ped_unit, qr_store_entry.ped_down, qr_store_entry.prior_wm
+    };
+  end else if (QAM1024) begin : g_ped_unit
     assign entry_wdata = {stored_wdata, qr_store_entry.ped_unit};
   end else begin : g_no_ped_unit
     assign entry_wdata = stored_wdata;
@@ -269,7 +280,11 @@ module anp_matrix_store
     store_rot_rd_entry.ns_mant  = stored_rdata.ns_mant;
     store_rot_rd_entry.ns_exp   = stored_rdata.ns_exp;
     store_rot_rd_entry.exponent = stored_rdata.exponent;
-    if (QAM1024) begin
+    if (PRIOR_INPUT) begin
+      store_rot_rd_entry.ped_unit = read_entry_q[PD_W+WM_W+:PU_W];
+      store_rot_rd_entry.ped_down = read_entry_q[WM_W+:PD_W];
+      store_rot_rd_entry.prior_wm = read_entry_q[WM_W-1:0];
+    end else if (QAM1024) begin
       store_rot_rd_entry.ped_unit = read_entry_q[PU_W-1:0];
     end
   end

@@ -3,6 +3,7 @@ module anp_matrix_store_chk
 #(
     parameter int GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter int LAYERS_MAX = LAYERS_MAX_DEF
 ) (
     input logic                                      clk,
@@ -96,10 +97,12 @@ module anp_matrix_store_chk
   a_no_write_and_read :
   assert property (qr_store_valid && rot_store_rd_valid |-> qr_store_bank != rot_store_rd_bank);
 
-  // fields of the 1024-QAM build read as zero in the others
+  // fields of the 1024-QAM build read as zero in the others, ped_unit also with priors
   if (!QAM1024) begin : g_no_qam1024
-    a_entry_no_ped_unit :
-    assert property (store_rot_rd_entry.ped_unit == '0);
+    if (!PRIOR_INPUT) begin : g_no_unit
+      a_entry_no_ped_unit :
+      assert property (store_rot_rd_entry.ped_unit == '0);
+    end
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       a_desc_no_noise_exp :
@@ -109,6 +112,18 @@ module anp_matrix_store_chk
         a_desc_no_qam1024 :
         assert property (store_bank_desc[bank].cfg.modulation[layer] != MOD_QAM1024);
       end
+    end
+  end
+
+  // prior fields read as zero in a build without priors
+  if (!PRIOR_INPUT) begin : g_no_prior
+    a_entry_no_prior :
+    assert property (store_rot_rd_entry.ped_down == '0 && store_rot_rd_entry.prior_wm == '0);
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      a_desc_no_prior :
+      assert property (!store_bank_desc[bank].cfg.prior_en && store_bank_desc[bank].cfg.prior_rm == '0
+          && store_bank_desc[bank].cfg.prior_rf == '0);
     end
   end
 

@@ -1,8 +1,11 @@
 module anp_rotate
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter  bit QAM1024      = QAM1024_DEF,
+    parameter  int LAYERS_MAX   = LAYERS_MAX_DEF,
+    parameter  bit PRIOR_INPUT  = PRIOR_INPUT_DEF,
+    parameter  int LLR_W        = LLR_W_DEF,
+    localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W)
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -11,10 +14,20 @@ module anp_rotate
     input  logic                                        s_samp_tlast,
     input  logic                                        s_samp_tvalid,
     output logic                                        s_samp_tready,
+    // a build without priors leaves the prior stream unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [PRIOR_DATA_W-1:0]              s_prior_tdata,
+    input  logic        [SAMP_USER_W-1:0]               s_prior_tuser,
+    input  logic                                        s_prior_tlast,
+    input  logic                                        s_prior_tvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                        s_prior_tready,
     input  logic                                        regs_rot_enable,
     output logic                                        rot_samp_enable,
+    output logic                                        rot_prior_enable,
     output logic                                        rot_regs_frame_err,
     output logic                                        rot_regs_job_skip,
+    output logic                                        rot_regs_prior_err,
     input  bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
     input  desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
     input  logic        [  NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
@@ -28,7 +41,9 @@ module anp_rotate
     input  grp_entry_t                                  store_rot_rd_entry,
     output logic                                        rot_disp_valid,
     input  logic                                        disp_rot_ready,
-    output vec_t                                        rot_disp_vec
+    output vec_t                                        rot_disp_vec,
+    output dprior_t                                     rot_disp_prior,
+    output pcode_t                                      rot_disp_code
 );
 
   localparam int FIFO_DEPTH = 6;
@@ -147,7 +162,10 @@ module anp_rotate
   logic pad_s1;
   logic bank_s1;
   job_fields_t job_s1;
+  // the entry's prior fields are read only in a build with priors
+  /* verilator lint_off UNUSEDSIGNAL */
   grp_entry_t entry_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   rot_ctx_t ctx_s1;
   ctx_entry_t ctx_push;
 
@@ -161,6 +179,26 @@ module anp_rotate
   logic z_pop_valid;
   ctx_entry_t ctx_pop;
   z_vec_t z_pop;
+
+  // prior side, tied to zero in a build without priors, where only the checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_live;
+  logic prior_drop_run;
+  logic prior_older;
+  logic prior_newer;
+  logic prior_match;
+  logic prior_busy;
+  logic prior_wait;
+  logic prior_take;
+  logic prior_early;
+  logic prior_unended;
+  logic prior_cut_q;
+  logic prior_drop_q;
+  logic prior_s1;
+  logic prior_pop_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pop_prior_en;
+  logic [PD_W-1:0] pop_ped_down;
 
   // the issue credit keeps both queues from filling, and they pop together
   /* verilator lint_off UNUSEDSIGNAL */
@@ -177,6 +215,17 @@ module anp_rotate
       entry.perm[step] = PERM_W'(step);
     end
     return entry;
+  endfunction
+
+  // label bits per axis
+  function automatic logic [2:0] axis_bits(input mod_e modulation);
+    case (modulation)
+      MOD_QPSK:    axis_bits = 3'd1;
+      MOD_QAM16:   axis_bits = 3'd2;
+      MOD_QAM64:   axis_bits = 3'd3;
+      MOD_QAM1024: axis_bits = 3'd5;
+      default:     axis_bits = 3'd4;
+    endcase
   endfunction
 
   // twice the complex points of a constellation
@@ -221,7 +270,7 @@ module anp_rotate
     result.bit_order = ctx.bit_order;
     result.ns_mant = ctx.ns_mant;
     result.ns_exp = ctx.ns_exp;
-    result.ped_unit = QAM1024 ? ctx.ped_unit : '0;
+    result.ped_unit = (QAM1024 || PRIOR_INPUT) ? ctx.ped_unit : '0;
     result.job_id = ctx.job_id;
     result.last = ctx.last;
     result.pad = ctx.pad;
@@ -246,7 +295,7 @@ module anp_rotate
     s_samp_tready = 1'b0;
     if (regs_rot_enable) begin
       if (job_open_q) begin
-        s_samp_tready = job_slot_match && issue_ok;
+        s_samp_tready = job_slot_match && issue_ok && !prior_wait;
       end else begin
         s_samp_tready = next_ready && slot_older;
       end
@@ -266,7 +315,7 @@ module anp_rotate
   assign beat_fire = s_samp_tvalid && s_samp_tready;
   assign issue_re = beat_fire && job_open_q;
   assign drop_beat = beat_fire && !job_open_q;
-  assign pad_issue = active && job_open_q && !job_slot_match && issue_ok;
+  assign pad_issue = active && job_open_q && !job_slot_match && issue_ok && !prior_busy;
   assign issue = issue_re || pad_issue;
   assign job_start = active && !job_open_q && next_ready && slot_equal;
   assign pop = z_pop_valid && disp_rot_ready;
@@ -415,7 +464,7 @@ module anp_rotate
     ctx_s1.bit_order = job_s1.bit_order;
     ctx_s1.ns_mant = entry_s1.ns_mant;
     ctx_s1.ns_exp = entry_s1.ns_exp;
-    ctx_s1.ped_unit = QAM1024 ? entry_s1.ped_unit : '0;
+    ctx_s1.ped_unit = (QAM1024 || PRIOR_INPUT) ? entry_s1.ped_unit : '0;
     ctx_s1.job_id = job_s1.job_id;
     ctx_s1.last = last_s1;
     ctx_s1.pad = pad_s1;
@@ -521,6 +570,8 @@ module anp_rotate
   always_comb begin
     logic [STEP_W-1:0] z_index;
     rot_disp_vec.ctx = build_ctx(ctx_pop.ctx);
+    rot_disp_vec.ctx.prior_en = pop_prior_en;
+    rot_disp_vec.ctx.ped_down = pop_ped_down;
     rot_disp_vec.z   = '0;
     for (int index = 0; index < LAYERS_MAX; index++) begin
       z_index = STEP_W'(ctx_pop.ctx.layers - LAYERS_WIDTH'(index + 1));
@@ -545,6 +596,230 @@ module anp_rotate
       rot_regs_frame_err <= frame_err;
       rot_regs_job_skip  <= skip;
     end
+  end
+
+  // prior stream
+  // a prior job takes an RE only with a beat on each stream. The beat at the prior stage is
+  // dropped or cuts the job's priors before any RE or pad RE of the job issues, so that at most
+  // one framing event falls in a cycle
+  if (PRIOR_INPUT) begin : g_prior
+    localparam int SLOTS = out_bits(QAM1024, LAYERS_MAX);
+    localparam int LAYER_SLOTS = layer_bits(QAM1024);
+    localparam int AXIS_BITS = QAM1024 ? AXIS_BITS_MAX : AXIS_BITS_MAX - 1;
+
+    typedef logic [SLOTS-1:0][LLR_W-1:0] code_vec_t;
+    typedef bprior_t [LAYERS_MAX-1:0][1:0][AXIS_BITS-1:0] prior_vec_t;
+
+    typedef struct packed {
+      logic prior_en;
+      logic [PD_W-1:0] ped_down;
+      code_vec_t code;
+    } code_entry_t;
+
+    logic prior_seen;
+    logic [SLOT_W-1:0] prior_behind;
+    logic [SLOT_W-1:0] prior_ahead;
+    logic [SLOT_W-1:0] drop_slot_q;
+    logic err_q;
+    logic [SLOTS-1:0] slot_read;
+    code_vec_t code_in;
+    code_vec_t code_s1;
+    code_entry_t code_push;
+    code_entry_t code_pop;
+    logic code_pop_valid;
+    logic map_valid;
+    prior_vec_t map_prior;
+    prior_vec_t prior_pop;
+    logic map_pop_valid;
+
+    // the pop count follows the context queue, whose credit bounds all three
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic code_push_ready;
+    logic map_push_ready;
+    logic [COUNT_W-1:0] code_count;
+    logic [COUNT_W-1:0] map_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign rot_prior_enable = regs_rot_enable;
+
+    // beat against the open job
+    assign prior_live = regs_rot_enable && job_open_q && job_desc_q.cfg.prior_en && !prior_cut_q;
+    assign prior_seen = prior_live && s_prior_tvalid;
+    assign prior_behind = job_desc_q.slot - s_prior_tuser;
+    assign prior_ahead = s_prior_tuser - job_desc_q.slot;
+    assign prior_drop_run = prior_seen && prior_drop_q && (s_prior_tuser == drop_slot_q);
+    assign prior_older = prior_seen && !prior_drop_run && (prior_behind != '0) &&
+        !prior_behind[SLOT_W-1];
+    assign prior_newer = prior_seen && !prior_drop_run && (prior_ahead != '0) &&
+        (prior_ahead <= SLOT_W'(1 << (SLOT_W - 1)));
+    assign prior_match = prior_seen && !prior_drop_run && (prior_ahead == '0);
+    assign prior_busy = prior_drop_run || prior_older || prior_newer;
+    assign prior_wait = prior_live && !prior_match;
+    assign prior_take = prior_match && issue_re;
+    assign s_prior_tready = prior_drop_run || prior_older || prior_take;
+
+    // framing events
+    assign prior_early = prior_take && s_prior_tlast && !re_last;
+    assign prior_unended = prior_live && job_end && !(prior_take && s_prior_tlast);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prior_cut_q <= 1'b0;
+      end else if (job_start) begin
+        prior_cut_q <= 1'b0;
+      end else if (prior_newer || prior_early) begin
+        prior_cut_q <= 1'b1;
+      end
+    end
+
+    // a beat of another slot number ends the drop and is then taken as any other
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prior_drop_q <= 1'b0;
+        drop_slot_q  <= '0;
+      end else if (prior_unended) begin
+        prior_drop_q <= 1'b1;
+        drop_slot_q  <= job_desc_q.slot;
+      end else if (prior_seen && prior_drop_q && (!prior_drop_run || s_prior_tlast)) begin
+        prior_drop_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_q <= 1'b0;
+      end else begin
+        err_q <= prior_older || prior_newer || prior_early || prior_unended;
+      end
+    end
+
+    assign rot_regs_prior_err = err_q;
+
+    // codes of the job's slots, clipped to LLR_CLIP
+    always_comb begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic signed [LLR_W_MAX:0] value;
+        logic signed [LLR_W_MAX:0] limit;
+        mod_e modulation;
+
+        modulation = build_modulation(job_desc_q.cfg.modulation[slot/LAYER_SLOTS]);
+        slot_read[slot] = (LAYERS_W'(slot / LAYER_SLOTS) < job_desc_q.cfg.layers) &&
+            (4'(slot % LAYER_SLOTS) < {axis_bits(modulation), 1'b0});
+        value = (LLR_W_MAX + 1)'($signed(s_prior_tdata[slot*LLR_W+:LLR_W]));
+        limit = $signed({2'b00, job_desc_q.cfg.llr_clip});
+        if (value > limit) begin
+          value = limit;
+        end else if (value < -limit) begin
+          value = -limit;
+        end
+        code_in[slot] = (prior_take && slot_read[slot]) ? LLR_W'(value) : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (issue) begin
+        code_s1  <= code_in;
+        prior_s1 <= job_desc_q.cfg.prior_en;
+      end
+    end
+
+    assign code_push = '{
+            prior_en: prior_s1,
+            ped_down: entry_s1.ped_down,
+            code: code_s1
+        };
+
+    anp_fifo #(
+        .WIDTH($bits(code_entry_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_code_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(issued_q),
+        .push_ready(code_push_ready),
+        .push_data (code_push),
+        .pop_valid (code_pop_valid),
+        .pop_ready (pop),
+        .pop_data  (code_pop),
+        .count     (code_count)
+    );
+
+    // signs and penalties in detection order, beside the products
+    anp_prior_map #(
+        .QAM1024   (QAM1024),
+        .LAYERS_MAX(LAYERS_MAX),
+        .LLR_W     (LLR_W)
+    ) u_map (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .rot_map_valid     (mult_valid),
+        .rot_map_phase     (second_q),
+        .rot_map_code      (code_s1),
+        .rot_map_layers    (job_s1.layers),
+        .rot_map_perm      (ctx_s1.perm),
+        .rot_map_modulation(ctx_s1.modulation),
+        .rot_map_bit_order (job_s1.bit_order),
+        .rot_map_wm        (entry_s1.prior_wm),
+        .map_rot_valid     (map_valid),
+        .map_rot_prior     (map_prior)
+    );
+
+    anp_fifo #(
+        .WIDTH($bits(prior_vec_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_map_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(map_valid),
+        .push_ready(map_push_ready),
+        .push_data (map_prior),
+        .pop_valid (map_pop_valid),
+        .pop_ready (pop),
+        .pop_data  (prior_pop),
+        .count     (map_count)
+    );
+
+    assign prior_pop_valid = code_pop_valid && map_pop_valid;
+    assign pop_prior_en = code_pop.prior_en;
+    assign pop_ped_down = code_pop.ped_down;
+
+    // shared containers, sign-extended codes and zero past the build
+    always_comb begin
+      rot_disp_prior = '0;
+      rot_disp_code  = '0;
+      for (int index = 0; index < LAYERS_MAX; index++) begin
+        for (int axis = 0; axis < 2; axis++) begin
+          for (int bit_index = 0; bit_index < AXIS_BITS; bit_index++) begin
+            rot_disp_prior.axis[index][axis].bits[bit_index] = prior_pop[index][axis][bit_index];
+          end
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        rot_disp_code.code[slot] = LLR_W_MAX'($signed(code_pop.code[slot]));
+      end
+    end
+  end else begin : g_no_prior
+    assign rot_prior_enable = 1'b0;
+    assign s_prior_tready = 1'b0;
+    assign rot_regs_prior_err = 1'b0;
+    assign rot_disp_prior = '0;
+    assign rot_disp_code = '0;
+    assign prior_live = 1'b0;
+    assign prior_drop_run = 1'b0;
+    assign prior_older = 1'b0;
+    assign prior_newer = 1'b0;
+    assign prior_match = 1'b0;
+    assign prior_busy = 1'b0;
+    assign prior_wait = 1'b0;
+    assign prior_take = 1'b0;
+    assign prior_early = 1'b0;
+    assign prior_unended = 1'b0;
+    assign prior_cut_q = 1'b0;
+    assign prior_drop_q = 1'b0;
+    assign prior_s1 = 1'b0;
+    assign prior_pop_valid = 1'b0;
+    assign pop_prior_en = 1'b0;
+    assign pop_ped_down = '0;
   end
 
 endmodule

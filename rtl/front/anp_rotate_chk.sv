@@ -1,8 +1,11 @@
 module anp_rotate_chk
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter  bit QAM1024      = QAM1024_DEF,
+    parameter  int LAYERS_MAX   = LAYERS_MAX_DEF,
+    parameter  bit PRIOR_INPUT  = PRIOR_INPUT_DEF,
+    parameter  int LLR_W        = LLR_W_DEF,
+    localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -11,10 +14,17 @@ module anp_rotate_chk
     input logic                                        s_samp_tlast,
     input logic                                        s_samp_tvalid,
     input logic                                        s_samp_tready,
+    input logic        [PRIOR_DATA_W-1:0]              s_prior_tdata,
+    input logic        [SAMP_USER_W-1:0]               s_prior_tuser,
+    input logic                                        s_prior_tlast,
+    input logic                                        s_prior_tvalid,
+    input logic                                        s_prior_tready,
     input logic                                        regs_rot_enable,
     input logic                                        rot_samp_enable,
+    input logic                                        rot_prior_enable,
     input logic                                        rot_regs_frame_err,
     input logic                                        rot_regs_job_skip,
+    input logic                                        rot_regs_prior_err,
     input bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
     input desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
     input logic        [  NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
@@ -29,12 +39,28 @@ module anp_rotate_chk
     input logic                                        rot_disp_valid,
     input logic                                        disp_rot_ready,
     input vec_t                                        rot_disp_vec,
+    input dprior_t                                     rot_disp_prior,
+    input pcode_t                                      rot_disp_code,
     input logic                                        job_open_q,
     input logic                                        job_slot_match,
     input logic                                        issued_q,
     input logic                                        fetch_q,
     input logic                                        job_end,
-    input logic                                        next_bank_q
+    input logic                                        next_bank_q,
+    input logic                                        issue_re,
+    input logic                                        pad_issue,
+    input logic                                        re_last,
+    input logic                                        pop,
+    input logic                                        prior_live,
+    input logic                                        prior_take,
+    input logic                                        prior_wait,
+    input logic                                        prior_cut_q,
+    input logic                                        prior_drop_q,
+    input logic                                        prior_older,
+    input logic                                        prior_newer,
+    input logic                                        prior_early,
+    input logic                                        prior_unended,
+    input logic                                        prior_pop_valid
 );
 
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
@@ -129,7 +155,7 @@ module anp_rotate_chk
 
   if (!QAM1024) begin : g_no_qam1024
     a_no_ped_unit :
-    assert property (rot_disp_valid |-> rot_disp_vec.ctx.ped_unit == '0);
+    assert property (rot_disp_valid && !rot_disp_vec.ctx.prior_en |-> rot_disp_vec.ctx.ped_unit == '0);
   end
 
   // store use
@@ -139,10 +165,11 @@ module anp_rotate_chk
   a_stage_needs_enable :
   assert property (rot_samp_enable |-> regs_rot_enable);
 
-  // with the stage enabled, a beat of the open job waits only behind the previous issue or a fetch
+  // with the stage enabled, a beat of the open job waits only behind the previous issue, a fetch
+  // or its prior beat
   a_stage_enable_takes :
   assert property (rot_samp_enable && job_open_q && s_samp_tvalid && job_slot_match && !issued_q
-      && !fetch_q |-> s_samp_tready);
+      && !fetch_q && !prior_wait |-> s_samp_tready);
 
   // the first RE of a job waits for the fetch of its entry
   a_fetch_after_start :
@@ -167,5 +194,118 @@ module anp_rotate_chk
 
   a_start_other_bank :
   assert property (rot_store_start && rot_store_free |-> rot_store_start_bank != rot_store_free_bank);
+
+  // prior stream
+  a_prior_controls_known :
+  assert property (!$isunknown({s_prior_tready, rot_prior_enable, rot_regs_prior_err}));
+
+  a_prior_known :
+  assert property (rot_disp_valid |-> !$isunknown({rot_disp_prior, rot_disp_code}));
+
+  a_prior_stage_enable :
+  assert property (rot_prior_enable == (PRIOR_INPUT && regs_rot_enable));
+
+  a_prior_ready_needs_enable :
+  assert property (!regs_rot_enable |-> !s_prior_tready);
+
+  // a beat leaves the stage only while a prior job with uncut priors is open
+  a_prior_beat_in_job :
+  assert property (s_prior_tvalid && s_prior_tready |-> prior_live);
+
+  a_prior_cut_takes_none :
+  assert property (prior_cut_q |-> !s_prior_tready);
+
+  // an RE of such a job leaves with the beat of its own slot
+  a_prior_paired :
+  assert property (issue_re && prior_live |-> prior_take && s_prior_tvalid && s_prior_tready &&
+      s_prior_tuser == s_samp_tuser);
+
+  a_prior_take_with_re :
+  assert property (prior_take |-> issue_re);
+
+  a_pad_takes_no_prior :
+  assert property (pad_issue |-> !s_prior_tready);
+
+  a_newer_waits :
+  assert property (prior_newer |-> !s_prior_tready);
+
+  a_older_dropped :
+  assert property (prior_older |-> s_prior_tready && !issue_re && !pad_issue);
+
+  // one framing event a cycle, each one error pulse
+  a_prior_events_onehot :
+  assert property ($onehot0({prior_older, prior_newer, prior_early, prior_unended}));
+
+  a_prior_err_pulse :
+  assert property (rot_regs_prior_err == $past(
+      prior_older || prior_newer || prior_early || prior_unended
+  ));
+
+  a_early_not_last :
+  assert property (prior_early |-> prior_take && !re_last);
+
+  a_unended_sets_drop :
+  assert property (prior_unended |=> prior_drop_q);
+
+  // vector side
+  a_prior_hold :
+  assert property (rot_disp_valid && !disp_rot_ready |=> $stable({rot_disp_prior, rot_disp_code}));
+
+  a_prior_zero_without_job :
+  assert property (rot_disp_valid && (!rot_disp_vec.ctx.prior_en || rot_disp_vec.ctx.pad) |->
+      rot_disp_prior == '0 && rot_disp_code == '0);
+
+  a_ped_down_prior_only :
+  assert property (rot_disp_valid && !rot_disp_vec.ctx.prior_en |-> rot_disp_vec.ctx.ped_down == '0);
+
+  a_ped_down_range :
+  assert property (rot_disp_valid |-> 32'(rot_disp_vec.ctx.ped_down) <= PED_DOWN_MAX);
+
+  for (genvar index = 0; index < NUM_LAYERS_MAX; index++) begin : g_prior_layer
+    a_prior_unused_layer_zero :
+    assert property (rot_disp_valid && (32'(rot_disp_vec.ctx.layers) <= index) |->
+        rot_disp_prior.axis[index] == '0);
+
+    for (genvar axis = 0; axis < 2; axis++) begin : g_axis
+      for (genvar bit_index = 0; bit_index < AXIS_BITS_MAX; bit_index++) begin : g_bit
+        a_pen_range :
+        assert property (rot_disp_valid |->
+            32'(rot_disp_prior.axis[index][axis].bits[bit_index].pen) <= 16252);
+      end
+    end
+  end
+
+  function automatic bit code_in_clip(input logic [LLR_W_MAX-1:0] code,
+                                      input logic [LLR_CLIP_W-1:0] clip);
+    logic signed [LLR_W_MAX:0] value;
+    logic signed [LLR_W_MAX:0] limit;
+    value = (LLR_W_MAX + 1)'($signed(code));
+    limit = $signed({2'b00, clip});
+    return (value <= limit) && (value >= -limit);
+  endfunction
+
+  for (genvar slot = 0; slot < NUM_BITS_MAX; slot++) begin : g_code
+    a_code_clipped :
+    assert property (rot_disp_valid |->
+        code_in_clip(rot_disp_code.code[slot], rot_disp_vec.ctx.llr_clip));
+
+    if (slot >= out_bits(QAM1024, LAYERS_MAX)) begin : g_past_build
+      a_code_past_build_zero :
+      assert property (rot_disp_valid |-> rot_disp_code.code[slot] == '0);
+    end
+  end
+
+  if (PRIOR_INPUT) begin : g_prior
+    a_prior_queue_with_vec :
+    assert property (pop |-> prior_pop_valid);
+  end else begin : g_no_prior
+    a_prior_tied_off :
+    assert property (!s_prior_tready && !rot_prior_enable && !rot_regs_prior_err &&
+        !prior_live && !prior_cut_q && !prior_drop_q);
+
+    a_prior_vec_tied_off :
+    assert property (rot_disp_valid |-> rot_disp_prior == '0 && rot_disp_code == '0 &&
+        !rot_disp_vec.ctx.prior_en);
+  end
 
 endmodule
