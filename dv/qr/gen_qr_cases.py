@@ -3,14 +3,17 @@
 
 Writes into the test folder:
   qr_stim.hex    per group a header line (bank group noise noise_exp layers
-                 antennas mod0 to mod7) and 8 x LAYERS_MAX beat lines
-                 (Q << 16 | I)
+                 antennas mod0 to mod7 prior_en prior_rm prior_rf) and
+                 8 x LAYERS_MAX beat lines (Q << 16 | I)
   qr_expect.hex  per group one line: bank group entry, the entry packed as
                  grp_entry_t, which has room for 8 steps in every build
   qr_cases.txt   the name of every group, in order
-Expected values come from the reference model. A NumPy check then rebuilds the
-normalized augmented matrix from the model's Q and R, and a floating-point check
-compares the noise scale with the noise variance it stands for.
+Expected values come from the reference model. The prior weight and PED unit of
+a prior job's group are computed here from the specification and compared with
+the model's wherever the model gives them. A NumPy check then rebuilds the
+normalized augmented matrix from the model's Q and R, and floating-point checks
+compare the noise scale with the noise variance it stands for and the prior
+weight with 16 / LLR_SCALE natural units.
 """
 
 import argparse
@@ -39,6 +42,8 @@ PED_UNIT_MAX = 15
 # entry packing, most significant field first as in grp_entry_t, steps and
 # off-diagonals past the build's size are zero
 PERM_W = 3
+WM_W = 12
+PD_W = 5
 NUM_OFFDIAG_MAX = NUM_LAYERS_MAX * (NUM_LAYERS_MAX - 1) // 2
 
 
@@ -55,6 +60,8 @@ def pack_entry(entry):
         values = list(values)
         return values + [zero] * (count - len(values))
 
+    put(entry.get("prior_wm", 0), WM_W)
+    put(entry.get("ped_down", 0), PD_W)
     qh = padded(entry["qh"], NUM_LAYERS_MAX, [(0, 0)] * NUM_ANT)
     for k in reversed(range(NUM_LAYERS_MAX)):
         for a in reversed(range(NUM_ANT)):
@@ -116,16 +123,81 @@ def random_mods(rng):
 
 
 class Case:
-    def __init__(self, name, h, noise, layers, antennas, mods, bank, noise_exp=0, qam1024=0):
+    def __init__(self, name, h, noise, layers, antennas, mods, bank, noise_exp=0, qam1024=0,
+                 llr_scale=0):
         self.name = name
         self.h = h
         self.noise = noise
         wide = {"layers_max": NUM_LAYERS} if NUM_LAYERS > 4 else {}
         self.cfg = model.make_cfg(layers=layers, antennas=antennas, modulation=mods,
-                                  noise_exp=noise_exp, qam1024=qam1024, **wide)
+                                  noise_exp=noise_exp, qam1024=qam1024,
+                                  llr_scale=llr_scale or 16, **wide)
         self.bank = bank
         self.group = 0
+        self.prior = int(llr_scale != 0)
+        self.llr_scale = llr_scale
+        self.rm = prior_rm(llr_scale) if self.prior else 0
+        self.rf = llr_scale.bit_length() if self.prior else 0
         self.entry = model.qr_group(h, noise, self.cfg)
+        self.model_prior = None
+        if self.prior:
+            self.entry = prior_entry(self.entry, noise, self.cfg, llr_scale)
+            prior_cfg = dict(self.cfg, prior_en=1)
+            self.model_prior = model.qr_group(h, noise, prior_cfg)
+
+
+# prior weight and ped unit of a prior job's group
+
+def prior_rm(llr_scale):
+    f = llr_scale.bit_length()
+    return ((1 << (f + 8)) + llr_scale) // (2 * llr_scale)
+
+
+def prior_entry(entry, noise, cfg, llr_scale):
+    f = llr_scale.bit_length()
+    floor = max(noise, 1)
+    x = floor * prior_rm(llr_scale)
+    g = entry["exponent"]
+    noise_exp = cfg["noise_exp"] if cfg.get("qam1024") else 0
+    coarse = 1 if cfg["layers"] > 4 else 0
+    k = 2 * g - noise_exp - coarse - f - 10
+    p = min(15, max(-16, 3 - x.bit_length() - k))
+    h = k + p + 5
+    weight = x << h if h >= 0 else rnd(x, -h)
+    y, s = model.rsqrt(floor)
+    result = dict(entry)
+    result.update(ns_mant=min(0xFFFF, (y * y) >> 16),
+                  ns_exp=max(0, 41 + 2 * g - 2 * s - noise_exp + p - coarse),
+                  ped_unit=max(p, 0), ped_down=max(-p, 0), prior_wm=min(4095, weight),
+                  prior_unit=p, prior_saturation=saturation_kind(x, h))
+    return result
+
+
+# how the weight reaches 4095: shifted left, shifted right past 8191 before rounding, or
+# rounded up from 4095.5 to 4096
+def saturation_kind(x, h):
+    if h >= 0:
+        return "left" if x << h > 4095 else None
+    if x >> (-h - 1) > 8191:
+        return "right"
+    return "rounded" if rnd(x, -h) > 4095 else None
+
+
+PRIOR_FIELDS = ("ns_mant", "ns_exp", "ped_unit", "ped_down", "prior_wm")
+
+
+def model_prior_mismatch(case):
+    """Fields where the model's prior rule, if it has one, differs from the one here.
+
+    The model gives the signed unit p as ped_unit and its positive part as ped_up.
+    """
+    model_entry = case.model_prior
+    if model_entry is None or "prior_wm" not in model_entry:
+        return None
+    got = {field: model_entry.get(field, 0) for field in PRIOR_FIELDS}
+    if "ped_up" in model_entry:
+        got["ped_unit"] = model_entry["ped_up"]
+    return [field for field in PRIOR_FIELDS if got[field] != case.entry[field]]
 
 
 def saturated(entry):
@@ -738,6 +810,149 @@ def set_l8_q1024(rng):
     return cases
 
 
+# a-priori input build, cases carry the noise exponent and LLR_SCALE (0 for a job without
+# priors) as seventh and eighth items
+
+def random_scale(rng):
+    return rng.choice((1, 16, 255, rng.randint(1, 255)))
+
+
+def prior_mods(rng, qam1024):
+    return any_mods(rng, qam1024=qam1024)
+
+
+def prior_cases(rng, qam1024, share=0.7):
+    cases = []
+    top_exp = 15 if qam1024 else 0
+
+    # random groups, most of them with priors
+    for layers in range(1, NUM_LAYERS + 1):
+        for rep in range(6):
+            antennas = rng.randint(layers, NUM_ANT)
+            scale = random_scale(rng) if rng.random() < share else 0
+            h = rng.choice((random_channel(rng, rng.choice((32767, 3000, 300, 40))),
+                            gauss_channel(rng, rng.choice((8000, 2000, 200)))))
+            cases.append((f"prior random n{layers} m{antennas} F{scale}", h, random_noise(rng),
+                          layers, antennas, prior_mods(rng, qam1024), rng.randint(0, top_exp),
+                          scale))
+
+    # zero, tiny and huge noise against the extremes of LLR_SCALE
+    for noise in (0, 1, 2, 3, 5, 0x155, 0x8000, 0xFFFE, 0xFFFF):
+        for scale in (1, 2, 16, 127, 128, 255):
+            layers = rng.randint(1, NUM_LAYERS)
+            cases.append((f"prior noise {noise} F{scale}",
+                          gauss_channel(rng, rng.choice((12000, 2000, 300))), noise, layers,
+                          rng.randint(layers, NUM_ANT), prior_mods(rng, qam1024),
+                          rng.randint(0, top_exp), scale))
+
+    # every LLR_SCALE once
+    for scale in range(1, 256):
+        layers = rng.randint(1, NUM_LAYERS)
+        cases.append((f"prior F{scale}", gauss_channel(rng, rng.choice((6000, 600))),
+                      random_noise(rng), layers, rng.randint(layers, NUM_ANT),
+                      prior_mods(rng, qam1024), rng.randint(0, top_exp), scale))
+
+    # both clamps of p: a full-scale channel at the noise floor, and a weak matrix at full noise
+    full = [[(32767 if (a + l) % 2 else -32768, 32767) for l in range(NUM_LAYERS)]
+            for a in range(NUM_ANT)]
+    for noise in (0, 1, 7):
+        for scale in (255, 129, 16, 1):
+            cases.append((f"prior full scale noise {noise} F{scale}", full, noise, NUM_LAYERS, 8,
+                          prior_mods(rng, qam1024), top_exp, scale))
+    for noise in (0xFFFF, 0x4000, 0x155):
+        for scale in (1, 3, 16, 255):
+            mods = [3] * NUM_LAYERS
+            cases.append((f"prior weak noise {noise} F{scale}",
+                          weak_channel(rng, NUM_LAYERS, NUM_ANT, mods), noise, NUM_LAYERS,
+                          NUM_ANT, mods, 0, scale))
+            cases.append((f"prior tiny noise {noise} F{scale}", random_channel(rng, 2), noise,
+                          NUM_LAYERS, NUM_ANT, prior_mods(rng, qam1024), 0, scale))
+
+    # a 1024-QAM noise row of 1 LSB at the noise floor gives g = 13 and the largest weight
+    # and high noise with it shifts X right past 8191 or rounds X >> 11 = 8191 up to 4096
+    if qam1024:
+        for noise in (1, 2, 0, 0xFFFF, 0xFFF8, 0x3FFF, 43630):
+            cases.append((f"prior zero channel q1024 noise {noise}", zero_channel(), noise, 1, 1,
+                          [MOD_QAM1024] + [0] * (NUM_LAYERS - 1), 0, 1))
+
+    # zero channel with zero noise, and a noise-free channel
+    for scale in (1, 16, 255):
+        cases.append((f"prior zero channel noise 0 F{scale}", zero_channel(), 0, NUM_LAYERS,
+                      NUM_ANT, prior_mods(rng, qam1024), 0, scale))
+        cases.append((f"prior zero channel noise 1 F{scale}", zero_channel(), 1, 1, 1,
+                      prior_mods(rng, qam1024), top_exp, scale))
+        cases.append((f"prior noise-free F{scale}", gauss_channel(rng, 4000), 0, NUM_LAYERS,
+                      NUM_ANT, prior_mods(rng, qam1024), 0, scale))
+
+    # the same groups without priors keep the rule of the build
+    for index in range(24):
+        layers = rng.randint(1, NUM_LAYERS)
+        cases.append((f"no prior {index} n{layers}", gauss_channel(rng, rng.choice((9000, 500))),
+                      random_noise(rng), layers, rng.randint(layers, NUM_ANT),
+                      prior_mods(rng, qam1024), rng.randint(0, top_exp), 0))
+    rng.shuffle(cases)
+    return cases
+
+
+def set_prior(rng):
+    return prior_cases(rng, qam1024=False)
+
+
+def set_prior_q1024(rng):
+    cases = prior_cases(rng, qam1024=True)
+
+    # every noise exponent with and without priors
+    for noise_exp in range(16):
+        for noise in (0, 1, 0x155, 0xFFFF):
+            for scale in (0, 1, 255, random_scale(rng)):
+                layers = rng.randint(1, NUM_LAYERS)
+                mods = with_qam1024(rng, q1024_mods(rng), layers)
+                cases.append((f"prior q1024 ne{noise_exp} noise {noise} F{scale}",
+                              gauss_channel(rng, rng.choice((12000, 600))), noise, layers,
+                              rng.randint(layers, NUM_ANT), mods, noise_exp, scale))
+    return cases
+
+
+def set_prior_l8(rng):
+    cases = prior_cases(rng, qam1024=False)
+
+    # c = 1 from 5 layers on, at the clamps and between them
+    full = [[(32767 if (a + l) % 2 else -32768, 32767) for l in range(NUM_LAYERS)]
+            for a in range(NUM_ANT)]
+    for layers in (4, 5, 8):
+        for noise in (0, 1, 0x155, 0xFFFF):
+            for scale in (1, 16, 255):
+                cases.append((f"prior l8 n{layers} noise {noise} F{scale}",
+                              gauss_channel(rng, rng.choice((8000, 500))), noise, layers, 8,
+                              any_mods(rng), 0, scale))
+            cases.append((f"prior l8 full scale n{layers} noise {noise}", full, noise, layers, 8,
+                          any_mods(rng), 0, 255))
+    return cases
+
+
+def set_prior_l8_q1024(rng):
+    cases = prior_cases(rng, qam1024=True, share=0.8)
+    for noise_exp in (0, 7, 15):
+        for layers in (4, 5, 8):
+            for noise in (0, 1, 0xFFFF):
+                mods = with_qam1024(rng, any_mods(rng, qam1024=True), layers)
+                cases.append((f"prior l8 q1024 ne{noise_exp} n{layers} noise {noise}",
+                              gauss_channel(rng, rng.choice((12000, 600))), noise, layers, 8, mods,
+                              noise_exp, random_scale(rng)))
+    return cases
+
+
+def set_prior_banks(rng):
+    cases = []
+    for index in range(60):
+        layers = rng.randint(1, NUM_LAYERS)
+        antennas = rng.randint(layers, NUM_ANT)
+        scale = random_scale(rng) if rng.random() < 0.5 else 0
+        cases.append((f"prior banks {index} F{scale}", gauss_channel(rng, rng.choice((9000, 1500))),
+                      random_noise(rng), layers, antennas, random_mods(rng), 0, scale))
+    return cases
+
+
 SETS = {
     "random": set_random,
     "corner": set_corner,
@@ -754,6 +969,11 @@ SETS = {
     "l8_corner": set_l8_corner,
     "l8_banks": set_l8_banks,
     "l8_q1024": set_l8_q1024,
+    "prior": set_prior,
+    "prior_q1024": set_prior_q1024,
+    "prior_l8": set_prior_l8,
+    "prior_l8_q1024": set_prior_l8_q1024,
+    "prior_banks": set_prior_banks,
 }
 
 # every group of these sets is weak but for the named neighbours, and none may skip the QR check
@@ -776,22 +996,27 @@ def is_weak(case):
 # what a set must reach in the 1024-QAM build: noise exponents, ped units, both clamps
 COVERAGE_SETS = ("q1024_noise",)
 
+# what a prior set must reach: every clamp of p, both signs, LLR_SCALE ends, noise ends
+PRIOR_COVERAGE_SETS = ("prior", "prior_q1024", "prior_l8", "prior_l8_q1024")
+
 
 def build(set_name, seed):
     global NUM_LAYERS
-    NUM_LAYERS = NUM_LAYERS_MAX if set_name.startswith("l8_") else 4
+    tokens = set_name.split("_")
+    NUM_LAYERS = NUM_LAYERS_MAX if "l8" in tokens else 4
     if NUM_LAYERS > 4 and not hasattr(model, "off_index"):
         raise SystemExit(f"{set_name}: the reference model has no 8-layer QR")
     rng = random.Random(seed)
     raw = SETS[set_name](rng)
     cases = []
     group = [rng.randint(0, 900), rng.randint(0, 900)]
-    qam1024 = int(set_name.startswith(("q1024", "l8_q1024")))
+    qam1024 = int("q1024" in tokens)
     for index, (name, h, noise, layers, antennas, mods, *rest) in enumerate(raw):
         # alternate banks in runs so that both descriptors are live at once
         bank = (index // rng.choice((1, 1, 2, 3))) % 2 if set_name != "random" else index % 2
         noise_exp = rest[0] if rest else 0
-        case = Case(name, h, noise, layers, antennas, mods, bank, noise_exp, qam1024)
+        llr_scale = rest[1] if len(rest) > 1 else 0
+        case = Case(name, h, noise, layers, antennas, mods, bank, noise_exp, qam1024, llr_scale)
         case.group = group[bank] % (1 << GROUP_W)
         group[bank] += 1
         cases.append(case)
@@ -876,6 +1101,16 @@ NOISE_SCALE_BOUND = 2.0 ** -10
 def noise_scale_error(case):
     entry = case.entry
     unit = entry.get("ped_unit", 0)
+    if case.prior:
+        # signed unit, and the noise floor stands in for zero noise
+        unit = entry["prior_unit"]
+        coarse = 1 if case.cfg["layers"] > 4 else 0
+        if not 0 <= entry["ns_exp"] < 64:
+            return math.inf
+        want = (2.0 ** (7 - 2 * entry["exponent"] + case.cfg["noise_exp"] - unit + coarse)
+                / max(case.noise, 1))
+        got = entry["ns_mant"] * 2.0 ** -entry["ns_exp"]
+        return abs(got / want - 1)
     if case.noise == 0:
         exact = entry["ns_mant"] == 0xFFFF and entry["ns_exp"] == 0 and unit == 0
         return 0.0 if exact else math.inf
@@ -885,6 +1120,48 @@ def noise_scale_error(case):
     want = 2.0 ** (7 - 2 * entry["exponent"] + case.cfg["noise_exp"] - unit + coarse) / case.noise
     got = entry["ns_mant"] * 2.0 ** -entry["ns_exp"]
     return abs(got / want - 1)
+
+
+# independent check: one prior code is worth 16 / LLR_SCALE natural units, a natural unit being
+# 1 / noise scale in ped lsb. Weights below 32 are too coarse to compare.
+
+WEIGHT_BOUND = 2.0 ** -4
+
+
+def prior_weight_error(case):
+    entry = case.entry
+    weight = entry["prior_wm"]
+    if weight < 32 or weight == 4095:
+        return None
+    natural = 2.0 ** entry["ns_exp"] / entry["ns_mant"]
+    want = 16 * natural / case.llr_scale
+    return abs(weight / 32 / want - 1)
+
+
+def prior_coverage_misses(cases):
+    units = {case.entry["prior_unit"] for case in cases if case.prior}
+    misses = []
+    for unit, what in ((-16, "p clamped at -16"), (15, "p clamped at 15"), (0, "p = 0")):
+        if unit not in units:
+            misses.append(what)
+    if not units & set(range(-15, 0)):
+        misses.append("p between -16 and 0")
+    if not units & set(range(1, 15)):
+        misses.append("p between 0 and 15")
+    scales = {case.llr_scale for case in cases if case.prior}
+    misses += [f"LLR_SCALE {scale}" for scale in (1, 16, 255) if scale not in scales]
+    noises = {case.noise for case in cases if case.prior}
+    misses += [f"noise {noise}" for noise in (0, 1, 0xFFFF) if noise not in noises]
+    if not any(not case.prior for case in cases):
+        misses.append("a group without priors")
+    # only the 1024-QAM build reaches both ends of the weight
+    weights = {case.entry["prior_wm"] for case in cases if case.prior}
+    kinds = {case.entry["prior_saturation"] for case in cases if case.prior}
+    if any(case.cfg.get("qam1024") for case in cases):
+        misses += [f"prior weight {weight}" for weight in (0, 4095) if weight not in weights]
+        misses += [f"prior weight saturated {kind}" for kind in ("left", "right", "rounded")
+                   if kind not in kinds]
+    return misses
 
 
 def coverage_misses(cases):
@@ -979,6 +1256,24 @@ def main():
                 failed.append((case.name, "weak" if is_weak(case) else "not weak"))
     if args.set in COVERAGE_SETS:
         failed += [(args.set, f"not reached: {miss}") for miss in coverage_misses(cases)]
+    if args.set in PRIOR_COVERAGE_SETS:
+        failed += [(args.set, f"not reached: {miss}") for miss in prior_coverage_misses(cases)]
+    worst_weight = 0.0
+    worst_weight_name = ""
+    model_compared = 0
+    for case in cases:
+        if not case.prior:
+            continue
+        error = prior_weight_error(case)
+        if error is not None and error > worst_weight:
+            worst_weight, worst_weight_name = error, case.name
+        if error is not None and error >= WEIGHT_BOUND:
+            failed.append((case.name, f"prior weight off by {error:.3g}"))
+        mismatch = model_prior_mismatch(case)
+        if mismatch is not None:
+            model_compared += 1
+            if mismatch:
+                failed.append((case.name, f"model differs in {', '.join(mismatch)}"))
 
     with open(out / "qr_stim.hex", "w") as stim, open(out / "qr_expect.hex", "w") as expect, \
             open(out / "qr_cases.txt", "w") as names:
@@ -988,7 +1283,8 @@ def main():
             mods = list(mods) + [0] * (NUM_LAYERS_MAX - len(mods))
             stim.write(f"{case.bank:x} {case.group:x} {case.noise:x} {cfg['noise_exp']:x} "
                        f"{cfg['layers']:x} {cfg['antennas']:x} "
-                       + " ".join(f"{mod:x}" for mod in mods) + "\n")
+                       + " ".join(f"{mod:x}" for mod in mods)
+                       + f" {case.prior:x} {case.rm:x} {case.rf:x}\n")
             for beat in range(NUM_ANT * NUM_LAYERS):
                 re, im = case.h[beat % 8][beat // 8]
                 stim.write(f"{((im & 0xFFFF) << 16) | (re & 0xFFFF):08x}\n")
@@ -1001,6 +1297,12 @@ def main():
                f"({worst_name}); against the unrounded channel "
                f"{worst_exact * 512:.4f} x 2^-9 ({worst_exact_name}); noise scale within "
                f"{worst_scale:.2g} ({worst_scale_name or 'no noise'})")
+    priors = sum(case.prior for case in cases)
+    if priors:
+        model_note = (f"{model_compared} compared with the model's prior rule" if model_compared
+                      else "the model has no prior rule yet, none compared with it")
+        summary += (f"; {priors} groups with priors, prior weight within {worst_weight:.2g} "
+                    f"({worst_weight_name or 'none compared'}), {model_note}")
     (out / "qr_accuracy.txt").write_text(summary + "\n")
     print(summary)
     for name, message in failed:

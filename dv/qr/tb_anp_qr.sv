@@ -1,8 +1,9 @@
 module tb_anp_qr
   import anp_pkg::*;
 #(
-    parameter bit          QAM1024    = QAM1024_DEF,
-    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF
+    parameter bit          QAM1024     = QAM1024_DEF,
+    parameter bit          PRIOR_INPUT = PRIOR_INPUT_DEF,
+    parameter int unsigned LAYERS_MAX  = LAYERS_MAX_DEF
 );
 
   localparam int unsigned GROUP_BEATS = beats_per_group(LAYERS_MAX);
@@ -10,6 +11,7 @@ module tb_anp_qr
   localparam int unsigned MAX_GROUPS = 1024;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned DRAIN = (LAYERS_MAX > NUM_LAYERS) ? 800 : 400;
+  localparam int unsigned HEADER_FIELDS = 17;
 
   typedef struct {
     logic bank;
@@ -19,6 +21,9 @@ module tb_anp_qr
     logic [LAYERS_W-1:0] layers;
     logic [ANT_W-1:0] antennas;
     mod_e [NUM_LAYERS_MAX-1:0] modulation;
+    logic prior_en;
+    logic [RM_W-1:0] prior_rm;
+    logic [RF_W-1:0] prior_rf;
     cplx16_t beat[GROUP_BEATS];
   } stim_t;
 
@@ -37,8 +42,9 @@ module tb_anp_qr
   grp_entry_t qr_store_entry;
 
   anp_qr #(
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .QAM1024    (QAM1024),
+      .PRIOR_INPUT(PRIOR_INPUT),
+      .LAYERS_MAX (LAYERS_MAX)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -110,6 +116,9 @@ module tb_anp_qr
     desc.cfg.llr_scale = LLR_SCALE_W'($urandom);
     desc.cfg.llr_clip = LLR_CLIP_W'($urandom);
     desc.cfg.bit_order = 1'($urandom);
+    desc.cfg.prior_en = PRIOR_INPUT ? 1'($urandom) : 1'b0;
+    desc.cfg.prior_rm = RM_W'($urandom_range(128, 256));
+    desc.cfg.prior_rf = RF_W'($urandom_range(1, 8));
     desc.job_id = JOB_ID_W'($urandom);
     desc.slot = SLOT_W'($urandom);
     return desc;
@@ -122,13 +131,18 @@ module tb_anp_qr
     desc.cfg.antennas = stim[index].antennas;
     desc.cfg.modulation = stim[index].modulation;
     desc.cfg.noise_exp = stim[index].noise_exp;
+    desc.cfg.prior_en = stim[index].prior_en;
+    if (stim[index].prior_en) begin
+      desc.cfg.prior_rm = stim[index].prior_rm;
+      desc.cfg.prior_rf = stim[index].prior_rf;
+    end
     return desc;
   endfunction
 
   task automatic read_cases();
     int fd;
     int count;
-    logic [31:0] fields[14];
+    logic [31:0] fields[HEADER_FIELDS];
     logic [31:0] word;
     logic [31:0] bank;
     logic [31:0] group;
@@ -140,7 +154,7 @@ module tb_anp_qr
     while (num_groups < MAX_GROUPS) begin
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           fields[0],
           fields[1],
           fields[2],
@@ -154,9 +168,12 @@ module tb_anp_qr
           fields[10],
           fields[11],
           fields[12],
-          fields[13]
+          fields[13],
+          fields[14],
+          fields[15],
+          fields[16]
       );
-      if (count != 14) begin
+      if (count != HEADER_FIELDS) begin
         break;
       end
       stim[num_groups].bank = fields[0][0];
@@ -170,6 +187,12 @@ module tb_anp_qr
         if (!QAM1024 && stim[num_groups].modulation[layer][MOD_W]) begin
           $fatal(1, "group %0d needs the 1024-QAM build", num_groups);
         end
+      end
+      stim[num_groups].prior_en = fields[14][0];
+      stim[num_groups].prior_rm = RM_W'(fields[15]);
+      stim[num_groups].prior_rf = RF_W'(fields[16]);
+      if (!PRIOR_INPUT && stim[num_groups].prior_en) begin
+        $fatal(1, "group %0d needs the a-priori input build", num_groups);
       end
       if (!QAM1024 && stim[num_groups].noise_exp != '0) begin
         $fatal(1, "group %0d needs the 1024-QAM build", num_groups);
@@ -235,8 +258,12 @@ module tb_anp_qr
     if (got.exponent !== want.exponent) begin
       $display("  exponent got %0d expected %0d", got.exponent, want.exponent);
     end
-    if (got.ped_unit !== want.ped_unit) begin
-      $display("  ped unit got %0d expected %0d", got.ped_unit, want.ped_unit);
+    if (got.ped_unit !== want.ped_unit || got.ped_down !== want.ped_down) begin
+      $display("  ped unit got %0d/-%0d expected %0d/-%0d", got.ped_unit, got.ped_down,
+               want.ped_unit, want.ped_down);
+    end
+    if (got.prior_wm !== want.prior_wm) begin
+      $display("  prior weight got %0d expected %0d", got.prior_wm, want.prior_wm);
     end
   endtask
 

@@ -123,3 +123,43 @@ qr_l8_q1024.top    := tb_anp_qr
 qr_l8_q1024.seed   := 125
 qr_l8_q1024.params := LAYERS_MAX=8 QAM1024=1
 qr_l8_q1024.gen    := python3 dv/qr/gen_qr_cases.py --set l8_q1024 --seed 125 --out $(TEST_DIR)
+
+# a-priori input build: prior weight, signed ped unit and noise floor of prior groups,
+# groups without priors keeping the rule of their build
+TESTS += qr_prior
+qr_prior.f      := dv/qr/qr_tb.f
+qr_prior.top    := tb_anp_qr
+qr_prior.seed   := 131
+qr_prior.params := PRIOR_INPUT=1
+qr_prior.gen    := python3 dv/qr/gen_qr_cases.py --set prior --seed 131 --out $(TEST_DIR)
+
+TESTS += qr_prior_q1024
+qr_prior_q1024.f      := dv/qr/qr_tb.f
+qr_prior_q1024.top    := tb_anp_qr
+qr_prior_q1024.seed   := 132
+qr_prior_q1024.params := PRIOR_INPUT=1 QAM1024=1
+qr_prior_q1024.gen    := python3 dv/qr/gen_qr_cases.py --set prior_q1024 --seed 132 --out $(TEST_DIR)
+
+TESTS += qr_prior_l8
+qr_prior_l8.f      := dv/qr/qr_tb.f
+qr_prior_l8.top    := tb_anp_qr
+qr_prior_l8.seed   := 133
+qr_prior_l8.params := PRIOR_INPUT=1 LAYERS_MAX=8
+qr_prior_l8.gen    := python3 dv/qr/gen_qr_cases.py --set prior_l8 --seed 133 --out $(TEST_DIR)
+
+TESTS += qr_prior_l8_q1024
+qr_prior_l8_q1024.f      := dv/qr/qr_tb.f
+qr_prior_l8_q1024.top    := tb_anp_qr
+qr_prior_l8_q1024.seed   := 134
+qr_prior_l8_q1024.params := PRIOR_INPUT=1 LAYERS_MAX=8 QAM1024=1
+qr_prior_l8_q1024.gen    := python3 dv/qr/gen_qr_cases.py --set prior_l8_q1024 --seed 134 --out $(TEST_DIR)
+
+# descriptors scrambled after beat 0, input gaps and a reset, with and without priors
+TESTS += qr_prior_banks_gaps
+qr_prior_banks_gaps.f        := dv/qr/qr_tb.f
+qr_prior_banks_gaps.top      := tb_anp_qr
+qr_prior_banks_gaps.seed     := 135
+qr_prior_banks_gaps.params   := PRIOR_INPUT=1
+qr_prior_banks_gaps.plusargs := +scramble=1 +gap_percent=30 +reset_group=29
+qr_prior_banks_gaps.gen      := python3 dv/qr/gen_qr_cases.py --set prior_banks --seed 135 --out $(TEST_DIR)
+qr_prior_banks_gaps.dut      := anp_qr

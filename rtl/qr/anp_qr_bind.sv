@@ -1,6 +1,7 @@
 bind anp_qr anp_qr_chk #(
-    .QAM1024   (QAM1024),
-    .LAYERS_MAX(LAYERS_MAX)
+    .QAM1024    (QAM1024),
+    .PRIOR_INPUT(PRIOR_INPUT),
+    .LAYERS_MAX (LAYERS_MAX)
 ) u_qr_chk (.*);
 
 bind anp_qr_step anp_qr_step_chk #(

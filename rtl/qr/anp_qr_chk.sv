@@ -1,7 +1,9 @@
 module anp_qr_chk
   import anp_pkg::*;
+  import anp_qr_pkg::*;
 #(
     parameter  bit          QAM1024     = QAM1024_DEF,
+    parameter  bit          PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
     localparam int unsigned BEAT_PORT_W = $clog2(NUM_ANT * NUM_LAYERS_MAX)
 ) (
@@ -17,7 +19,9 @@ module anp_qr_chk
     input logic                         qr_store_valid,
     input logic                         qr_store_bank,
     input logic       [    GROUP_W-1:0] qr_store_group,
-    input grp_entry_t                   qr_store_entry
+    input grp_entry_t                   qr_store_entry,
+    input logic                         step_valid       [LAYERS_MAX+1],
+    input logic       [      ROW_W-1:0] step_row         [LAYERS_MAX+1]
 );
 
   logic chk_rst_n;
@@ -42,6 +46,9 @@ module anp_qr_chk
   localparam logic signed [EXP_W-1:0] EXPONENT_WEAK = EXP_W'(13);
   localparam int unsigned A24_PROD_W = SAMPLE_W + 17;
   localparam int unsigned SIGMA_W = 32;
+  localparam logic [NSM_W-1:0] FLOOR_MANT = 16'hfffe;
+  localparam int unsigned WM_LOW = 128;
+  localparam int unsigned WM_HIGH = 256;
 
   // group tracking, a ring of outstanding tags with their start cycle
   logic beat_accept;
@@ -56,6 +63,7 @@ module anp_qr_chk
   logic pending_weak_q[MAX_PENDING];
   logic pending_zero_q[MAX_PENDING];
   logic pending_coarse_q[MAX_PENDING];
+  logic pending_prior_q[MAX_PENDING];
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W:0] count_q;
@@ -63,6 +71,7 @@ module anp_qr_chk
   logic perm_unique;
   logic [31:0] oldest_age;
   logic oldest_noise_zero;
+  logic oldest_prior;
   logic desc_narrow;
   desc_t group_desc_q;
   logic group_weak;
@@ -185,6 +194,7 @@ module anp_qr_chk
         pending_weak_q[tail_q] <= group_weak;
         pending_zero_q[tail_q] <= group_zero;
         pending_coarse_q[tail_q] <= group_coarse;
+        pending_prior_q[tail_q] <= PRIOR_INPUT && group_desc_q.cfg.prior_en;
         tail_q <= (tail_q == PTR_W'(MAX_PENDING - 1)) ? '0 : tail_q + 1'b1;
       end
       if (qr_store_valid && (count_q != '0)) begin
@@ -198,6 +208,7 @@ module anp_qr_chk
   assign tag_match = (count_q != '0) && (pending_tag_q[head_q] == {qr_store_bank, qr_store_group});
   assign oldest_age = (count_q != '0) ? cycle_q - pending_start_q[head_q] : '0;
   assign oldest_noise_zero = (pending_noise_q[head_q] == '0);
+  assign oldest_prior = pending_prior_q[head_q];
 
   // without 1024-QAM a committed job has no noise exponent and no code above 256-QAM
   always_comb begin
@@ -304,13 +315,13 @@ module anp_qr_chk
   // noise scale and ped unit
   a_noise_zero_scale :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
-      qr_store_valid && tag_match && oldest_noise_zero |->
+      qr_store_valid && tag_match && oldest_noise_zero && !oldest_prior |->
       qr_store_entry.ns_mant == '1 && qr_store_entry.ns_exp == '0
       && qr_store_entry.ped_unit == '0);
 
   a_noise_scale_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
-      qr_store_valid && tag_match && !oldest_noise_zero |->
+      qr_store_valid && tag_match && !oldest_noise_zero && !oldest_prior |->
       qr_store_entry.ns_exp inside {[NSE_W'(NS_EXP_MIN - int'(pending_coarse_q[head_q]))
       : NSE_W'(NS_EXP_MAX - int'(pending_coarse_q[head_q]))]});
 
@@ -321,8 +332,33 @@ module anp_qr_chk
 
     a_ped_unit_zero :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
-        qr_store_valid |-> qr_store_entry.ped_unit == '0);
+        qr_store_valid && !(tag_match && oldest_prior) |-> qr_store_entry.ped_unit == '0);
   end
+
+  // prior weight and signed ped unit
+  a_ped_unit_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid |-> qr_store_entry.ped_down <= PD_W'(PED_DOWN_MAX)
+      && (qr_store_entry.ped_unit == '0 || qr_store_entry.ped_down == '0));
+
+  a_prior_fields_zero :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && !(tag_match && oldest_prior) |->
+      qr_store_entry.prior_wm == '0 && qr_store_entry.ped_down == '0);
+
+  // the noise floor n' = 1 gives RSQRT(1) = 65535 at s = 16
+  a_prior_noise_floor :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && oldest_prior && oldest_noise_zero |->
+      qr_store_entry.ns_mant == FLOOR_MANT);
+
+  // a ped unit off both clamps puts one prior code at 4 to 8 ped lsb
+  a_prior_weight_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && oldest_prior
+      && qr_store_entry.ped_down != PD_W'(PED_DOWN_MAX)
+      && qr_store_entry.ped_unit != PU_W'(PED_UNIT_MAX) |->
+      qr_store_entry.prior_wm inside {[WM_W'(WM_LOW) : WM_W'(WM_HIGH)]});
 
   // exponent of a weak matrix and of a matrix zero in a24
   a_exponent_weak :
@@ -353,6 +389,38 @@ module anp_qr_chk
   c_weak_group :
   cover property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid && tag_match && pending_weak_q[head_q]);
+
+  // The scaling hands a group to the first column step before the next group's last beat, so
+  // that terms taken with a group's last beat can be held in one register until the handoff.
+  logic handoff;
+  logic [7:0] ended_q;
+  logic [7:0] handed_q;
+
+  assign handoff = step_valid[0] && (step_row[0] == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q  <= '0;
+      handed_q <= '0;
+    end else begin
+      ended_q  <= ended_q + 8'(group_done);
+      handed_q <= handed_q + 8'(handoff);
+    end
+  end
+
+  a_handoff_before_next_end :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) group_done |-> ended_q == handed_q);
+
+  a_handoff_of_ended_group :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) handoff |-> ended_q != handed_q);
+
+  c_prior_unit_down :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && oldest_prior && qr_store_entry.ped_down != '0);
+
+  c_prior_unit_up :
+  cover property (@(posedge clk) disable iff (!chk_rst_n)
+      qr_store_valid && tag_match && oldest_prior && qr_store_entry.ped_unit != '0);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!chk_rst_n)
