@@ -6,11 +6,12 @@ module anp_level_pe
     parameter bit QAM256 = QAM256_DEF,
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int LAYER = LEVEL / 2,
     localparam bit REAL_AXIS = (LEVEL % 2) == 0,
     localparam bit CANCEL = REAL_AXIS && (LEVEL > 1),
     localparam int AXIS_STAGE = CANCEL ? ((LAYER < NUM_LAYERS) ? 3 : 4) : 0,
-    localparam int LATENCY = AXIS_STAGE + 6
+    localparam int LATENCY = AXIS_STAGE + 6 + int'(PRIOR_INPUT)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -44,7 +45,9 @@ module anp_level_pe
   localparam int GRID_STAGE = AXIS_STAGE + 2;
   localparam int SELECT_STAGE = AXIS_STAGE + 3;
   localparam int SQUARE_STAGE = AXIS_STAGE + 4;
-  localparam int OUT_STAGE = AXIS_STAGE + 5;
+  // the build with priors sums the parts in a stage of its own
+  localparam int SUM_STAGE = AXIS_STAGE + 5;
+  localparam int OUT_STAGE = AXIS_STAGE + 5 + int'(PRIOR_INPUT);
 
   // widths
   localparam int PAIR_W = SLOT_IDX_W - 1;
@@ -71,10 +74,20 @@ module anp_level_pe
   localparam int TOTAL_W = ((BIAS_W > HALVES_W) ? BIAS_W : HALVES_W) + 2;
   localparam int SCALED_BIAS_W = PED_SHIFT + PED_W + 1 + int'(COARSE);
   localparam int SCALED_W = PED_SHIFT + PED_W + 3 + int'(COARSE);
-  localparam int SELECT_BIAS_W = QAM1024 ? SCALED_BIAS_W : BIAS_W;
-  localparam int SQUARE_HALVES_W = QAM1024 ? SCALED_W : HALVES_W;
-  localparam int SQUARE_CROSS_W = QAM1024 ? SCALED_W : CROSS_W;
-  localparam int SQUARE_BASE_W = QAM1024 ? SCALED_W : TOTAL_W;
+  // with priors the whole error is squared, in a signed high and an unsigned low half
+  localparam int PRIOR_LOW_W = (E_W + 1) / 2;
+  localparam int PRIOR_HIGH_W = E_W - PRIOR_LOW_W;
+  localparam int PRIOR_HALVES_W = 2 * PRIOR_HIGH_W - 1 + 2 * PRIOR_LOW_W;
+  localparam int PRIOR_CROSS_W = PRIOR_HIGH_W + PRIOR_LOW_W;
+  localparam int SHIFT_MAX = PED_SHIFT + int'(COARSE) + PED_DOWN_MAX;
+  localparam int SHIFT_W = $clog2(SHIFT_MAX + 1);
+  localparam int PLACED_W = PED_W + SHIFT_MAX;
+  localparam int PRIOR_PARTS_W = (PRIOR_HALVES_W > BIAS_W) ? PRIOR_HALVES_W : BIAS_W;
+  localparam int PRIOR_TOTAL_W = ((PRIOR_PARTS_W > PLACED_W) ? PRIOR_PARTS_W : PLACED_W) + 2;
+  localparam int SELECT_BIAS_W = (QAM1024 && !PRIOR_INPUT) ? SCALED_BIAS_W : BIAS_W;
+  localparam int SQUARE_HALVES_W = PRIOR_INPUT ? PRIOR_HALVES_W : (QAM1024 ? SCALED_W : HALVES_W);
+  localparam int SQUARE_CROSS_W = PRIOR_INPUT ? PRIOR_CROSS_W : (QAM1024 ? SCALED_W : CROSS_W);
+  localparam int SQUARE_BASE_W = PRIOR_INPUT ? PLACED_W : (QAM1024 ? SCALED_W : TOTAL_W);
   localparam int CROSS_SHIFT = QAM1024 ? LOW_W + 1 : 0;
   localparam int MAGNITUDES = POINTS / 2;
   localparam int TOP_SQUARE = (POINTS - 1) * (POINTS - 1);
@@ -221,6 +234,46 @@ module anp_level_pe
     rank_count = RANKS_W'((points < cap) ? points : cap);
   endfunction
 
+  // gray label bits of an axis value with the given bits an axis
+  function automatic logic [AXIS_BITS_MAX-1:0] gray_label(input int symbol, input int bits);
+    int magnitude;
+    int step;
+    gray_label = '0;
+    gray_label[0] = symbol < 0;
+    magnitude = (symbol < 0) ? -symbol : symbol;
+    for (int n = 1; n < AXIS_BITS_MAX; n++) begin
+      if (n < bits) begin
+        step = 1 << (bits - n);
+        gray_label[n] = magnitude > step;
+        magnitude = (magnitude > step) ? magnitude - step : step - magnitude;
+      end
+    end
+  endfunction
+
+  // penalty of grid point p, the saturated sum of the penalties of the disagreeing label bits
+  function automatic logic [PED_W-1:0] point_penalty(input aprior_t prior,
+                                                     input logic [MODULATION_W-1:0] modulation,
+                                                     input int point);
+    logic [AXIS_BITS_MAX-1:0] label;
+    logic [AXIS_BITS_MAX-1:0] counted;
+    logic [PED_W:0] sum;
+    label   = '0;
+    counted = '0;
+    for (int bits = 1; bits <= AXIS_BITS_MAX; bits++) begin
+      if (grid_points(modulation) == COUNT_W'(1 << bits)) begin
+        label   = gray_label(2 * point - POINTS + 1, bits);
+        counted = AXIS_BITS_MAX'((1 << bits) - 1);
+      end
+    end
+    sum = '0;
+    for (int n = 0; n < AXIS_BITS_MAX; n++) begin
+      if (counted[n] && label[n] != prior.bits[n].neg) begin
+        sum += (PED_W + 1)'(prior.bits[n].pen);
+      end
+    end
+    point_penalty = sum[PED_W] ? PED_MAX : sum[PED_W-1:0];
+  endfunction
+
   // control pipeline
   logic                 stage_valid [     LATENCY];
   logic                 stage_first [     LATENCY];
@@ -299,7 +352,7 @@ module anp_level_pe
   // ped unit of the vector, scaled in at the select and square stages
   logic [PU_W-1:0] select_unit;
 
-  if (QAM1024) begin : g_unit
+  if (QAM1024 || PRIOR_INPUT) begin : g_unit
     logic [PU_W-1:0] stage_unit[AXIS_STAGE+1];
     logic [PU_W-1:0] mul_unit;
     logic [PU_W-1:0] grid_unit;
@@ -543,6 +596,63 @@ module anp_level_pe
     end
   end
 
+  // priors of the axis and the vector's down shift, and the penalty table ahead of the select stage
+  logic grid_prior_en;
+
+  if (PRIOR_INPUT) begin : g_prior
+    typedef struct packed {
+      logic            prior_en;
+      logic [PD_W-1:0] down;
+      aprior_t         prior;
+    } prior_params_t;
+
+    prior_params_t               stage_prior [AXIS_STAGE+1];
+    prior_params_t               mul_prior;
+    prior_params_t               grid_prior;
+    logic          [PED_W-1:0]   select_table[POINTS];
+    logic          [ PD_W-1:0]   select_down;
+
+    always_ff @(posedge clk) begin
+      if (lane_pe_valid && lane_pe_first) begin
+        stage_prior[0] <= '{
+            prior_en: lane_pe_ctx.prior_en,
+            down: lane_pe_ctx.ped_down,
+            prior: lane_pe_ctx.prior[REAL_AXIS ? 0 : 1]
+        };
+      end
+    end
+
+    for (genvar stage = 1; stage <= AXIS_STAGE; stage++) begin : g_axis
+      always_ff @(posedge clk) begin
+        if (stage_valid[stage-1] && stage_first[stage-1]) begin
+          stage_prior[stage] <= stage_prior[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[AXIS_STAGE] && stage_first[AXIS_STAGE]) begin
+        mul_prior <= stage_prior[AXIS_STAGE];
+      end
+      if (stage_valid[MUL_STAGE] && stage_first[MUL_STAGE]) begin
+        grid_prior <= mul_prior;
+      end
+    end
+
+    assign grid_prior_en = grid_prior.prior_en;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+        for (int point = 0; point < POINTS; point++) begin
+          select_table[point] <= point_penalty(grid_prior.prior, grid_modulation, point);
+        end
+        select_down <= grid_prior.down;
+      end
+    end
+  end else begin : g_no_prior
+    assign grid_prior_en = 1'b0;
+  end
+
   // nearest point, side and child order
   logic                            select_valid       [         2] [CHILDREN];
   logic        [      POINT_W-1:0] select_point       [         2] [CHILDREN];
@@ -558,7 +668,8 @@ module anp_level_pe
   // the offset keeps 4 bits in the builds up to 256-QAM, the top one is zero on an 8-point grid
   assign grid_top = axis_top(grid_modulation);
   assign grid_offset = OFFSET_W'(axis_offset(grid_modulation));
-  assign grid_ranks = rank_count(grid_modulation, grid_narrow);
+  // a prior job enumerates 4 children at a narrow level 2 and keeps 2 of them at the output
+  assign grid_ranks = rank_count(grid_modulation, grid_narrow && !grid_prior_en);
 
   // boundary b lies between grid points b-1 and b, threshold t = 2b - POINTS
   always_comb begin
@@ -614,7 +725,7 @@ module anp_level_pe
 
   // with a PED unit the bias is scaled by 2^p here, and a bias of 2^33 or more saturates alone
   // (2^34 in the 8-layer build, where a job of 5 to 8 layers drops one more bit)
-  if (QAM1024) begin : g_select_bias_1024
+  if (QAM1024 && !PRIOR_INPUT) begin : g_select_bias_1024
     always_ff @(posedge clk) begin
       if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
         for (int magnitude = 0; magnitude < MAGNITUDES; magnitude++) begin
@@ -673,32 +784,34 @@ module anp_level_pe
   // which keeps every other sum below 2^(35 + c), so the parts are summed modulo 2^SCALED_W.
   // Without 1024-QAM p is zero and the cross part is shifted at the sum, which keeps its
   // register at CROSS_W bits
-  always_ff @(posedge clk) begin
-    if (stage_valid[SELECT_STAGE]) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int rank = 0; rank < CHILDREN; rank++) begin
-          logic        [ POINT_W-1:0] point;
-          logic        [ POINT_W-2:0] magnitude;
-          logic signed [     E_W-1:0] error;
-          logic signed [  HIGH_W-1:0] high;
-          logic        [   LOW_W-1:0] low;
-          logic        [2*HIGH_W-2:0] high_square;
-          logic        [ 2*LOW_W-1:0] low_square;
-          logic signed [ CROSS_W-1:0] product;
-          point = select_point[side][rank];
-          magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
-          error = select_error[side][rank];
-          high = error[FIT_W-1:LOW_W];
-          low = error[LOW_W-1:0];
-          high_square = high * high;
-          low_square = low * low;
-          product = high * $signed({1'b0, low});
-          square_over[side][rank] <= error_over(error, select_unit, select_coarse);
-          square_halves[side][rank] <= SQUARE_HALVES_W'({high_square, low_square}) << select_unit;
-          square_cross[side][rank] <= SQUARE_CROSS_W'(product) <<< (CROSS_SHIFT + int'(select_unit));
-          square_base[side][rank] <= SQUARE_BASE_W'(select_bias[magnitude])
-              + (SQUARE_BASE_W'(stage_parent[SELECT_STAGE][side].ped)
-                 << (PED_SHIFT + int'(select_coarse)));
+  if (!PRIOR_INPUT) begin : g_square
+    always_ff @(posedge clk) begin
+      if (stage_valid[SELECT_STAGE]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int rank = 0; rank < CHILDREN; rank++) begin
+            logic        [ POINT_W-1:0] point;
+            logic        [ POINT_W-2:0] magnitude;
+            logic signed [     E_W-1:0] error;
+            logic signed [  HIGH_W-1:0] high;
+            logic        [   LOW_W-1:0] low;
+            logic        [2*HIGH_W-2:0] high_square;
+            logic        [ 2*LOW_W-1:0] low_square;
+            logic signed [ CROSS_W-1:0] product;
+            point = select_point[side][rank];
+            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+            error = select_error[side][rank];
+            high = error[FIT_W-1:LOW_W];
+            low = error[LOW_W-1:0];
+            high_square = high * high;
+            low_square = low * low;
+            product = high * $signed({1'b0, low});
+            square_over[side][rank] <= error_over(error, select_unit, select_coarse);
+            square_halves[side][rank] <= SQUARE_HALVES_W'({high_square, low_square}) << select_unit;
+            square_cross[side][rank] <= SQUARE_CROSS_W'(product) <<< (CROSS_SHIFT + int'(select_unit));
+            square_base[side][rank] <= SQUARE_BASE_W'(select_bias[magnitude])
+                + (SQUARE_BASE_W'(stage_parent[SELECT_STAGE][side].ped)
+                   << (PED_SHIFT + int'(select_coarse)));
+          end
         end
       end
     end
@@ -708,83 +821,271 @@ module anp_level_pe
   child_t [2*CHILDREN-1:0] out_block;
   child_t [2*CHILDREN-1:0] out_held;
 
-  for (genvar side = 0; side < 2; side++) begin : g_out
-    parent_t                  parent;
-    logic    [SLOT_IDX_W-1:0] slot;
+  if (!PRIOR_INPUT) begin : g_plain_ped
+    for (genvar side = 0; side < 2; side++) begin : g_out
+      parent_t                  parent;
+      logic    [SLOT_IDX_W-1:0] slot;
 
-    assign parent = stage_parent[SQUARE_STAGE][side];
-    assign slot   = {stage_pair[SQUARE_STAGE], 1'(side)};
+      assign parent = stage_parent[SQUARE_STAGE][side];
+      assign slot   = {stage_pair[SQUARE_STAGE], 1'(side)};
 
-    for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
-      logic    [     PED_W-1:0] ped;
-      logic    [  SYMBOL_W-1:0] symbol;
-      symbol_t [LAYERS_MAX-1:0] x;
-      child_t                   child;
+      for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+        logic    [     PED_W-1:0] ped;
+        logic    [  SYMBOL_W-1:0] symbol;
+        symbol_t [LAYERS_MAX-1:0] x;
+        child_t                   child;
 
-      // e^2 = high^2 * 2^(2 LOW_W) + 2 high low * 2^LOW_W + low^2
-      // one clamp of PED + (e^2 + bias) / 2^PED_SHIFT equals clamping the increment and then the sum
-      if (QAM1024) begin : g_scaled_sum
-        // the low PED_SHIFT bits of total fall below the PED unit
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [SCALED_W-1:0] total;
-        logic [SCALED_W-1:0] shifted;
-        /* verilator lint_on UNUSEDSIGNAL */
+        // e^2 = high^2 * 2^(2 LOW_W) + 2 high low * 2^LOW_W + low^2
+        // one clamp of PED + (e^2 + bias) / 2^PED_SHIFT equals clamping the increment and then the sum
+        if (QAM1024) begin : g_scaled_sum
+          // the low PED_SHIFT bits of total fall below the PED unit
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [SCALED_W-1:0] total;
+          logic [SCALED_W-1:0] shifted;
+          /* verilator lint_on UNUSEDSIGNAL */
 
-        assign total = square_halves[side][rank] + SCALED_W'(square_cross[side][rank])
-            + square_base[side][rank];
-        assign shifted = total >> square_coarse;
-        assign ped = (square_over[side][rank] || (|shifted[SCALED_W-1:PED_SHIFT+PED_W])) ? PED_MAX
-            : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
-      end else begin : g_sum
-        logic signed [TOTAL_W-1:0] middle;
-        // the low PED_SHIFT bits of total fall below the PED unit
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic        [TOTAL_W-1:0] total;
-        logic        [TOTAL_W-1:0] shifted;
-        /* verilator lint_on UNUSEDSIGNAL */
+          assign total = square_halves[side][rank] + SCALED_W'(square_cross[side][rank])
+              + square_base[side][rank];
+          assign shifted = total >> square_coarse;
+          assign ped = (square_over[side][rank] || (|shifted[SCALED_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+              : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
+        end else begin : g_sum
+          logic signed [TOTAL_W-1:0] middle;
+          // the low PED_SHIFT bits of total fall below the PED unit
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic        [TOTAL_W-1:0] total;
+          logic        [TOTAL_W-1:0] shifted;
+          /* verilator lint_on UNUSEDSIGNAL */
 
-        assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
-        assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
-        assign shifted = total >> square_coarse;
-        assign ped = (square_over[side][rank] || (|shifted[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
-            : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
+          assign middle = TOTAL_W'(square_cross[side][rank]) <<< (LOW_W + 1);
+          assign total = TOTAL_W'(square_halves[side][rank]) + middle + square_base[side][rank];
+          assign shifted = total >> square_coarse;
+          assign ped = (square_over[side][rank] || (|shifted[TOTAL_W-1:PED_SHIFT+PED_W])) ? PED_MAX
+              : shifted[PED_SHIFT+PED_W-1:PED_SHIFT];
+        end
+        assign symbol = {
+          ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1
+        };
+
+        always_comb begin
+          x = parent.x;
+          if (REAL_AXIS) begin
+            x[LAYER].re = symbol;
+          end else begin
+            x[LAYER].im = symbol;
+          end
+        end
+
+        // an unused layer passes each parent on as its own rank-0 child
+        always_comb begin
+          child.key.parent_slot = slot;
+          child.key.child_rank  = RANK_W'(rank);
+          if (!square_used) begin
+            child.key.invalid = parent.invalid || (rank != 0);
+            child.key.ped     = child.key.invalid ? PED_MAX : parent.ped;
+            child.x           = parent.x;
+            child.u_im        = parent.u_im;
+          end else begin
+            child.key.invalid = !square_valid[side][rank];
+            child.key.ped     = square_valid[side][rank] ? ped : PED_MAX;
+            child.x           = x;
+            child.u_im        = square_u_im[side];
+          end
+        end
+
+        assign out_block[side*CHILDREN+rank] = child;
       end
-      assign symbol = {
-        ~square_point[side][rank][POINT_W-1], square_point[side][rank][POINT_W-2:0], 1'b1
-      };
+    end
+  end else begin : g_prior_ped
+    // PED = min(0xFFFF, PED_parent + T[s] + (delta >> (17 + c + d - p))) for every input. The
+    // square stage places the parent PED plus the penalty at bit 17 + c + d - p, the sum stage
+    // adds the whole square and the bias to it, and the output stage takes 16 bits from that bit.
+    // A parent PED plus penalty of 0xFFFF or more saturates by itself and sets square_over
+    logic        [      SHIFT_W-1:0] select_shift;
+    logic        [         PU_W-1:0] square_unit;
+    logic        [         PD_W-1:0] square_down;
+    logic        [       BIAS_W-1:0] square_bias[2] [CHILDREN];
+    logic                            sum_valid  [2] [CHILDREN];
+    logic        [      POINT_W-1:0] sum_point  [2] [CHILDREN];
+    logic                            sum_over   [2] [CHILDREN];
+    logic        [PRIOR_TOTAL_W-1:0] sum_total  [2] [CHILDREN];
+    logic signed [   RESIDUAL_W-1:0] sum_u_im   [2];
+    logic                            sum_used;
+    logic        [      SHIFT_W-1:0] sum_shift;
 
-      always_comb begin
-        x = parent.x;
-        if (REAL_AXIS) begin
-          x[LAYER].re = symbol;
-        end else begin
-          x[LAYER].im = symbol;
+    assign select_shift = SHIFT_W'(PED_SHIFT) + SHIFT_W'(select_coarse)
+        + SHIFT_W'(g_prior.select_down) - SHIFT_W'(select_unit);
+
+    // square parts, bias and placed parent PED plus penalty
+    always_ff @(posedge clk) begin
+      if (stage_valid[SELECT_STAGE]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int rank = 0; rank < CHILDREN; rank++) begin
+            logic        [        POINT_W-1:0] point;
+            logic        [        POINT_W-2:0] magnitude;
+            logic signed [            E_W-1:0] error;
+            logic signed [   PRIOR_HIGH_W-1:0] high;
+            logic        [    PRIOR_LOW_W-1:0] low;
+            logic        [ 2*PRIOR_HIGH_W-2:0] high_square;
+            logic        [  2*PRIOR_LOW_W-1:0] low_square;
+            logic signed [  PRIOR_CROSS_W-1:0] product;
+            logic        [            PED_W:0] charged;
+            point = select_point[side][rank];
+            magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
+            error = select_error[side][rank];
+            high = error[E_W-1:PRIOR_LOW_W];
+            low = error[PRIOR_LOW_W-1:0];
+            high_square = high * high;
+            low_square = low * low;
+            product = high * $signed({1'b0, low});
+            charged = {1'b0, stage_parent[SELECT_STAGE][side].ped}
+                + {1'b0, g_prior.select_table[point]};
+            square_over[side][rank] <= charged >= {1'b0, PED_MAX};
+            square_halves[side][rank] <= {high_square, low_square};
+            square_cross[side][rank] <= product;
+            square_base[side][rank] <= PLACED_W'(charged[PED_W-1:0]) << select_shift;
+            square_bias[side][rank] <= select_bias[magnitude];
+          end
         end
       end
+    end
 
-      // an unused layer passes each parent on as its own rank-0 child
-      always_comb begin
-        child.key.parent_slot = slot;
-        child.key.child_rank  = RANK_W'(rank);
-        if (!square_used) begin
-          child.key.invalid = parent.invalid || (rank != 0);
-          child.key.ped     = child.key.invalid ? PED_MAX : parent.ped;
-          child.x           = parent.x;
-          child.u_im        = parent.u_im;
-        end else begin
-          child.key.invalid = !square_valid[side][rank];
-          child.key.ped     = square_valid[side][rank] ? ped : PED_MAX;
-          child.x           = x;
-          child.u_im        = square_u_im[side];
+    always_ff @(posedge clk) begin
+      if (stage_valid[SELECT_STAGE] && stage_first[SELECT_STAGE]) begin
+        square_unit <= select_unit;
+        square_down <= g_prior.select_down;
+      end
+    end
+
+    // every exact total lies below 2^PRIOR_TOTAL_W, so the parts are added modulo that
+    always_ff @(posedge clk) begin
+      if (stage_valid[SQUARE_STAGE]) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int rank = 0; rank < CHILDREN; rank++) begin
+            sum_valid[side][rank] <= square_valid[side][rank];
+            sum_point[side][rank] <= square_point[side][rank];
+            sum_over[side][rank]  <= square_over[side][rank];
+            sum_total[side][rank] <= PRIOR_TOTAL_W'(square_halves[side][rank])
+                + (PRIOR_TOTAL_W'(square_cross[side][rank]) << (PRIOR_LOW_W + 1))
+                + PRIOR_TOTAL_W'(square_bias[side][rank]) + PRIOR_TOTAL_W'(square_base[side][rank]);
+          end
+          sum_u_im[side] <= square_u_im[side];
         end
       end
+    end
 
-      assign out_block[side*CHILDREN+rank] = child;
+    always_ff @(posedge clk) begin
+      if (stage_valid[SQUARE_STAGE] && stage_first[SQUARE_STAGE]) begin
+        sum_used  <= square_used;
+        sum_shift <= SHIFT_W'(PED_SHIFT) + SHIFT_W'(square_coarse) + SHIFT_W'(square_down)
+            - SHIFT_W'(square_unit);
+      end
+    end
+
+    // narrow flag of a prior job, level 2 only
+    if (LEVEL == 2) begin : g_narrow
+      logic select_narrow;
+      logic square_narrow;
+      logic sum_narrow;
+
+      always_ff @(posedge clk) begin
+        if (stage_valid[GRID_STAGE] && stage_first[GRID_STAGE]) begin
+          select_narrow <= grid_prior_en && grid_narrow;
+        end
+        if (stage_valid[SELECT_STAGE] && stage_first[SELECT_STAGE]) begin
+          square_narrow <= select_narrow;
+        end
+        if (stage_valid[SQUARE_STAGE] && stage_first[SQUARE_STAGE]) begin
+          sum_narrow <= square_narrow;
+        end
+      end
+    end
+
+    for (genvar side = 0; side < 2; side++) begin : g_out
+      parent_t                  parent;
+      logic    [SLOT_IDX_W-1:0] slot;
+      logic    [     PED_W-1:0] ped    [CHILDREN];
+      logic    [  CHILDREN-1:0] kept;
+
+      assign parent = stage_parent[SUM_STAGE][side];
+      assign slot   = {stage_pair[SUM_STAGE], 1'(side)};
+
+      for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_metric
+        logic [PRIOR_TOTAL_W-1:0] shifted;
+
+        assign shifted = sum_total[side][rank] >> sum_shift;
+        assign ped[rank] = (sum_over[side][rank] || (|shifted[PRIOR_TOTAL_W-1:PED_W])) ? PED_MAX
+            : shifted[PED_W-1:0];
+      end
+
+      // a child is kept when fewer than 2 of its siblings come first by (invalid, PED, rank)
+      if (LEVEL == 2) begin : g_keep
+        logic [PED_W:0] key[CHILDREN];
+
+        for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_key
+          assign key[rank] = sum_valid[side][rank] ? {1'b0, ped[rank]} : {1'b1, PED_MAX};
+        end
+
+        for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+          logic [CHILDREN-1:0] ahead;
+
+          for (genvar other = 0; other < CHILDREN; other++) begin : g_other
+            if (other < rank) begin : g_lower
+              assign ahead[other] = key[other] <= key[rank];
+            end else if (other > rank) begin : g_higher
+              assign ahead[other] = key[other] < key[rank];
+            end else begin : g_self
+              assign ahead[other] = 1'b0;
+            end
+          end
+
+          assign kept[rank] = !g_narrow.sum_narrow || ($countones(ahead) < CAP_NARROW);
+        end
+      end else begin : g_keep_all
+        assign kept = '1;
+      end
+
+      for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+        logic    [  SYMBOL_W-1:0] symbol;
+        symbol_t [LAYERS_MAX-1:0] x;
+        child_t                   child;
+
+        assign symbol = {
+          ~sum_point[side][rank][POINT_W-1], sum_point[side][rank][POINT_W-2:0], 1'b1
+        };
+
+        always_comb begin
+          x = parent.x;
+          if (REAL_AXIS) begin
+            x[LAYER].re = symbol;
+          end else begin
+            x[LAYER].im = symbol;
+          end
+        end
+
+        always_comb begin
+          child.key.parent_slot = slot;
+          child.key.child_rank  = RANK_W'(rank);
+          if (!sum_used) begin
+            child.key.invalid = parent.invalid || (rank != 0);
+            child.key.ped     = child.key.invalid ? PED_MAX : parent.ped;
+            child.x           = parent.x;
+            child.u_im        = parent.u_im;
+          end else begin
+            child.key.invalid = !sum_valid[side][rank] || !kept[rank];
+            child.key.ped     = child.key.invalid ? PED_MAX : ped[rank];
+            child.x           = x;
+            child.u_im        = sum_u_im[side];
+          end
+        end
+
+        assign out_block[side*CHILDREN+rank] = child;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[SQUARE_STAGE]) begin
+    if (stage_valid[OUT_STAGE-1]) begin
       out_held <= out_block;
     end
   end

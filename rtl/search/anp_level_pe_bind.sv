@@ -1,9 +1,11 @@
 bind anp_level_pe anp_level_pe_chk #(
-    .CHILDREN  (CHILDREN),
-    .LATENCY   (LATENCY),
-    .QAM256    (QAM256),
-    .QAM1024   (QAM1024),
-    .LAYERS_MAX(LAYERS_MAX)
+    .LEVEL      (LEVEL),
+    .CHILDREN   (CHILDREN),
+    .LATENCY    (LATENCY),
+    .QAM256     (QAM256),
+    .QAM1024    (QAM1024),
+    .LAYERS_MAX (LAYERS_MAX),
+    .PRIOR_INPUT(PRIOR_INPUT)
 ) u_level_pe_chk (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -1,11 +1,13 @@
 module anp_level_pe_chk
   import anp_pkg::*;
 #(
-    parameter int CHILDREN   = CAP_LOW,
-    parameter int LATENCY    = 6,
-    parameter bit QAM256     = QAM256_DEF,
-    parameter bit QAM1024    = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter int LEVEL       = 0,
+    parameter int CHILDREN    = CAP_LOW,
+    parameter int LATENCY     = 6,
+    parameter bit QAM256      = QAM256_DEF,
+    parameter bit QAM1024     = QAM1024_DEF,
+    parameter int LAYERS_MAX  = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -28,12 +30,38 @@ module anp_level_pe_chk
       .chk_rst_n(chk_rst_n)
   );
 
+  // largest penalty of one label bit, a code of 127 at the largest prior weight
+  localparam int PEN_LIMIT = (127 * 4095 + 16) >> 5;
+  localparam int AXIS = LEVEL % 2;
+
+  // per vector: the blocks come sorted unless the axis has priors, and level 2 may cut
+  logic vector_sorted;
+  logic vector_cut;
+  logic beat_sorted_in;
+  logic beat_cut_in;
+
+  always_ff @(posedge clk) begin
+    if (lane_pe_valid && lane_pe_first) begin
+      vector_sorted <= beat_sorted_in;
+      vector_cut    <= beat_cut_in;
+    end
+  end
+
+  assign beat_sorted_in = lane_pe_first
+      ? (!lane_pe_ctx.prior_en || lane_pe_ctx.prior[AXIS] == '0) : vector_sorted;
+  assign beat_cut_in = lane_pe_first
+      ? (LEVEL == 2 && lane_pe_ctx.prior_en && lane_pe_ctx.narrow && lane_pe_ctx.used) : vector_cut;
+
   // parents delayed to line up with their children
   logic             beat_valid    [LATENCY+1];
+  logic             beat_sorted   [LATENCY+1];
+  logic             beat_cut      [LATENCY+1];
   logic             parent_invalid[LATENCY+1] [2];
   logic [PED_W-1:0] parent_ped    [LATENCY+1] [2];
 
-  assign beat_valid[0] = lane_pe_valid;
+  assign beat_valid[0]  = lane_pe_valid;
+  assign beat_sorted[0] = beat_sorted_in;
+  assign beat_cut[0]    = beat_cut_in;
 
   for (genvar side = 0; side < 2; side++) begin : g_input
     assign parent_invalid[0][side] = lane_pe_parent[side].invalid;
@@ -50,6 +78,8 @@ module anp_level_pe_chk
     end
 
     always_ff @(posedge clk) begin
+      beat_sorted[stage] <= beat_sorted[stage-1];
+      beat_cut[stage]    <= beat_cut[stage-1];
       for (int side = 0; side < 2; side++) begin
         parent_invalid[stage][side] <= parent_invalid[stage-1][side];
         parent_ped[stage][side]     <= parent_ped[stage-1][side];
@@ -76,7 +106,8 @@ module anp_level_pe_chk
 
     a_no_ped_unit :
     assert property (@(posedge clk) disable iff (!chk_rst_n)
-        lane_pe_valid && lane_pe_first |-> lane_pe_ctx.ped_unit == '0)
+        lane_pe_valid && lane_pe_first && !(PRIOR_INPUT && lane_pe_ctx.prior_en)
+        |-> lane_pe_ctx.ped_unit == '0)
     else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
   end
 
@@ -86,6 +117,58 @@ module anp_level_pe_chk
     assert property (@(posedge clk) disable iff (!chk_rst_n)
         lane_pe_valid && lane_pe_first |-> !lane_pe_ctx.coarse)
     else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+  end
+
+  // a build without priors gets its prior fields tied off
+  if (!PRIOR_INPUT) begin : g_no_prior
+    a_prior_tied_off :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first
+        |-> !lane_pe_ctx.prior_en && lane_pe_ctx.ped_down == '0 && lane_pe_ctx.prior == '0)
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+  end else begin : g_prior
+    // a job without priors has none and the PED unit of its build
+    a_job_without_priors :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first && !lane_pe_ctx.prior_en
+        |-> lane_pe_ctx.ped_down == '0 && lane_pe_ctx.prior == '0)
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+    // the signed PED unit is either a left or a right shift, the right one at most 16
+    a_ped_down_range :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        lane_pe_valid && lane_pe_first |-> lane_pe_ctx.ped_down <= PD_W'(PED_DOWN_MAX)
+        && (lane_pe_ctx.ped_down == '0 || lane_pe_ctx.ped_unit == '0))
+    else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+    // label bits beyond the layer's constellation carry no prior, and no penalty passes the limit
+    for (genvar axis = 0; axis < 2; axis++) begin : g_axis
+      for (genvar n = 0; n < AXIS_BITS_MAX; n++) begin : g_bit
+        a_prior_bit :
+        assert property (@(posedge clk) disable iff (!chk_rst_n)
+            lane_pe_valid && lane_pe_first
+            |-> lane_pe_ctx.prior[axis].bits[n].pen <= PEN_W'(PEN_LIMIT)
+            && (lane_pe_ctx.used && axis_points(lane_pe_ctx.modulation) > 6'(1 << n)
+                || lane_pe_ctx.prior[axis].bits[n] == '0))
+        else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+      end
+    end
+
+    // the narrow rule keeps at most 2 children of a parent
+    if (LEVEL == 2) begin : g_cut
+      for (genvar side = 0; side < 2; side++) begin : g_side
+        logic [CHILDREN-1:0] kept;
+
+        for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_rank
+          assign kept[rank] = !pe_sort_block[side*CHILDREN+rank].key.invalid;
+        end
+
+        a_narrow_kept :
+        assert property (@(posedge clk) disable iff (!chk_rst_n)
+            pe_sort_valid && beat_cut[LATENCY] |-> $countones(kept) <= CAP_NARROW)
+        else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+      end
+    end
   end
 
   a_valid_known :
@@ -119,10 +202,18 @@ module anp_level_pe_chk
           && pe_sort_block[COLUMN].key.ped >= parent_ped[LATENCY][side])
       else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
+      // penalties reorder a parent's children, and the narrow rule cuts inside the block
       if (rank > 0) begin : g_order
         a_half_sorted :
         assert property (@(posedge clk) disable iff (!chk_rst_n)
-            pe_sort_valid |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key)
+            pe_sort_valid && beat_sorted[LATENCY]
+            |-> pe_sort_block[COLUMN-1].key <= pe_sort_block[COLUMN].key)
+        else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+        a_valid_first :
+        assert property (@(posedge clk) disable iff (!chk_rst_n)
+            pe_sort_valid && !beat_cut[LATENCY] && !pe_sort_block[COLUMN].key.invalid
+            |-> !pe_sort_block[COLUMN-1].key.invalid)
         else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end

@@ -4,7 +4,8 @@ module anp_search_lane
     parameter int KMAX       = KMAX_DEF,
     parameter bit QAM256     = QAM256_DEF,
     parameter bit QAM1024    = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter int LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -12,6 +13,7 @@ module anp_search_lane
     // fields beyond the build's layers and widths are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  vec_t         disp_lane_vec,
+    input  dprior_t      disp_lane_prior,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         lane_disp_ready,
     output logic         lane_disp_empty,
@@ -38,6 +40,7 @@ module anp_search_lane
   localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
   localparam int LAYER_COUNT_W = (LAYERS_MAX > NUM_LAYERS) ? LAYERS_W : LAYERS_W - 1;
   localparam int UNIT_DROP = QAM1024 ? 0 : PU_W;
+  localparam int AXIS_BITS = QAM1024 ? AXIS_BITS_MAX : (QAM256 ? 4 : 3);
 
   // sorters hold survivors with the symbols of the build
   typedef struct packed {
@@ -105,9 +108,20 @@ module anp_search_lane
     logic narrow;
   } record_tail_t;
 
+  // prior build: the priors of a layer after its core, the job's prior fields above the tail
+  typedef bprior_t [AXIS_BITS-1:0] axis_prior_t;
+
+  typedef struct packed {
+    logic prior_en;
+    logic [PD_W-1:0] ped_down;
+  } prior_tail_t;
+
   localparam int OBSERVATION_W = $bits(observation_t);
   localparam int CORE_W = $bits(layer_core_t);
   localparam int TAIL_W = $bits(record_tail_t);
+  localparam int LAYER_PRIOR_W = 2 * $bits(axis_prior_t);
+  localparam int PRIOR_W = PRIOR_INPUT ? LAYER_PRIOR_W : 0;
+  localparam int PRIOR_TAIL_W = $bits(prior_tail_t);
 
   // layer j holds its observation, then its j off-diagonal entries, then its core
   function automatic int row_width(input int layer);
@@ -117,13 +131,15 @@ module anp_search_lane
   function automatic int layer_offset(input int layer);
     layer_offset = 0;
     for (int earlier = 0; earlier < layer; earlier++) begin
-      layer_offset += row_width(earlier) + CORE_W;
+      layer_offset += row_width(earlier) + CORE_W + PRIOR_W;
     end
   endfunction
 
   localparam int LAYER_BITS = layer_offset(LAYERS_MAX);
-  localparam int RECORD_W = TAIL_W + LAYER_BITS;
-  localparam int KEPT_W = RECORD_W - UNIT_DROP;
+  localparam int RECORD_W = PRIOR_TAIL_W + TAIL_W + LAYER_BITS;
+  localparam int KEPT_W = RECORD_W - (PRIOR_INPUT ? 0 : PRIOR_TAIL_W + UNIT_DROP);
+
+  localparam int TAIL_TOP = RECORD_W - PRIOR_TAIL_W - 1;
 
   typedef logic [RECORD_W-1:0] record_t;
 
@@ -137,18 +153,29 @@ module anp_search_lane
   localparam int CONTEXT_DEPTH = 8;
   localparam int SORT_SPAN_MIN = 6;
 
+  // the prior build's element takes one more cycle, and its sorter replaces the merge of 3 or 4
+  // layers by the 2 stages of the rank sort
+  localparam int PRIOR_ELEMENT_EXTRA = 1;
+  localparam int RANK_SORT_SPAN = 5;
+
   function automatic int element_latency(input int level);
+    int extra;
+    extra = PRIOR_INPUT ? PRIOR_ELEMENT_EXTRA : 0;
     if (level % 2 == 1 || level < 2) begin
-      return 6;
+      return 6 + extra;
     end
-    return (level / 2 < NUM_LAYERS) ? 9 : 10;
+    return ((level / 2 < NUM_LAYERS) ? 9 : 10) + extra;
   endfunction
 
   // records in flight over a level at one vector every 2 cycles, the push before the pop
   function automatic int context_depth(input int level);
     int depth;
-    depth = (element_latency(level) + SORT_SPAN_MIN) / 2 + 1;
+    depth = (element_latency(level) + (PRIOR_INPUT ? RANK_SORT_SPAN : SORT_SPAN_MIN)) / 2 + 1;
     return (depth > CONTEXT_DEPTH) ? depth : CONTEXT_DEPTH;
+  endfunction
+
+  function automatic int prior_offset(input int layer);
+    return layer_offset(layer) + row_width(layer) + CORE_W;
   endfunction
 
   function automatic observation_t narrow_z(input cplxz_t z);
@@ -188,7 +215,7 @@ module anp_search_lane
     };
     tail.layers = vec.ctx.layers[LAYER_COUNT_W-1:0];
     tail.narrow = vec.ctx.narrow;
-    record[RECORD_W-1-:TAIL_W] = tail;
+    record[TAIL_TOP-:TAIL_W] = tail;
     for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       int offset;
       offset = layer_offset(layer);
@@ -230,7 +257,7 @@ module anp_search_lane
   // the llr fields of the record pass the slice by
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic record_tail_t record_tail(input record_t record);
-    return record[RECORD_W-1-:TAIL_W];
+    return record[TAIL_TOP-:TAIL_W];
   endfunction
 
   function automatic lvl_ctx_t level_slice(input record_t record, input int layer);
@@ -296,9 +323,33 @@ module anp_search_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (disp_lane_take) begin
-      accept_record <= KEPT_W'(build_record(disp_lane_vec));
+  if (PRIOR_INPUT) begin : g_accept_prior
+    record_t     record;
+    prior_tail_t prior_tail;
+
+    // bits of an axis beyond the build's labels are zero
+    always_comb begin
+      record = build_record(disp_lane_vec);
+      prior_tail = '{prior_en: disp_lane_vec.ctx.prior_en, ped_down: disp_lane_vec.ctx.ped_down};
+      record[RECORD_W-1-:PRIOR_TAIL_W] = prior_tail;
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+        for (int axis = 0; axis < 2; axis++) begin
+          record[prior_offset(layer)+axis*$bits(axis_prior_t)+:$bits(axis_prior_t)] =
+              disp_lane_prior.axis[layer][axis].bits[AXIS_BITS-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (disp_lane_take) begin
+        accept_record <= KEPT_W'(record);
+      end
+    end
+  end else begin : g_accept
+    always_ff @(posedge clk) begin
+      if (disp_lane_take) begin
+        accept_record <= KEPT_W'(build_record(disp_lane_vec));
+      end
     end
   end
 
@@ -413,7 +464,26 @@ module anp_search_lane
     lvl_ctx_t                     lane_pe_ctx;
     lvl_parent_t [           1:0] lane_pe_parent;
 
-    assign lane_pe_ctx = level_slice(level_record[level], level / 2);
+    if (PRIOR_INPUT) begin : g_slice_prior
+      localparam int LAYER = level / 2;
+      prior_tail_t prior_tail;
+      axis_prior_t [1:0] layer_prior;
+
+      assign prior_tail = level_record[level][RECORD_W-1-:PRIOR_TAIL_W];
+      assign layer_prior = level_record[level][prior_offset(LAYER)+:LAYER_PRIOR_W];
+
+      always_comb begin
+        lane_pe_ctx = level_slice(level_record[level], LAYER);
+        lane_pe_ctx.prior_en = prior_tail.prior_en;
+        lane_pe_ctx.ped_down = prior_tail.ped_down;
+        for (int axis = 0; axis < 2; axis++) begin
+          lane_pe_ctx.prior[axis] = '0;
+          lane_pe_ctx.prior[axis].bits[AXIS_BITS-1:0] = layer_prior[axis];
+        end
+      end
+    end else begin : g_slice
+      assign lane_pe_ctx = level_slice(level_record[level], level / 2);
+    end
 
     for (genvar side = 0; side < 2; side++) begin : g_parent
       assign lane_pe_parent[side] = '{
@@ -424,11 +494,12 @@ module anp_search_lane
     end
 
     anp_level_pe #(
-        .LEVEL     (level),
-        .CHILDREN  (CHILDREN),
-        .QAM256    (QAM256),
-        .QAM1024   (QAM1024),
-        .LAYERS_MAX(LAYERS_MAX)
+        .LEVEL      (level),
+        .CHILDREN   (CHILDREN),
+        .QAM256     (QAM256),
+        .QAM1024    (QAM1024),
+        .LAYERS_MAX (LAYERS_MAX),
+        .PRIOR_INPUT(PRIOR_INPUT)
     ) u_level_pe (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -451,12 +522,13 @@ module anp_search_lane
 
     // k rides in the sorter's user field
     anp_survivor_sorter #(
-        .CHILDREN(CHILDREN),
-        .KMAX    (KMAX),
-        .K_W     (K_W),
-        .KEY_W   (SKEY_W),
-        .ENTRY_W (STORED_W),
-        .USER_W  (K_W)
+        .CHILDREN   (CHILDREN),
+        .KMAX       (KMAX),
+        .K_W        (K_W),
+        .KEY_W      (SKEY_W),
+        .ENTRY_W    (STORED_W),
+        .USER_W     (K_W),
+        .PRIOR_INPUT(PRIOR_INPUT)
     ) u_survivor_sorter (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -482,7 +554,19 @@ module anp_search_lane
   assign lane_llr_valid = level_valid[LEVELS];
   assign lane_llr_first = level_first[LEVELS];
   assign lane_llr_last  = level_last[LEVELS];
-  assign lane_llr_ctx   = widen_lctx(record_tail(level_record[LEVELS]).lctx);
+  if (PRIOR_INPUT) begin : g_llr_prior
+    logic prior_en;
+
+    // prior_en is the top bit of the record
+    assign prior_en = level_record[LEVELS][RECORD_W-1];
+
+    always_comb begin
+      lane_llr_ctx = widen_lctx(record_tail(level_record[LEVELS]).lctx);
+      lane_llr_ctx.prior_en = prior_en;
+    end
+  end else begin : g_llr
+    assign lane_llr_ctx = widen_lctx(record_tail(level_record[LEVELS]).lctx);
+  end
 
   for (genvar side = 0; side < 2; side++) begin : g_final
     assign lane_llr_entry[side] = '{

@@ -4,6 +4,7 @@ module anp_search_lane_chk
     parameter  int KMAX       = KMAX_DEF,
     parameter  bit QAM1024    = QAM1024_DEF,
     parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter  bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int LEVELS     = levels(LAYERS_MAX)
 ) (
     input logic             clk,
@@ -11,6 +12,7 @@ module anp_search_lane_chk
     input logic             disp_lane_valid,
     input logic  [ K_W-1:0] disp_lane_k,
     input vec_t             disp_lane_vec,
+    input dprior_t          disp_lane_prior,
     input logic             lane_disp_ready,
     input logic             lane_disp_empty,
     input logic             lane_llr_valid,
@@ -109,9 +111,11 @@ module anp_search_lane_chk
   logic take_fields_narrow;
   logic take_layers_known;
 
+  // a prior job of the prior build takes its own ped unit in every build
   always_comb begin
     take_codes_known = 1'b1;
-    take_fields_narrow = disp_lane_vec.ctx.ped_unit == '0;
+    take_fields_narrow = disp_lane_vec.ctx.ped_unit == '0
+        || (PRIOR_INPUT && disp_lane_vec.ctx.prior_en);
     take_layers_known  = disp_lane_vec.ctx.layers >= LAYERS_W'(1)
         && disp_lane_vec.ctx.layers <= LAYERS_W'(LAYERS_MAX);
     for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
@@ -124,6 +128,30 @@ module anp_search_lane_chk
             && (z.im[Z_W_MAX-1:Z_WIDTH-1] == '0 || z.im[Z_W_MAX-1:Z_WIDTH-1] == '1);
       end else begin
         take_layers_known &= z == '0;
+      end
+    end
+  end
+
+  // priors only for a prior job, and only at the label bits of its own layers
+  logic take_prior_allowed;
+  logic take_prior_placed;
+
+  always_comb begin
+    take_prior_allowed = disp_lane_vec.ctx.ped_down == '0
+        || (PRIOR_INPUT && disp_lane_vec.ctx.prior_en);
+    take_prior_allowed &= PRIOR_INPUT || !disp_lane_vec.ctx.prior_en;
+    take_prior_placed = 1'b1;
+    for (int layer = 0; layer < NUM_LAYERS_MAX; layer++) begin
+      int label_bits;
+      label_bits = $clog2(int'(axis_points(disp_lane_vec.ctx.modulation[layer])));
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int index = 0; index < AXIS_BITS_MAX; index++) begin
+          if (disp_lane_prior.axis[layer][axis].bits[index] != '0
+              && (!PRIOR_INPUT || !disp_lane_vec.ctx.prior_en || disp_lane_vec.ctx.pad
+                  || LAYERS_W'(layer) >= disp_lane_vec.ctx.layers || index >= label_bits)) begin
+            take_prior_placed = 1'b0;
+          end
+        end
       end
     end
   end
@@ -217,6 +245,19 @@ module anp_search_lane_chk
 
   a_layers_and_z :
   assert property (@(posedge clk) disable iff (!chk_rst_n) take |-> take_layers_known)
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_prior_job :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) take |-> take_prior_allowed)
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_ped_down_range :
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      take |-> disp_lane_vec.ctx.ped_down <= PD_W'(PED_DOWN_MAX))
+  else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
+
+  a_prior_placed :
+  assert property (@(posedge clk) disable iff (!chk_rst_n) take && PRIOR_INPUT |-> take_prior_placed)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_smaller_k_waits :

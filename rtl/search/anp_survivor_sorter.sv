@@ -4,7 +4,8 @@ module anp_survivor_sorter #(
     parameter int K_W = anp_pkg::K_W,
     parameter int KEY_W = anp_pkg::SKEY_W,
     parameter int ENTRY_W = anp_pkg::SURV_W,
-    parameter int USER_W = anp_pkg::JOB_ID_W
+    parameter int USER_W = anp_pkg::JOB_ID_W,
+    parameter bit PRIOR_INPUT = anp_pkg::PRIOR_INPUT_DEF
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -51,21 +52,41 @@ module anp_survivor_sorter #(
           user: pe_sort_user
       };
 
-  anp_batcher_merge #(
-      .CHILDREN(CHILDREN),
-      .KEY_W   (KEY_W),
-      .ENTRY_W (ENTRY_W),
-      .SIDE_W  ($bits(block_side_t))
-  ) u_batcher_merge (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pe_batcher_valid   (pe_sort_valid),
-      .pe_batcher_side    (pe_batcher_side),
-      .pe_batcher_block   (pe_sort_block),
-      .batcher_merge_valid(batcher_merge_valid),
-      .batcher_merge_side (batcher_merge_side),
-      .batcher_merge_block(batcher_merge_block)
-  );
+  // the penalties of the prior build leave each parent's children unsorted, so the whole block
+  // is sorted by rank there, which also takes fewer stages than the merge
+  if (PRIOR_INPUT) begin : g_rank_sort
+    anp_rank_sort #(
+        .ENTRIES(BLOCK),
+        .KEY_W  (KEY_W),
+        .ENTRY_W(ENTRY_W),
+        .SIDE_W ($bits(block_side_t))
+    ) u_rank_sort (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .pe_rank_valid  (pe_sort_valid),
+        .pe_rank_side   (pe_batcher_side),
+        .pe_rank_block  (pe_sort_block),
+        .rank_sort_valid(batcher_merge_valid),
+        .rank_sort_side (batcher_merge_side),
+        .rank_sort_block(batcher_merge_block)
+    );
+  end else begin : g_batcher
+    anp_batcher_merge #(
+        .CHILDREN(CHILDREN),
+        .KEY_W   (KEY_W),
+        .ENTRY_W (ENTRY_W),
+        .SIDE_W  ($bits(block_side_t))
+    ) u_batcher_merge (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .pe_batcher_valid   (pe_sort_valid),
+        .pe_batcher_side    (pe_batcher_side),
+        .pe_batcher_block   (pe_sort_block),
+        .batcher_merge_valid(batcher_merge_valid),
+        .batcher_merge_side (batcher_merge_side),
+        .batcher_merge_block(batcher_merge_block)
+    );
+  end
 
   // feedback merge
   anp_feedback_merge #(

@@ -3,7 +3,8 @@ module anp_survivor_sorter_chk #(
     parameter int KMAX = anp_pkg::KMAX_DEF,
     parameter int K_W = anp_pkg::K_W,
     parameter int KEY_W = anp_pkg::SKEY_W,
-    parameter int ENTRY_W = anp_pkg::SURV_W
+    parameter int ENTRY_W = anp_pkg::SURV_W,
+    parameter bit PRIOR_INPUT = anp_pkg::PRIOR_INPUT_DEF
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -234,14 +235,15 @@ module anp_survivor_sorter_chk #(
     end
   end
 
-  // input rules
+  // input rules, the prior build sorts blocks of any order
   a_input_k_range :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       pe_sort_valid |-> pe_sort_k >= K_W'(1) && pe_sort_k <= K_W'(KMAX))
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_halves_sorted :
-  assert property (@(posedge clk) disable iff (!chk_rst_n) pe_sort_valid |-> halves_sorted)
+  assert property (@(posedge clk) disable iff (!chk_rst_n)
+      pe_sort_valid && !PRIOR_INPUT |-> halves_sorted)
   else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
 
   a_input_first_opens :

@@ -1,4 +1,5 @@
 rtl/search/anp_batcher_merge.sv
+rtl/search/anp_rank_sort.sv
 rtl/search/anp_feedback_merge.sv
 rtl/search/anp_survivor_sorter.sv
 rtl/search/anp_level_cancel.sv

@@ -3,7 +3,8 @@ module anp_survivor_sorter_formal #(
     parameter int KMAX = 4,
     parameter int K_W = 3,
     parameter int KEY_W = 4,
-    parameter int ENTRY_W = 6
+    parameter int ENTRY_W = 6,
+    parameter bit PRIOR_INPUT = 1'b0
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -18,7 +19,8 @@ module anp_survivor_sorter_formal #(
 );
 
   localparam int BLOCK = 2 * CHILDREN;
-  localparam int LAYERS = $clog2(BLOCK);
+  // the rank sort of the prior build takes 2 stages, the merge one a layer
+  localparam int LAYERS = PRIOR_INPUT ? 2 : $clog2(BLOCK);
   localparam int DELAY = LAYERS + 2;
   localparam int COUNT_W = $clog2(KMAX * CHILDREN + 1) + 1;
 
@@ -41,12 +43,13 @@ module anp_survivor_sorter_formal #(
   logic [1:0][ENTRY_W-1:0] sort_out_entry;
 
   anp_survivor_sorter #(
-      .CHILDREN(CHILDREN),
-      .KMAX    (KMAX),
-      .K_W     (K_W),
-      .KEY_W   (KEY_W),
-      .ENTRY_W (ENTRY_W),
-      .USER_W  (1)
+      .CHILDREN   (CHILDREN),
+      .KMAX       (KMAX),
+      .K_W        (K_W),
+      .KEY_W      (KEY_W),
+      .ENTRY_W    (ENTRY_W),
+      .USER_W     (1),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -154,7 +157,7 @@ module anp_survivor_sorter_formal #(
   always_comb begin
     if (rst_n && pe_sort_valid) begin
       assume (pe_sort_k >= K_W'(1) && pe_sort_k <= K_W'(KMAX));
-      assume (halves_sorted);
+      assume (halves_sorted || PRIOR_INPUT);
       assume (pe_sort_first == !input_open);
       assume (pe_sort_last == (pe_sort_first ? input_pairs == K_W'(1)
                                              : input_blocks_left == K_W'(1)));

@@ -60,7 +60,8 @@ PU_W = 4
 SURV_W = 25 + 2 * NUM_LAYERS_MAX * SYM_W + U_W
 LVL_CTX_W = (1 + MOD_W + 1 + 16 + 32 * (NUM_LAYERS_MAX - 1) + 30 + 30 + PU_W + 1 + 2 * Z_W)
 LCTX_W = LAYERS_W + NUM_LAYERS_MAX * (MOD_W + PERM_W) + 8 + 7 + 1 + 16 + 6 + 8 + 1 + 1
-VEC_W = (NUM_LAYERS_MAX * 2 * Z_W + 6 + LAYERS_W + NUM_LAYERS_MAX * (MOD_W + PERM_W) + 1
+PD_W = 5
+VEC_W = (NUM_LAYERS_MAX * 2 * Z_W + 1 + PD_W + 6 + LAYERS_W + NUM_LAYERS_MAX * (MOD_W + PERM_W) + 1
          + NUM_LAYERS_MAX * (16 + 30 + 30) + NUM_OFFDIAG_MAX * 32 + 8 + 7 + 1 + 16 + 6 + PU_W
          + 8 + 1 + 1)
 
@@ -111,6 +112,7 @@ def pack_vec(ctx, z_det):
     fields = []
     for z in reversed(padded(z_det, NUM_LAYERS_MAX, (0, 0))):
         fields += [(z[1], Z_W), (z[0], Z_W)]
+    fields += [(ctx.get('prior_en', 0), 1), (ctx.get('ped_down', 0), PD_W)]
     fields += [(ctx['k'], 6), (ctx['layers'], LAYERS_W)] + llr_fields(ctx) + [(ctx['narrow'], 1)]
     fields += [(r, 16) for r in reversed(padded(ctx['r_diag'], NUM_LAYERS_MAX))]
     for c in reversed(padded(ctx['r_off'], NUM_OFFDIAG_MAX, (0, 0))):

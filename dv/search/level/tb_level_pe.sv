@@ -1,8 +1,9 @@
 module tb_level_pe #(
-    parameter int LEVEL      = 0,
-    parameter bit QAM256     = 1'b1,
-    parameter bit QAM1024    = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter int LEVEL       = 0,
+    parameter bit QAM256      = 1'b1,
+    parameter bit QAM1024     = 1'b0,
+    parameter int LAYERS_MAX  = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 );
   import anp_pkg::*;
 
@@ -26,11 +27,12 @@ module tb_level_pe #(
   surv_t       [2*CHILDREN-1:0] pe_sort_block;
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM256    (QAM256),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

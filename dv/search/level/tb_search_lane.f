@@ -14,10 +14,13 @@ rtl/common/anp_fifo_chk.sv
 rtl/common/anp_skid_chk.sv
 rtl/common/anp_common_bind.sv
 rtl/search/anp_batcher_merge.sv
+rtl/search/anp_rank_sort.sv
 rtl/search/anp_feedback_merge.sv
 rtl/search/anp_survivor_sorter.sv
 rtl/search/anp_survivor_sorter_chk.sv
 rtl/search/anp_survivor_sorter_bind.sv
+rtl/search/anp_rank_sort_chk.sv
+rtl/search/anp_rank_sort_bind.sv
 rtl/search/anp_level_cancel.sv
 rtl/search/anp_level_pe.sv
 rtl/search/anp_search_lane.sv

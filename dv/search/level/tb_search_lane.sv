@@ -2,12 +2,13 @@ module tb_search_lane #(
     parameter int KMAX       = 32,
     parameter bit QAM256     = 1'b1,
     parameter bit QAM1024    = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 );
   import anp_pkg::*;
 
-  // budget of the levels at K=16, 8 levels or 16
-  localparam int LATENCY_BUDGET = (LAYERS_MAX > NUM_LAYERS) ? 324 : 156;
+  // budget of the levels at K=16, 8 levels or 16, and 8 levels of the prior build
+  localparam int LATENCY_BUDGET = (LAYERS_MAX > NUM_LAYERS) ? 324 : (PRIOR_INPUT ? 164 : 156);
 
   localparam int MAX_VECTORS = 1024;
   localparam int WATCHDOG = 400000;
@@ -16,6 +17,7 @@ module tb_search_lane #(
   logic         rst_n;
   logic         disp_lane_valid;
   vec_t         disp_lane_vec;
+  dprior_t      disp_lane_prior;
   logic         lane_disp_ready;
   logic         lane_disp_empty;
   logic         lane_llr_valid;
@@ -28,12 +30,14 @@ module tb_search_lane #(
       .KMAX      (KMAX),
       .QAM256    (QAM256),
       .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .disp_lane_valid(disp_lane_valid),
       .disp_lane_vec  (disp_lane_vec),
+      .disp_lane_prior(disp_lane_prior),
       .lane_disp_ready(lane_disp_ready),
       .lane_disp_empty(lane_disp_empty),
       .lane_llr_valid (lane_llr_valid),
@@ -46,6 +50,7 @@ module tb_search_lane #(
   logic  [31:0] vector_count [                   1];
   logic  [15:0] vector_info  [         MAX_VECTORS];
   vec_t         vector_data  [         MAX_VECTORS];
+  dprior_t      vector_prior [         MAX_VECTORS];
   lctx_t        expect_ctx   [         MAX_VECTORS];
   surv_t        expect_list  [MAX_VECTORS*KMAX_DEF];
 
@@ -144,6 +149,11 @@ module tb_search_lane #(
     $readmemh({directory, "/vec.hex"}, vector_data);
     $readmemh({directory, "/lctx.hex"}, expect_ctx);
     $readmemh({directory, "/expect.hex"}, expect_list);
+    if (PRIOR_INPUT) begin
+      $readmemh({directory, "/prior.hex"}, vector_prior);
+    end else begin
+      foreach (vector_prior[vector]) vector_prior[vector] = '0;
+    end
 
     cycle           = 0;
     errors          = 0;
@@ -159,6 +169,7 @@ module tb_search_lane #(
     rst_n           = 1'b0;
     disp_lane_valid = 1'b0;
     disp_lane_vec   = '0;
+    disp_lane_prior = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -176,6 +187,7 @@ module tb_search_lane #(
       end
       disp_lane_valid = 1'b1;
       disp_lane_vec   = vector_data[vector];
+      disp_lane_prior = vector_prior[vector];
       while (!lane_disp_ready) @(negedge clk);
       take_cycle.push_back(cycle);
       take_k.push_back(k);
@@ -185,6 +197,7 @@ module tb_search_lane #(
       @(negedge clk);
       disp_lane_valid = 1'b0;
       disp_lane_vec   = 'x;
+      disp_lane_prior = 'x;
     end
 
     while (vectors_done < vectors_sent) @(negedge clk);

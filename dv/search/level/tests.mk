@@ -304,3 +304,77 @@ search_lane_l8_q1024_up_to_4.top      := tb_search_lane
 search_lane_l8_q1024_up_to_4.seed     := 81
 search_lane_l8_q1024_up_to_4.params   := KMAX=32 LAYERS_MAX=8 QAM1024=1
 search_lane_l8_q1024_up_to_4.gen      := python3 dv/search/level/gen_search.py lane --seed 81 --vectors 300 --up-to-4 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+# the prior build: the lane against a search with priors written from the specification, at
+# full rate at K=3 and K=4, and with the other build options
+TESTS += search_lane_prior_s121
+search_lane_prior_s121.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_s121.top      := tb_search_lane
+search_lane_prior_s121.seed     := 121
+search_lane_prior_s121.params   := KMAX=32 PRIOR_INPUT=1
+search_lane_prior_s121.gen      := python3 dv/search/level/gen_prior_lane.py --seed 121 --vectors 400 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_s122
+search_lane_prior_s122.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_s122.top      := tb_search_lane
+search_lane_prior_s122.seed     := 122
+search_lane_prior_s122.params   := KMAX=32 PRIOR_INPUT=1
+search_lane_prior_s122.gen      := python3 dv/search/level/gen_prior_lane.py --seed 122 --vectors 400 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_k3
+search_lane_prior_k3.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_k3.top      := tb_search_lane
+search_lane_prior_k3.seed     := 123
+search_lane_prior_k3.params   := KMAX=32 PRIOR_INPUT=1
+search_lane_prior_k3.gen      := python3 dv/search/level/gen_prior_lane.py --seed 123 --vectors 300 --k 3 --full-rate --out $(TEST_DIR)
+
+TESTS += search_lane_prior_k4
+search_lane_prior_k4.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_k4.top      := tb_search_lane
+search_lane_prior_k4.seed     := 124
+search_lane_prior_k4.params   := KMAX=32 PRIOR_INPUT=1
+search_lane_prior_k4.gen      := python3 dv/search/level/gen_prior_lane.py --seed 124 --vectors 300 --k 4 --full-rate --out $(TEST_DIR)
+
+TESTS += search_lane_prior_no_qam256
+search_lane_prior_no_qam256.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_no_qam256.top      := tb_search_lane
+search_lane_prior_no_qam256.seed     := 125
+search_lane_prior_no_qam256.params   := KMAX=32 PRIOR_INPUT=1 QAM256=0
+search_lane_prior_no_qam256.gen      := python3 dv/search/level/gen_prior_lane.py --seed 125 --vectors 300 --build QAM256=0 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_q1024
+search_lane_prior_q1024.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_q1024.top      := tb_search_lane
+search_lane_prior_q1024.seed     := 126
+search_lane_prior_q1024.params   := KMAX=32 PRIOR_INPUT=1 QAM1024=1
+search_lane_prior_q1024.gen      := python3 dv/search/level/gen_prior_lane.py --seed 126 --vectors 400 --build QAM1024=1 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_l8
+search_lane_prior_l8.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_l8.top      := tb_search_lane
+search_lane_prior_l8.seed     := 127
+search_lane_prior_l8.params   := KMAX=32 PRIOR_INPUT=1 LAYERS_MAX=8
+search_lane_prior_l8.gen      := python3 dv/search/level/gen_prior_lane.py --seed 127 --vectors 300 --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_l8_k4
+search_lane_prior_l8_k4.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_l8_k4.top      := tb_search_lane
+search_lane_prior_l8_k4.seed     := 128
+search_lane_prior_l8_k4.params   := KMAX=32 PRIOR_INPUT=1 LAYERS_MAX=8
+search_lane_prior_l8_k4.gen      := python3 dv/search/level/gen_prior_lane.py --seed 128 --vectors 300 --k 4 --full-rate --build LAYERS_MAX=8 --out $(TEST_DIR)
+
+TESTS += search_lane_prior_l8_q1024
+search_lane_prior_l8_q1024.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_l8_q1024.top      := tb_search_lane
+search_lane_prior_l8_q1024.seed     := 129
+search_lane_prior_l8_q1024.params   := KMAX=32 PRIOR_INPUT=1 LAYERS_MAX=8 QAM1024=1
+search_lane_prior_l8_q1024.gen      := python3 dv/search/level/gen_prior_lane.py --seed 129 --vectors 300 --build LAYERS_MAX=8 --build QAM1024=1 --out $(TEST_DIR)
+
+# jobs of 2 layers with a QPSK top layer at K of 8 and more, where level 2 of a prior job keeps
+# the 2 best of 4 children by their penalized PEDs
+TESTS += search_lane_prior_narrow
+search_lane_prior_narrow.f        := dv/search/level/tb_search_lane.f
+search_lane_prior_narrow.top      := tb_search_lane
+search_lane_prior_narrow.seed     := 130
+search_lane_prior_narrow.params   := KMAX=32 PRIOR_INPUT=1
+search_lane_prior_narrow.gen      := python3 dv/search/level/gen_prior_lane.py --seed 130 --vectors 300 --narrow --out $(TEST_DIR)

@@ -4,6 +4,7 @@ module tb_survivor_sorter #(
     parameter bit QAM256 = 1'b1,
     parameter bit QAM1024 = 1'b0,
     parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0,
     parameter int RANDOM_VECTORS = 2000
 );
 
@@ -16,7 +17,8 @@ module tb_survivor_sorter #(
   localparam int PAYLOAD_W = ENTRY_W - KEY_W;
   localparam int USER_W = 4;
   localparam int BLOCK = 2 * CHILDREN;
-  localparam int LAYERS = $clog2(BLOCK);
+  // the prior build sorts the block in two stages, the merge takes one a layer
+  localparam int LAYERS = PRIOR_INPUT ? 2 : $clog2(BLOCK);
   localparam int WATCHDOG = 200000;
 
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -42,7 +44,8 @@ module tb_survivor_sorter #(
       .K_W     (K_W),
       .KEY_W   (KEY_W),
       .ENTRY_W (ENTRY_W),
-      .USER_W  (USER_W)
+      .USER_W  (USER_W),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -177,8 +180,11 @@ module tb_survivor_sorter #(
         end
       end
 
-      // each half sorted by key
+      // each half sorted by key, the prior build also takes blocks in any order
       for (int half = 0; half < 2; half++) begin
+        if (PRIOR_INPUT && $urandom_range(0, 3) != 0) begin
+          continue;
+        end
         for (int outer = 1; outer < CHILDREN; outer++) begin
           for (int inner = outer; inner > 0; inner--) begin
             if (key_of(block[half*CHILDREN+inner]) < key_of(block[half*CHILDREN+inner-1])) begin
@@ -189,6 +195,10 @@ module tb_survivor_sorter #(
             end
           end
         end
+      end
+
+      if (PRIOR_INPUT && $urandom_range(0, 1) == 0) begin
+        block.shuffle();
       end
 
       for (int column = 0; column < BLOCK; column++) begin
