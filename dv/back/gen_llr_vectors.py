@@ -165,6 +165,58 @@ def spec_llr(ctx, final, soft, layer_slots):
     return result
 
 
+def extrinsic_llr(ctx, final, codes, layer_slots):
+    """Extrinsic results of a prior vector, written from the rules of the a-priori input build."""
+    slots = ctx['layers_max'] * layer_slots
+    valid = [entry for entry in final if not entry['invalid']]
+    ml = valid[0]
+    ml_bits = slot_bits(ctx, ml['x'], layer_slots)
+    others = [(entry['ped'], slot_bits(ctx, entry['x'], layer_slots)) for entry in valid[1:]]
+    result = dict(llr=[0] * slots, hard=[bit or 0 for bit in ml_bits],
+                  ped_sat=int(any(entry['ped'] == PED_MAX for entry in valid)), clip_count=0)
+    clip = ctx['llr_clip']
+    for slot, bit in enumerate(ml_bits):
+        if bit is None:
+            continue
+        sign = -1 if bit else 1
+        counter = [ped for ped, bits in others if bits[slot] != bit]
+        if not counter or counter[0] == PED_MAX:
+            result['llr'][slot] = sign * clip
+            result['clip_count'] += 1
+            continue
+        delta = counter[0] - ml['ped']
+        value = ((delta * ctx['ns_mant'] * ctx['llr_scale']) >> ctx['ns_exp']) - sign * 16 * codes[slot]
+        magnitude = (abs(value) + 8) >> 4
+        kept = min(magnitude, clip)
+        result['llr'][slot] = sign * kept if value >= 0 else -sign * kept
+        result['clip_count'] += int(magnitude > clip)
+    return result
+
+
+def prior_codes(rng, ctx, final, llr_w, layer_slots, style):
+    """Clipped codes of the slots a prior vector reads, noise in the others."""
+    slots = ctx['layers_max'] * layer_slots
+    clip = ctx['llr_clip']
+    ml_bits = slot_bits(ctx, [e for e in final if not e['invalid']][0]['x'], layer_slots)
+    codes = []
+    for slot in range(slots):
+        bit = ml_bits[slot]
+        if bit is None or not ctx['prior_en']:
+            # slots a vector does not read carry noise that must be ignored
+            codes.append(rng.randrange(-(1 << (llr_w - 1)), 1 << (llr_w - 1)))
+        elif style == 'agree':
+            codes.append(-clip if bit else clip)
+        elif style == 'oppose':
+            codes.append(clip if bit else -clip)
+        elif style == 'zero':
+            codes.append(0)
+        elif style == 'small':
+            codes.append(rng.randint(-min(clip, 3), min(clip, 3)))
+        else:
+            codes.append(rng.choice([0, clip, -clip, rng.randint(-clip, clip)]))
+    return codes
+
+
 def expected(ctx, final, soft, qam1024=0):
     slots = anp_model.out_bits(qam1024, ctx['layers_max'])
     if ctx['pad']:
@@ -393,6 +445,18 @@ def cases_wide(rng, llr_w, count, qam256=1, qam1024=0, layers_max=8):
     return out
 
 
+def add_priors(rng, vectors, llr_w, qam1024):
+    """Prior flags and codes for every vector of a prior build."""
+    layer_slots = anp_model.bits_per_layer(qam1024)
+    out = []
+    for index, (ctx, final, gap) in enumerate(vectors):
+        ctx = dict(ctx, prior_en=int(rng.random() < 0.75))
+        style = ('agree', 'oppose', 'zero', 'small', 'mixed')[index % 5]
+        codes = prior_codes(rng, ctx, final, llr_w, layer_slots, style)
+        out.append((ctx, final, gap, codes))
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--seed', type=int, default=1)
@@ -401,6 +465,7 @@ def main():
     parser.add_argument('--qam256', type=int, default=1)
     parser.add_argument('--qam1024', type=int, default=0)
     parser.add_argument('--layers-max', type=int, default=NUM_LAYERS, choices=(4, 8))
+    parser.add_argument('--prior', type=int, default=0)
     parser.add_argument('--count', type=int, default=600)
     parser.add_argument('--out', required=True)
     args = parser.parse_args()
@@ -411,14 +476,20 @@ def main():
         vectors = cases_wide(rng, args.llr_w, args.count, args.qam256, args.qam1024, args.layers_max)
     else:
         vectors = cases(rng, args.llr_w, args.count, args.qam256, args.qam1024)
+    if args.prior:
+        vectors = add_priors(rng, vectors, args.llr_w, args.qam1024)
+    else:
+        vectors = [(ctx, final, gap, None) for ctx, final, gap in vectors]
     lines.append(str(len(vectors)))
-    for ctx, final, gap in vectors:
+    for ctx, final, gap, codes in vectors:
         stream = list(final)
         if len(stream) % 2:
             stream.append(anp_model.invalid_entry(layers_max=ctx['layers_max']))
         head = [gap, len(stream) // 2, ctx['layers']] + ctx['modulation'] + ctx['perm'] + [
             ctx['llr_scale'], ctx['llr_clip'], ctx['bit_order'], ctx['ns_mant'], ctx['ns_exp'],
             ctx['job_id'], ctx['last'], ctx['pad']]
+        if codes is not None:
+            head += [ctx['prior_en']] + codes
         lines.append(' '.join(str(v) for v in head))
         for entry in stream:
             fields = [entry['invalid'], entry['ped'], entry['parent_slot'], entry['child_rank']]
@@ -426,7 +497,17 @@ def main():
                 fields += [re, im]
             fields.append(entry['u_im'])
             lines.append(' '.join(str(v) for v in fields))
-        result = expected(ctx, final, args.soft, args.qam1024)
+        if codes is not None and ctx['prior_en'] and not ctx['pad']:
+            result = extrinsic_llr(ctx, final, codes, anp_model.bits_per_layer(args.qam1024))
+            # zero priors give the rule of LLR generation
+            if not any(codes[slot] for slot, bit in enumerate(
+                    slot_bits(ctx, final[0]['x'], anp_model.bits_per_layer(args.qam1024)))
+                       if bit is not None):
+                if not any(entry['ped'] == PED_MAX for entry in final[1:] if not entry['invalid']):
+                    if result != expected(ctx, final, args.soft, args.qam1024):
+                        sys.exit('zero priors and the rule of LLR generation disagree')
+        else:
+            result = expected(ctx, final, args.soft, args.qam1024)
         tail = result['llr'] + result['hard'] + [result['ped_sat'], result['clip_count']]
         lines.append(' '.join(str(int(v)) for v in tail))
     with open(args.out, 'w') as handle:

@@ -8,7 +8,9 @@ module tb_dispatch #(
     parameter int LAYERS_MAX = 4,
     parameter int LANE_LATENCY = 12,
     parameter int PHASE_CYCLES = 400,
-    parameter bit FILL_STOP = 1'b0
+    parameter bit FILL_STOP = 1'b0,
+    parameter bit PRIOR_INPUT = 1'b0,
+    parameter bit LANE_STOP = 1'b0
 );
 
   import anp_pkg::*;
@@ -26,6 +28,11 @@ module tb_dispatch #(
   logic                    rot_disp_valid;
   logic                    disp_rot_ready;
   vec_t                    rot_disp_vec;
+  dprior_t                 rot_disp_prior;
+  pcode_t                  rot_disp_code;
+  dprior_t                 disp_lane_prior;
+  logic    [NUM_LANES-1:0] llr_disp_code_pop;
+  pcode_t  [NUM_LANES-1:0] disp_llr_code;
   logic    [NUM_LANES-1:0] disp_lane_valid;
   vec_t                    disp_lane_vec;
   logic    [NUM_LANES-1:0] lane_disp_ready;
@@ -44,20 +51,26 @@ module tb_dispatch #(
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
       .LLR_W      (LLR_W),
-      .LAYERS_MAX (LAYERS_MAX)
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .rot_disp_valid (rot_disp_valid),
       .disp_rot_ready (disp_rot_ready),
       .rot_disp_vec   (rot_disp_vec),
+      .rot_disp_prior (rot_disp_prior),
+      .rot_disp_code  (rot_disp_code),
       .disp_lane_valid(disp_lane_valid),
       .disp_lane_vec  (disp_lane_vec),
+      .disp_lane_prior(disp_lane_prior),
       .lane_disp_ready(lane_disp_ready),
       .lane_disp_empty(lane_disp_empty),
       .llr_disp_valid (llr_disp_valid),
       .llr_disp_res   (llr_disp_res),
       .llr_disp_llr   (llr_disp_llr),
+      .llr_disp_code_pop(llr_disp_code_pop),
+      .disp_llr_code  (disp_llr_code),
       .disp_pack_valid(disp_pack_valid),
       .pack_disp_ready(pack_disp_ready),
       .disp_pack_res  (disp_pack_res),
@@ -75,6 +88,12 @@ module tb_dispatch #(
   int k_down_dispatches;
   int most_outstanding;
   int most_stored[NUM_LANES];
+  int most_codes[NUM_LANES];
+  int code_reads[NUM_LANES];
+  int code_runs;
+  int code_meets;
+  logic lane_stop_q;
+  logic lane_stop_done_q;
 
   initial begin
     clk = 1'b0;
@@ -136,6 +155,33 @@ module tb_dispatch #(
     return CLIP_COUNT_W'(seq % (OUT_BITS + 1));
   endfunction
 
+  // prior codes drawn from the sequence number, noise above LLR_W in the slots no build keeps
+  function automatic pcode_t code_of_seq(input int unsigned seq);
+    logic [LLR_W-1:0] code;
+    for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
+      code = LLR_W'(seq * 29 + slot * 13 + (seq >> 2) * slot);
+      code_of_seq.code[slot] = SLOT_MASK[slot] ? LLR_W_MAX'($signed(code)) : LLR_W_MAX'(seq + slot);
+    end
+  endfunction
+
+  // what the prior fifo gives back, zero in a build without priors
+  function automatic pcode_t kept_code(input pcode_t code);
+    kept_code = '0;
+    for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
+      if (PRIOR_INPUT && SLOT_MASK[slot]) begin
+        kept_code.code[slot] = code.code[slot];
+      end
+    end
+  endfunction
+
+  function automatic dprior_t prior_of_seq(input int unsigned seq);
+    logic [$bits(dprior_t)-1:0] bits;
+    for (int position = 0; position < $bits(dprior_t); position++) begin
+      bits[position] = ((seq * 31 + position * 7) % 5) < 2;
+    end
+    return dprior_t'(bits);
+  endfunction
+
   function automatic int blocks(input int k);
     return (k + 1) / 2;
   endfunction
@@ -151,6 +197,11 @@ module tb_dispatch #(
     logic    result_valid_q;
     result_t result_q;
     llr_t    llr_q;
+    pcode_t  code_queue     [$];
+    logic    code_pop_q;
+    logic    code_check_q;
+    pcode_t  code_expected_q;
+    int      code_fill;
 
     // every output of the model changes only through nonblocking assignments
     assign lane_disp_empty[lane] = empty_q;
@@ -158,11 +209,16 @@ module tb_dispatch #(
     assign llr_disp_valid[lane]  = result_valid_q;
     assign llr_disp_res[lane]    = result_q;
     assign llr_disp_llr[lane]    = llr_q;
+    assign llr_disp_code_pop[lane] = code_pop_q;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         due_queue.delete();
         result_queue.delete();
+        code_queue.delete();
+        code_fill = 0;
+        code_pop_q     <= 1'b0;
+        code_check_q   <= 1'b0;
         last_k = 0;
         next_ready     <= 0;
         due_last       <= 0;
@@ -170,8 +226,27 @@ module tb_dispatch #(
         result_valid_q <= 1'b0;
       end else begin
         result_valid_q <= 1'b0;
-        if (due_queue.size() != 0 && due_queue[0] <= cycle) begin
+        code_pop_q     <= 1'b0;
+        code_check_q   <= code_pop_q;
+        // the word read in the last cycle shows now
+        if (code_check_q && disp_llr_code[lane] != code_expected_q) begin
+          $error("lane %0d prior codes %h, expected %h", lane, disp_llr_code[lane], code_expected_q);
+          errors++;
+        end
+        if (code_pop_q) begin
+          code_expected_q <= code_queue.pop_front();
+          code_reads[lane]++;
+          code_fill--;
+          if (code_check_q) begin
+            code_runs++;
+          end
+          if (disp_lane_valid[lane]) begin
+            code_meets++;
+          end
+        end
+        if (!lane_stop_q && due_queue.size() != 0 && due_queue[0] <= cycle) begin
           void'(due_queue.pop_front());
+          code_pop_q     <= PRIOR_INPUT;
           result_valid_q <= 1'b1;
           llr_q          <= llr_of_seq(seq_of_res(result_queue[0]));
           result_q       <= result_queue.pop_front();
@@ -208,9 +283,29 @@ module tb_dispatch #(
           due_queue.push_back(due);
           result_queue.push_back(res);
           lane_vectors[lane]++;
+          if (disp_lane_prior != (PRIOR_INPUT ? prior_of_seq(seq_of_vec(disp_lane_vec)) : '0)) begin
+            $error("lane %0d took priors %h with vector %0d", lane, disp_lane_prior,
+                   seq_of_vec(disp_lane_vec));
+            errors++;
+          end
+          if (PRIOR_INPUT) begin
+            code_queue.push_back(kept_code(code_of_seq(seq_of_vec(disp_lane_vec))));
+            code_fill++;
+            if (code_fill > most_codes[lane]) begin
+              most_codes[lane] = code_fill;
+            end
+          end
         end
         empty_q <= due_queue.size() == 0;
       end
+    end
+  end
+
+  // a build without priors drives zero codes and priors
+  always @(posedge clk) begin
+    if (rst_n && !PRIOR_INPUT && (disp_llr_code != '0 || disp_lane_prior != '0)) begin
+      $error("prior outputs not zero in a build without priors");
+      errors++;
     end
   end
 
@@ -291,6 +386,21 @@ module tb_dispatch #(
     end
   end
 
+  // with LANE_STOP, the lanes hold their results once, from the first time after a quarter of the
+  // vectors that every lane is empty, until the source has stalled for 1000 cycles, so that every
+  // vector a lane holds has its prior codes waiting
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_stop_q      <= 1'b0;
+      lane_stop_done_q <= 1'b0;
+    end else if (LANE_STOP && !lane_stop_done_q && sent >= VECTORS / 4 && &lane_disp_empty) begin
+      lane_stop_q      <= 1'b1;
+      lane_stop_done_q <= 1'b1;
+    end else if (lane_stop_q && stall_run >= 1000) begin
+      lane_stop_q <= 1'b0;
+    end
+  end
+
   // output backpressure in phases: free, random, and long stops
   int phase;
   always @(posedge clk) begin
@@ -345,14 +455,20 @@ module tb_dispatch #(
     held_cycles       = 0;
     empty_waits       = 0;
     k_down_dispatches = 0;
+    code_runs         = 0;
+    code_meets        = 0;
     most_outstanding  = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_vectors[lane] = 0;
       most_stored[lane]  = 0;
+      most_codes[lane]   = 0;
+      code_reads[lane]   = 0;
     end
     rst_n          = 1'b0;
     rot_disp_valid = 1'b0;
     rot_disp_vec   = '0;
+    rot_disp_prior = '0;
+    rot_disp_code  = '0;
     prev_k         = 16;
 
     repeat (4) @(negedge clk);
@@ -360,7 +476,8 @@ module tb_dispatch #(
     repeat (2) @(negedge clk);
 
     for (int index = 0; index < VECTORS; index++) begin
-      k = pick_k(prev_k);
+      // K holds while the lanes are stopped, so that only credits stop the source
+      k = lane_stop_q ? prev_k : pick_k(prev_k);
       prev_k = k;
       vec = '0;
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
@@ -375,14 +492,25 @@ module tb_dispatch #(
       vec.ctx.layers = LAYERS_W'(LAYERS_MAX);
       rot_disp_valid = 1'b1;
       rot_disp_vec   = vec;
+      rot_disp_prior = prior_of_seq(index);
+      rot_disp_code  = code_of_seq(index);
       @(negedge clk);
       while (!rot_taken) begin
         @(negedge clk);
       end
       sent++;
+      // the source pauses until the lanes have emptied and stopped
+      if (LANE_STOP && !lane_stop_done_q && sent >= VECTORS / 4) begin
+        rot_disp_valid = 1'b0;
+        while (!lane_stop_q) begin
+          @(negedge clk);
+        end
+      end
       if ($urandom_range(0, 3) == 0) begin
         rot_disp_valid = 1'b0;
         rot_disp_vec   = '1;
+        rot_disp_prior = '1;
+        rot_disp_code  = '1;
         repeat ($urandom_range(1, 6)) @(negedge clk);
       end
     end
@@ -403,6 +531,22 @@ module tb_dispatch #(
     if (most_outstanding < DEPTH * NUM_LANES || most_outstanding > DEPTH * NUM_LANES + 3) begin
       $error("%0d vectors outstanding at most, credits not used up or exceeded", most_outstanding);
       errors++;
+    end
+    if (PRIOR_INPUT) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        $display("lane %0d prior fifo held %0d at most, %0d reads", lane, most_codes[lane],
+                 code_reads[lane]);
+        if (code_reads[lane] != lane_vectors[lane]) begin
+          $error("lane %0d read %0d prior words for %0d vectors", lane, code_reads[lane],
+                 lane_vectors[lane]);
+          errors++;
+        end
+      end
+      $display("%0d reads in consecutive cycles, %0d beside a write", code_runs, code_meets);
+      if (most_codes[0] != DEPTH || code_runs == 0 || code_meets == 0) begin
+        $error("prior fifo not filled, or reads not back to back or beside a write");
+        errors++;
+      end
     end
     if (most_stored[0] != DEPTH) begin
       $error("result fifo of lane 0 held %0d at most, not its %0d", most_stored[0], DEPTH);

@@ -3,7 +3,8 @@ module tb_llr_gen #(
     parameter bit QAM256 = 1'b1,
     parameter bit QAM1024 = 1'b0,
     parameter int LLR_W = 8,
-    parameter int LAYERS_MAX = 4
+    parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 );
 
   import anp_pkg::*;
@@ -31,13 +32,16 @@ module tb_llr_gen #(
   logic          llr_disp_valid;
   result_t       llr_disp_res;
   llr_t          llr_disp_llr;
+  logic          llr_disp_code_pop;
+  pcode_t        disp_llr_code;
 
   anp_llr_gen #(
       .SOFT_OUTPUT(SOFT_OUTPUT),
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
       .LLR_W      (LLR_W),
-      .LAYERS_MAX (LAYERS_MAX)
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -48,10 +52,15 @@ module tb_llr_gen #(
       .lane_llr_ctx  (lane_llr_ctx),
       .llr_disp_valid(llr_disp_valid),
       .llr_disp_res  (llr_disp_res),
-      .llr_disp_llr  (llr_disp_llr)
+      .llr_disp_llr  (llr_disp_llr),
+      .llr_disp_code_pop(llr_disp_code_pop),
+      .disp_llr_code (disp_llr_code)
   );
 
   expected_t expected_queue[$];
+  pcode_t    code_queue[$];
+  int        code_pops;
+  int        prior_vectors;
   int        errors;
   int        checked;
   int        all_clipped;
@@ -82,7 +91,8 @@ module tb_llr_gen #(
   endfunction
 
   task automatic read_vector(output int gap, output int pairs, output lctx_t ctx,
-                             output final_t entries[$], output expected_t expected);
+                             output final_t entries[$], output expected_t expected,
+                             output pcode_t code);
     int head[HEAD_FIELDS];
     int field[ENTRY_FIELDS];
     final_t entry;
@@ -105,6 +115,14 @@ module tb_llr_gen #(
     ctx.job_id    = JOB_ID_W'(head[SCALE_FIELD+5]);
     ctx.last      = head[SCALE_FIELD+6][0];
     ctx.pad       = head[SCALE_FIELD+7][0];
+    // a prior build's file adds the prior flag and one code per slot
+    code          = '0;
+    if (PRIOR_INPUT) begin
+      ctx.prior_en = read_int() != 0;
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
+        code.code[slot] = LLR_W_MAX'(read_int());
+      end
+    end
     entries.delete();
     for (int index = 0; index < 2 * pairs; index++) begin
       for (int position = 0; position < ENTRY_FIELDS; position++) begin
@@ -133,6 +151,28 @@ module tb_llr_gen #(
     expected.res.last       = ctx.last;
     expected.res.pad        = ctx.pad;
   endtask
+
+  // prior fifo model, its word shows only in the cycle after a read and is noise otherwise
+  function automatic pcode_t noise_code();
+    for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
+      noise_code.code[slot] = LLR_W_MAX'($urandom);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && llr_disp_code_pop) begin
+      code_pops <= code_pops + 1;
+      if (code_queue.size() == 0) begin
+        $error("prior codes read without a list");
+        errors++;
+        disp_llr_code <= noise_code();
+      end else begin
+        disp_llr_code <= code_queue.pop_front();
+      end
+    end else begin
+      disp_llr_code <= noise_code();
+    end
+  end
 
   // stimulus changes on the falling edge, the scoreboard samples on the rising edge
   always @(posedge clk) begin
@@ -182,8 +222,11 @@ module tb_llr_gen #(
     lctx_t ctx;
     final_t entries[$];
     expected_t expected;
+    pcode_t code;
 
     errors         = 0;
+    code_pops      = 0;
+    prior_vectors  = 0;
     checked        = 0;
     all_clipped    = 0;
     cycle          = 0;
@@ -212,12 +255,16 @@ module tb_llr_gen #(
     repeat (2) @(negedge clk);
 
     for (int vector = 0; vector < vectors; vector++) begin
-      read_vector(gap, pairs, ctx, entries, expected);
+      read_vector(gap, pairs, ctx, entries, expected, code);
       if (gap > 0) begin
         drive_idle();
         repeat (gap) @(negedge clk);
       end
       expected_queue.push_back(expected);
+      if (PRIOR_INPUT) begin
+        code_queue.push_back(code);
+        prior_vectors += int'(ctx.prior_en);
+      end
       for (int pair = 0; pair < pairs; pair++) begin
         lane_llr_valid    = 1'b1;
         lane_llr_first    = pair == 0;
@@ -242,6 +289,17 @@ module tb_llr_gen #(
       errors++;
     end
     $display("%0d vectors checked, %0d with all %0d slots clipped", checked, all_clipped, OUT_BITS);
+    if (PRIOR_INPUT) begin
+      $display("%0d prior vectors, %0d prior fifo reads", prior_vectors, code_pops);
+      if (code_pops != vectors || prior_vectors == 0) begin
+        $error("%0d prior fifo reads for %0d vectors, %0d with priors", code_pops, vectors,
+               prior_vectors);
+        errors++;
+      end
+    end else if (code_pops != 0) begin
+      $error("prior fifo read in a build without priors");
+      errors++;
+    end
     if (all_clipped < all_clipped_min) begin
       $error("%0d vectors had every slot clipped, %0d expected at least", all_clipped,
              all_clipped_min);

@@ -93,6 +93,51 @@ back_llr_gen_l8_no_qam256_w4.seed   := 136
 back_llr_gen_l8_no_qam256_w4.params := LAYERS_MAX=8 QAM256=0 LLR_W=4
 back_llr_gen_l8_no_qam256_w4.gen    := python3 dv/back/gen_llr_vectors.py --seed 136 --llr-w 4 --soft 1 --qam256 0 --layers-max 8 --out $(TEST_DIR)/llr_vectors.txt
 
+# llr generator, a-priori input builds: extrinsic rule, saturated counter-hypotheses, prior fifo timing
+TESTS += back_llr_gen_prior
+back_llr_gen_prior.f      := dv/back/tb_llr_gen.f
+back_llr_gen_prior.top    := tb_llr_gen
+back_llr_gen_prior.seed   := 161
+back_llr_gen_prior.params := PRIOR_INPUT=1
+back_llr_gen_prior.gen    := python3 dv/back/gen_llr_vectors.py --seed 161 --llr-w 8 --soft 1 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_prior_w4
+back_llr_gen_prior_w4.f      := dv/back/tb_llr_gen.f
+back_llr_gen_prior_w4.top    := tb_llr_gen
+back_llr_gen_prior_w4.seed   := 162
+back_llr_gen_prior_w4.params := PRIOR_INPUT=1 LLR_W=4
+back_llr_gen_prior_w4.gen    := python3 dv/back/gen_llr_vectors.py --seed 162 --llr-w 4 --soft 1 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_prior_no_qam256
+back_llr_gen_prior_no_qam256.f      := dv/back/tb_llr_gen.f
+back_llr_gen_prior_no_qam256.top    := tb_llr_gen
+back_llr_gen_prior_no_qam256.seed   := 163
+back_llr_gen_prior_no_qam256.params := PRIOR_INPUT=1 QAM256=0
+back_llr_gen_prior_no_qam256.gen    := python3 dv/back/gen_llr_vectors.py --seed 163 --llr-w 8 --soft 1 --qam256 0 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_prior_qam1024
+back_llr_gen_prior_qam1024.f      := dv/back/tb_llr_gen.f
+back_llr_gen_prior_qam1024.top    := tb_llr_gen
+back_llr_gen_prior_qam1024.seed   := 164
+back_llr_gen_prior_qam1024.params := PRIOR_INPUT=1 QAM1024=1
+back_llr_gen_prior_qam1024.gen    := python3 dv/back/gen_llr_vectors.py --seed 164 --llr-w 8 --soft 1 --qam1024 1 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_prior_l8
+back_llr_gen_prior_l8.f        := dv/back/tb_llr_gen.f
+back_llr_gen_prior_l8.top      := tb_llr_gen
+back_llr_gen_prior_l8.seed     := 165
+back_llr_gen_prior_l8.params   := PRIOR_INPUT=1 LAYERS_MAX=8
+back_llr_gen_prior_l8.plusargs := +all_clipped=8
+back_llr_gen_prior_l8.gen      := python3 dv/back/gen_llr_vectors.py --seed 165 --llr-w 8 --soft 1 --layers-max 8 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
+TESTS += back_llr_gen_prior_l8_qam1024_w4
+back_llr_gen_prior_l8_qam1024_w4.f        := dv/back/tb_llr_gen.f
+back_llr_gen_prior_l8_qam1024_w4.top      := tb_llr_gen
+back_llr_gen_prior_l8_qam1024_w4.seed     := 166
+back_llr_gen_prior_l8_qam1024_w4.params   := PRIOR_INPUT=1 LAYERS_MAX=8 QAM1024=1 LLR_W=4
+back_llr_gen_prior_l8_qam1024_w4.plusargs := +all_clipped=8
+back_llr_gen_prior_l8_qam1024_w4.gen      := python3 dv/back/gen_llr_vectors.py --seed 166 --llr-w 4 --soft 1 --qam1024 1 --layers-max 8 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
+
 # dispatch and reorder with behavioural lanes
 TESTS += back_dispatch
 back_dispatch.f      := dv/back/tb_dispatch.f
@@ -184,6 +229,49 @@ back_dispatch_l8_qam1024_macros.f      := dv/back/tb_dispatch_macros.f
 back_dispatch_l8_qam1024_macros.top    := tb_dispatch
 back_dispatch_l8_qam1024_macros.seed   := 147
 back_dispatch_l8_qam1024_macros.params := NUM_LANES=2 LAYERS_MAX=8 QAM1024=1 VECTORS=2000 FILL_STOP=1
+
+# dispatch with the prior fifo, lanes slow enough to fill it
+TESTS += back_dispatch_prior
+back_dispatch_prior.f      := dv/back/tb_dispatch.f
+back_dispatch_prior.top    := tb_dispatch
+back_dispatch_prior.seed   := 171
+back_dispatch_prior.params := NUM_LANES=2 PRIOR_INPUT=1 LANE_STOP=1 FILL_STOP=1
+
+TESTS += back_dispatch_prior_one_lane
+back_dispatch_prior_one_lane.f      := dv/back/tb_dispatch.f
+back_dispatch_prior_one_lane.top    := tb_dispatch
+back_dispatch_prior_one_lane.seed   := 172
+back_dispatch_prior_one_lane.params := NUM_LANES=1 PRIOR_INPUT=1 LANE_STOP=1 FILL_STOP=1
+
+TESTS += back_dispatch_prior_no_qam256_w4
+back_dispatch_prior_no_qam256_w4.f      := dv/back/tb_dispatch.f
+back_dispatch_prior_no_qam256_w4.top    := tb_dispatch
+back_dispatch_prior_no_qam256_w4.seed   := 173
+back_dispatch_prior_no_qam256_w4.params := NUM_LANES=2 PRIOR_INPUT=1 QAM256=0 LLR_W=4 LANE_STOP=1 FILL_STOP=1
+
+TESTS += back_dispatch_prior_macros
+back_dispatch_prior_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_prior_macros.top    := tb_dispatch
+back_dispatch_prior_macros.seed   := 174
+back_dispatch_prior_macros.params := NUM_LANES=2 PRIOR_INPUT=1 LANE_STOP=1 VECTORS=1500 FILL_STOP=1
+
+TESTS += back_dispatch_prior_qam1024
+back_dispatch_prior_qam1024.f      := dv/back/tb_dispatch.f
+back_dispatch_prior_qam1024.top    := tb_dispatch
+back_dispatch_prior_qam1024.seed   := 175
+back_dispatch_prior_qam1024.params := NUM_LANES=2 PRIOR_INPUT=1 QAM1024=1 LANE_STOP=1 FILL_STOP=1
+
+TESTS += back_dispatch_prior_l8
+back_dispatch_prior_l8.f      := dv/back/tb_dispatch.f
+back_dispatch_prior_l8.top    := tb_dispatch
+back_dispatch_prior_l8.seed   := 176
+back_dispatch_prior_l8.params := NUM_LANES=2 PRIOR_INPUT=1 LAYERS_MAX=8 LANE_LATENCY=330 LANE_STOP=1 FILL_STOP=1
+
+TESTS += back_dispatch_prior_l8_qam1024_macros
+back_dispatch_prior_l8_qam1024_macros.f      := dv/back/tb_dispatch_macros.f
+back_dispatch_prior_l8_qam1024_macros.top    := tb_dispatch
+back_dispatch_prior_l8_qam1024_macros.seed   := 177
+back_dispatch_prior_l8_qam1024_macros.params := NUM_LANES=2 PRIOR_INPUT=1 LAYERS_MAX=8 QAM1024=1 LANE_STOP=1 VECTORS=2000 FILL_STOP=1
 
 # output packer
 TESTS += back_out_pack

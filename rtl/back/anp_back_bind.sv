@@ -3,7 +3,8 @@ bind anp_llr_gen anp_llr_gen_chk #(
     .QAM256     (QAM256),
     .QAM1024    (QAM1024),
     .LLR_W      (LLR_W),
-    .LAYERS_MAX (LAYERS_MAX)
+    .LAYERS_MAX (LAYERS_MAX),
+    .PRIOR_INPUT(PRIOR_INPUT)
 ) u_llr_gen_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -14,7 +15,8 @@ bind anp_llr_gen anp_llr_gen_chk #(
     .lane_llr_ctx  (lane_llr_ctx),
     .llr_disp_valid(llr_disp_valid),
     .llr_disp_res  (llr_disp_res),
-    .llr_disp_llr  (llr_disp_llr)
+    .llr_disp_llr  (llr_disp_llr),
+    .llr_disp_code_pop(llr_disp_code_pop)
 );
 
 bind anp_dispatch anp_dispatch_chk #(
@@ -22,6 +24,8 @@ bind anp_dispatch anp_dispatch_chk #(
     .QAM1024          (QAM1024),
     .LLR_W            (LLR_W),
     .LAYERS_MAX       (LAYERS_MAX),
+    .QAM256           (QAM256),
+    .PRIOR_INPUT      (PRIOR_INPUT),
     .RESULT_FIFO_DEPTH(RESULT_FIFO_DEPTH)
 ) u_dispatch_chk (
     .clk            (clk),
@@ -29,11 +33,16 @@ bind anp_dispatch anp_dispatch_chk #(
     .rot_disp_valid (rot_disp_valid),
     .disp_rot_ready (disp_rot_ready),
     .rot_disp_vec   (rot_disp_vec),
+    .rot_disp_prior (rot_disp_prior),
+    .rot_disp_code  (rot_disp_code),
     .disp_lane_valid(disp_lane_valid),
     .disp_lane_vec  (disp_lane_vec),
+    .disp_lane_prior(disp_lane_prior),
     .lane_disp_ready(lane_disp_ready),
     .lane_disp_empty(lane_disp_empty),
     .llr_disp_valid (llr_disp_valid),
+    .llr_disp_code_pop(llr_disp_code_pop),
+    .disp_llr_code  (disp_llr_code),
     .disp_pack_valid(disp_pack_valid),
     .pack_disp_ready(pack_disp_ready),
     .disp_pack_res  (disp_pack_res),

@@ -7,6 +7,7 @@ module anp_dispatch
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
     localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
@@ -15,13 +16,18 @@ module anp_dispatch
     input  logic                                             rot_disp_valid,
     output logic                                             disp_rot_ready,
     input  vec_t                                             rot_disp_vec,
+    input  dprior_t                                          rot_disp_prior,
+    input  pcode_t                                           rot_disp_code,
     output logic    [NUM_LANES-1:0]                          disp_lane_valid,
     output vec_t                                             disp_lane_vec,
+    output dprior_t                                          disp_lane_prior,
     input  logic    [NUM_LANES-1:0]                          lane_disp_ready,
     input  logic    [NUM_LANES-1:0]                          lane_disp_empty,
     input  logic    [NUM_LANES-1:0]                          llr_disp_valid,
     input  result_t [NUM_LANES-1:0]                          llr_disp_res,
     input  logic    [NUM_LANES-1:0][OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    input  logic    [NUM_LANES-1:0]                          llr_disp_code_pop,
+    output pcode_t  [NUM_LANES-1:0]                          disp_llr_code,
     output logic                                             disp_pack_valid,
     input  logic                                             pack_disp_ready,
     output result_t                                          disp_pack_res,
@@ -63,19 +69,6 @@ module anp_dispatch
     hard_word[HARD_WORD_W-1]        = result.pad;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic result_t hard_result(input logic [HARD_WORD_W-1:0] word);
-    hard_result = '0;
-    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
-      for (int position = 0; position < LAYER_SLOTS; position++) begin
-        hard_result.hard[LAYER_BITS*layer+position] = word[LAYER_SLOTS*layer+position];
-      end
-    end
-    hard_result.job_id  = word[KEPT_SLOTS+:JOB_ID_W];
-    hard_result.ped_sat = word[KEPT_SLOTS+JOB_ID_W];
-    hard_result.last    = word[HARD_WORD_W-2];
-    hard_result.pad     = word[HARD_WORD_W-1];
-  endfunction
 
   logic [  NUM_LANES-1:0]               lane_open;
   logic [  NUM_LANES-1:0]               lane_select;
@@ -122,6 +115,13 @@ module anp_dispatch
   assign lane_dispatch = {NUM_LANES{rot_disp_valid}} & lane_select;
   assign disp_lane_valid = lane_dispatch;
   assign disp_lane_vec = rot_disp_vec;
+
+  // priors go to the lane beside their vector
+  if (PRIOR_INPUT) begin : g_lane_prior
+    assign disp_lane_prior = rot_disp_prior;
+  end else begin : g_lane_no_prior
+    assign disp_lane_prior = '0;
+  end
 
   // release from the lane at the head of the order
   assign out_pop = disp_pack_valid && pack_disp_ready;
@@ -186,6 +186,71 @@ module anp_dispatch
         .read_addr (read_ptr_q[lane]),
         .read_data (lane_read_data[lane])
     );
+
+    // prior fifo, written at dispatch and read once per vector by the lane's llr generator
+    if (PRIOR_INPUT) begin : g_prior
+      localparam int unsigned CODE_W = KEPT_SLOTS * LLR_W;
+
+      logic   [ADDR_W-1:0] code_write_ptr_q;
+      logic   [ADDR_W-1:0] code_read_ptr_q;
+      logic   [CODE_W-1:0] code_write_data;
+      logic   [CODE_W-1:0] code_read_data;
+      pcode_t              lane_code;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          code_write_ptr_q <= '0;
+        end else if (lane_dispatch[lane]) begin
+          code_write_ptr_q <= code_write_ptr_q + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          code_read_ptr_q <= '0;
+        end else if (llr_disp_code_pop[lane]) begin
+          code_read_ptr_q <= code_read_ptr_q + 1'b1;
+        end
+      end
+
+      always_comb begin
+        for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+          for (int position = 0; position < LAYER_SLOTS; position++) begin
+            code_write_data[(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W] =
+                rot_disp_code.code[LAYER_BITS*layer+position][LLR_W-1:0];
+          end
+        end
+      end
+
+      // credits bound the fifo to the result depth, and a vector reaches its llr generator
+      // cycles after its dispatch, so a read never meets its own write
+      anp_ram_1r1w #(
+          .WIDTH(CODE_W),
+          .DEPTH(RESULT_FIFO_DEPTH)
+      ) u_codes (
+          .clk       (clk),
+          .write_en  (lane_dispatch[lane]),
+          .write_addr(code_write_ptr_q),
+          .write_data(code_write_data),
+          .read_en   (llr_disp_code_pop[lane]),
+          .read_addr (code_read_ptr_q),
+          .read_data (code_read_data)
+      );
+
+      always_comb begin
+        lane_code = '0;
+        for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+          for (int position = 0; position < LAYER_SLOTS; position++) begin
+            lane_code.code[LAYER_BITS*layer+position] =
+                LLR_W_MAX'($signed(code_read_data[(LAYER_SLOTS*layer+position)*LLR_W+:LLR_W]));
+          end
+        end
+      end
+
+      assign disp_llr_code[lane] = lane_code;
+    end else begin : g_no_prior
+      assign disp_llr_code[lane] = '0;
+    end
   end
 
   // lane order
@@ -258,6 +323,19 @@ module anp_dispatch
     assign read_data = lane_read_data[0];
   end
 
+  function automatic result_t hard_result(input logic [HARD_WORD_W-1:0] word);
+    hard_result = '0;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+      for (int position = 0; position < LAYER_SLOTS; position++) begin
+        hard_result.hard[LAYER_BITS*layer+position] = word[LAYER_SLOTS*layer+position];
+      end
+    end
+    hard_result.job_id  = word[KEPT_SLOTS+:JOB_ID_W];
+    hard_result.ped_sat = word[KEPT_SLOTS+JOB_ID_W];
+    hard_result.last    = word[HARD_WORD_W-2];
+    hard_result.pad     = word[HARD_WORD_W-1];
+  endfunction
+
   logic [STORE_W-1:0] out_data;
 
   anp_fifo #(
@@ -323,6 +401,16 @@ module anp_dispatch
     assign disp_pack_res = hard_result(out_data);
     assign disp_pack_llr = '0;
   end
+
+  // codes of slots the build never fills are not kept, and a build without priors reads none
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_prior;
+  if (PRIOR_INPUT) begin : g_prior_unused
+    assign unused_prior = ^rot_disp_code;
+  end else begin : g_no_prior_unused
+    assign unused_prior = ^{rot_disp_prior, rot_disp_code, llr_disp_code_pop};
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // out_space reserves the slot, so the push is always taken
   /* verilator lint_off UNUSEDSIGNAL */

@@ -5,6 +5,8 @@ module anp_dispatch_chk
     parameter  bit          QAM1024   = QAM1024_DEF,
     parameter  int unsigned LLR_W     = LLR_W_DEF,
     parameter  int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter  bit          QAM256    = QAM256_DEF,
+    parameter  bit          PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter  int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
     localparam int unsigned CREDIT_W  = $clog2(RESULT_FIFO_DEPTH + 1),
     localparam int unsigned OUT_BITS  = out_bits(QAM1024, LAYERS_MAX)
@@ -14,11 +16,16 @@ module anp_dispatch_chk
     input logic                                  rot_disp_valid,
     input logic                                  disp_rot_ready,
     input vec_t                                  rot_disp_vec,
+    input dprior_t                               rot_disp_prior,
+    input pcode_t                                rot_disp_code,
     input logic    [NUM_LANES-1:0]               disp_lane_valid,
     input vec_t                                  disp_lane_vec,
+    input dprior_t                               disp_lane_prior,
     input logic    [NUM_LANES-1:0]               lane_disp_ready,
     input logic    [NUM_LANES-1:0]               lane_disp_empty,
     input logic    [NUM_LANES-1:0]               llr_disp_valid,
+    input logic    [NUM_LANES-1:0]               llr_disp_code_pop,
+    input pcode_t  [NUM_LANES-1:0]               disp_llr_code,
     input logic                                  disp_pack_valid,
     input logic                                  pack_disp_ready,
     input result_t                               disp_pack_res,
@@ -201,5 +208,91 @@ module anp_dispatch_chk
 
   c_held :
   cover property (@(posedge clk) disable iff (!chk_rst_n) disp_pack_valid && !pack_disp_ready);
+
+  // prior fifo, one word per dispatched vector, read in dispatch order
+  localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
+
+  function automatic pcode_t kept_code(input pcode_t code);
+    kept_code = '0;
+    for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
+      if (SLOT_MASK[slot]) begin
+        kept_code.code[slot] = LLR_W_MAX'($signed(code.code[slot][LLR_W-1:0]));
+      end
+    end
+  endfunction
+
+  if (PRIOR_INPUT) begin : g_prior
+    pcode_t      code_queue       [NUM_LANES][$];
+    int unsigned code_count       [NUM_LANES];
+    logic        [NUM_LANES-1:0] code_check_q;
+    logic        [NUM_LANES-1:0] code_underflow_q;
+    pcode_t      [NUM_LANES-1:0] code_expected_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        code_check_q     <= '0;
+        code_underflow_q <= '0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          code_queue[lane].delete();
+        end
+      end else begin
+        code_check_q     <= '0;
+        code_underflow_q <= '0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (llr_disp_code_pop[lane]) begin
+            if (code_queue[lane].size() == 0) begin
+              code_underflow_q[lane] <= 1'b1;
+            end else begin
+              code_check_q[lane]    <= 1'b1;
+              code_expected_q[lane] <= code_queue[lane].pop_front();
+            end
+          end
+          if (disp_lane_valid[lane]) begin
+            code_queue[lane].push_back(kept_code(rot_disp_code));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        code_count[lane] = code_queue[lane].size();
+      end
+    end
+
+    a_prior_pass :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        |disp_lane_valid |-> disp_lane_prior == rot_disp_prior);
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      a_code_no_overflow :
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
+          disp_lane_valid[lane] |-> code_count[lane] < RESULT_FIFO_DEPTH || llr_disp_code_pop[lane]);
+
+      a_code_no_underflow :
+      assert property (@(posedge clk) disable iff (!chk_rst_n) !code_underflow_q[lane]);
+
+      a_code_order :
+      assert property (@(posedge clk) disable iff (!chk_rst_n)
+          code_check_q[lane] |-> disp_llr_code[lane] == code_expected_q[lane]);
+
+      c_code_full :
+      cover property (@(posedge clk) disable iff (!chk_rst_n) code_count[lane] == RESULT_FIFO_DEPTH);
+
+      c_code_push_pop :
+      cover property (@(posedge clk) disable iff (!chk_rst_n)
+          disp_lane_valid[lane] && llr_disp_code_pop[lane]);
+    end
+  end else begin : g_no_prior
+    // the inputs of the prior fifo are ignored without the option
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_prior;
+    assign unused_prior = ^{rot_disp_prior, rot_disp_code, llr_disp_code_pop};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    a_prior_zero :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        disp_lane_prior == '0 && disp_llr_code == '0);
+  end
 
 endmodule

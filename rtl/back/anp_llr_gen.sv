@@ -6,6 +6,7 @@ module anp_llr_gen
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                              clk,
@@ -17,11 +18,17 @@ module anp_llr_gen
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
-    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    output logic                              llr_disp_code_pop,
+    input  pcode_t                            disp_llr_code
 );
 
   if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_layers_check
     $error("LAYERS_MAX must be 4 or 8");
+  end
+
+  if (PRIOR_INPUT && !SOFT_OUTPUT) begin : g_prior_check
+    $error("PRIOR_INPUT needs SOFT_OUTPUT");
   end
 
   localparam int unsigned LAYERS = LAYERS_MAX;
@@ -37,6 +44,12 @@ module anp_llr_gen
   localparam int unsigned LABEL_BITS = LAYERS * LAYER_SLOTS;
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned SCALE_W = NSM_W + LLR_SCALE_W;
+
+  // a prior build carries each bit's scaled difference with four fraction bits, which at
+  // 12 bits still clips after the largest prior is taken off
+  localparam int unsigned EXTR_W = 12;
+  localparam int unsigned VALUE_W = PRIOR_INPUT ? EXTR_W : MAG_W;
+  localparam int unsigned EXTRA_W = PRIOR_INPUT ? MAG_W + 1 : 0;
 
   // label bits by detection index, axis (0 real) and gray bit
   typedef logic [LAYERS-1:0][1:0][AXIS_BITS-1:0] label_t;
@@ -54,6 +67,7 @@ module anp_llr_gen
   } side_t;
 
   localparam int unsigned SIDE_W = $bits(side_t);
+  localparam int unsigned SOFT_SIDE_W = SIDE_W + EXTRA_W;
 
   function automatic logic [SYM_W-2:0] fold(input logic [SYM_W-2:0] magnitude,
                                             input logic [SYM_W-2:0] threshold);
@@ -144,7 +158,9 @@ module anp_llr_gen
   logic                               done_valid;
   side_t                              done_side;
   logic   [LABEL_BITS-1:0]            done_clipped;
-  logic   [LABEL_BITS-1:0][MAG_W-1:0] done_mag;
+  logic   [LABEL_BITS-1:0][VALUE_W-1:0] done_mag;
+  logic                               done_prior_en;
+  logic   [     MAG_W-1:0]            done_clip;
 
   assign pair_first = lane_llr_valid && lane_llr_first;
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
@@ -203,6 +219,9 @@ module anp_llr_gen
     logic   [        1:0][LABEL_BITS-1:0] entry_differ;
     logic   [        1:0][     PED_W-1:0] entry_delta;
     logic   [SCALE_W-1:0]                 vector_scale;
+    logic   [        1:0]                 entry_force;
+    logic   [SOFT_SIDE_W-1:0]             soft_side;
+    logic   [SOFT_SIDE_W-1:0]             soft_done_side;
 
     assign second_label = vector_label(lane_llr_entry[1].x, vector_modulation);
     assign ml_ped = lane_llr_first ? lane_llr_entry[0].ped : ml_ped_q;
@@ -224,10 +243,36 @@ module anp_llr_gen
     // noise scale, one product for every bit of the vector
     assign vector_scale = vector_ctx.ns_mant * vector_ctx.llr_scale;
 
+    // a prior vector's counter-hypothesis at the saturated ped counts as missing
+    if (PRIOR_INPUT) begin : g_side_prior
+      for (genvar entry = 0; entry < 2; entry++) begin : g_force
+        assign entry_force[entry] = vector_ctx.prior_en && (lane_llr_entry[entry].ped == PED_MAX);
+      end
+
+      assign soft_side     = {vector_ctx.prior_en, vector_ctx.llr_clip[MAG_W-1:0], pair_side};
+      assign done_prior_en = soft_done_side[SOFT_SIDE_W-1];
+      assign done_clip     = soft_done_side[SIDE_W+:MAG_W];
+    end else begin : g_side_plain
+      // only a prior build reads the flag
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_prior_en;
+      assign unused_prior_en = vector_ctx.prior_en;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign entry_force   = '0;
+      assign soft_side     = pair_side;
+      assign done_prior_en = 1'b0;
+      assign done_clip     = '0;
+    end
+
+    assign done_side = soft_done_side[SIDE_W-1:0];
+
     anp_llr_soft #(
+        .PRIOR_INPUT(PRIOR_INPUT),
         .MAG_W     (MAG_W),
+        .VALUE_W   (VALUE_W),
         .SCALE_W   (SCALE_W),
-        .SIDE_W    (SIDE_W),
+        .SIDE_W    (SOFT_SIDE_W),
         .LABEL_BITS(LABEL_BITS)
     ) u_soft (
         .clk             (clk),
@@ -237,12 +282,13 @@ module anp_llr_gen
         .gen_soft_last   (lane_llr_last),
         .gen_soft_differ (entry_differ),
         .gen_soft_delta  (entry_delta),
+        .gen_soft_force  (entry_force),
         .gen_soft_scale  (vector_scale),
         .gen_soft_exp    (vector_ctx.ns_exp),
         .gen_soft_clip   (vector_ctx.llr_clip[MAG_W-1:0]),
-        .gen_soft_side   (pair_side),
+        .gen_soft_side   (soft_side),
         .soft_gen_valid  (done_valid),
-        .soft_gen_side   (done_side),
+        .soft_gen_side   (soft_done_side),
         .soft_gen_mag    (done_mag),
         .soft_gen_clipped(done_clipped)
     );
@@ -253,7 +299,8 @@ module anp_llr_gen
     // noise scale and clip feed only the soft path
     /* verilator lint_off UNUSEDSIGNAL */
     logic  unused_ctx;
-    assign unused_ctx = ^{vector_ctx.ns_mant, vector_ctx.ns_exp, vector_ctx.llr_scale, vector_ctx.llr_clip};
+    assign unused_ctx = ^{vector_ctx.ns_mant, vector_ctx.ns_exp, vector_ctx.llr_scale, vector_ctx.llr_clip,
+                          vector_ctx.prior_en};
     /* verilator lint_on UNUSEDSIGNAL */
 
     // the hard path ends with the last pair
@@ -271,10 +318,12 @@ module anp_llr_gen
       end
     end
 
-    assign done_valid   = done_valid_q;
-    assign done_side    = done_side_q;
-    assign done_mag     = '0;
-    assign done_clipped = '0;
+    assign done_valid    = done_valid_q;
+    assign done_side     = done_side_q;
+    assign done_mag      = '0;
+    assign done_clipped  = '0;
+    assign done_prior_en = 1'b0;
+    assign done_clip     = '0;
   end
 
   // slot mapping
@@ -283,16 +332,16 @@ module anp_llr_gen
   logic    [            LAYERS-1:0][   MOD_BITS-1:0]            layer_modulation;
   logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
   logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
-  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] layer_mag;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][VALUE_W-1:0] layer_mag;
   logic    [          OUT_BITS-1:0]                             slot_used;
   logic    [          OUT_BITS-1:0]                             slot_hard;
   logic    [          OUT_BITS-1:0]                             slot_clipped;
-  logic    [          OUT_BITS-1:0][      MAG_W-1:0]            slot_mag;
+  logic    [          OUT_BITS-1:0][    VALUE_W-1:0]            slot_mag;
   logic    [$clog2(OUT_BITS+1)-1:0]                             slot_clip_count;
   result_t                                                      done_res;
   logic    [          OUT_BITS-1:0][      LLR_W-1:0]            done_llr;
   logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
-  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][MAG_W-1:0] index_mag;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][VALUE_W-1:0] index_mag;
 
   assign index_clipped = done_clipped;
   assign index_mag     = done_mag;
@@ -377,20 +426,122 @@ module anp_llr_gen
     end
   end
 
+  logic                           result_valid;
+  result_t                        result_next;
+  logic    [OUT_BITS-1:0][LLR_W-1:0] llr_next;
+
+  if (PRIOR_INPUT) begin : g_extrinsic
+    localparam int unsigned TERM_W = LLR_W + 1;
+    localparam int unsigned DIFF_W = EXTR_W + 2;
+    localparam int unsigned FULL_W = DIFF_W - 4;
+
+    logic                                    stage_valid_q;
+    result_t                                 stage_res_q;
+    logic                                    stage_prior_en_q;
+    logic    [   MAG_W-1:0]                  stage_clip_q;
+    logic    [OUT_BITS-1:0]                  stage_active_q;
+    logic    [OUT_BITS-1:0]                  stage_missing_q;
+    logic    [OUT_BITS-1:0][EXTR_W-1:0]      stage_value_q;
+    logic    [OUT_BITS-1:0]                  extr_clipped;
+    logic    [$clog2(OUT_BITS+1)-1:0]        extr_clip_count;
+
+    // the vector's prior codes are read as its list ends and arrive with the stage below
+    assign llr_disp_code_pop = done_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid_q <= 1'b0;
+      end else begin
+        stage_valid_q <= done_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (done_valid) begin
+        stage_res_q      <= done_res;
+        stage_prior_en_q <= done_prior_en;
+        stage_clip_q     <= done_clip;
+        stage_active_q   <= slot_used & {OUT_BITS{!done_side.pad}};
+        stage_missing_q  <= slot_clipped;
+        stage_value_q    <= slot_mag;
+      end
+    end
+
+    // prior taken off before rounding and clipping
+    always_comb begin
+      logic signed [ TERM_W-1:0] term;
+      logic signed [ DIFF_W-1:0] difference;
+      logic        [ DIFF_W-1:0] magnitude;
+      logic        [ FULL_W-1:0] rounded;
+      logic                      clipped;
+      logic        [  MAG_W-1:0] llr_mag;
+      logic                      negative;
+      llr_next     = '0;
+      extr_clipped = '0;
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
+        term = stage_prior_en_q ? TERM_W'($signed(disp_llr_code.code[slot][LLR_W-1:0])) : '0;
+        if (stage_res_q.hard[slot]) begin
+          term = -term;
+        end
+        difference = $signed({2'b00, stage_value_q[slot]}) - (DIFF_W'(term) <<< 4);
+        magnitude  = difference[DIFF_W-1] ? -difference : difference;
+        rounded    = FULL_W'((magnitude + DIFF_W'(8)) >> 4);
+        clipped    = stage_missing_q[slot] || (rounded > FULL_W'(stage_clip_q));
+        llr_mag    = clipped ? stage_clip_q : rounded[MAG_W-1:0];
+        negative   = difference[DIFF_W-1] && !stage_missing_q[slot];
+        if (stage_active_q[slot]) begin
+          llr_next[slot]     = (stage_res_q.hard[slot] ^ negative) ? -LLR_W'(llr_mag) : LLR_W'(llr_mag);
+          extr_clipped[slot] = clipped;
+        end
+      end
+    end
+
+    always_comb begin
+      extr_clip_count = '0;
+      for (int slot = 0; slot < OUT_BITS; slot++) begin
+        extr_clip_count = extr_clip_count + ($clog2(OUT_BITS + 1))'(extr_clipped[slot]);
+      end
+    end
+
+    always_comb begin
+      result_next            = stage_res_q;
+      result_next.clip_count = CLIP_COUNT_W'(CLIP_BITS'(extr_clip_count));
+    end
+
+    assign result_valid = stage_valid_q;
+
+    // the stage above replaces the direct path
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_direct;
+    assign unused_direct = ^{done_llr, done_res.clip_count};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_direct
+    // codes are read only in a prior build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_code;
+    assign unused_code = ^{disp_llr_code, done_prior_en, done_clip};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign llr_disp_code_pop = 1'b0;
+    assign result_valid      = done_valid;
+    assign result_next       = done_res;
+    assign llr_next          = done_llr;
+  end
+
   // result register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_disp_valid <= 1'b0;
     end else begin
-      llr_disp_valid <= done_valid;
+      llr_disp_valid <= result_valid;
     end
   end
 
   result_t result_q;
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
-      result_q <= done_res;
+    if (result_valid) begin
+      result_q <= result_next;
     end
   end
 
@@ -413,8 +564,8 @@ module anp_llr_gen
     logic [OUT_BITS-1:0][LLR_W-1:0] llr_q;
 
     always_ff @(posedge clk) begin
-      if (done_valid) begin
-        llr_q <= done_llr;
+      if (result_valid) begin
+        llr_q <= llr_next;
       end
     end
 
@@ -423,7 +574,7 @@ module anp_llr_gen
     // llrs are worked out only in a soft build
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_llr;
-    assign unused_llr   = ^done_llr;
+    assign unused_llr   = ^llr_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign llr_disp_llr = '0;

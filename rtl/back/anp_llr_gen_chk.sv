@@ -6,6 +6,7 @@ module anp_llr_gen_chk
     parameter bit QAM1024 = QAM1024_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input logic                              clk,
@@ -20,7 +21,8 @@ module anp_llr_gen_chk
     input lctx_t                             lane_llr_ctx,
     input result_t                           llr_disp_res,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    input logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    input logic                              llr_disp_code_pop
 );
 
   logic chk_rst_n;
@@ -32,7 +34,7 @@ module anp_llr_gen_chk
   );
 
   // cycles from the last pair to the result
-  localparam int unsigned LATENCY = SOFT_OUTPUT ? 5 : 2;
+  localparam int unsigned LATENCY = SOFT_OUTPUT ? (PRIOR_INPUT ? 6 : 5) : 2;
   localparam int unsigned CLIP_LIMIT = (1 << (LLR_W - 1)) - 1;
   localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
   localparam int unsigned CLIP_BITS = clip_count_width(LAYERS_MAX);
@@ -208,6 +210,20 @@ module anp_llr_gen_chk
 
   a_reset_idle :
   assert property (@(posedge clk) !chk_rst_n |-> !llr_disp_valid);
+
+  // one prior fifo read per list, two cycles ahead of its result
+  if (PRIOR_INPUT) begin : g_prior
+    a_code_pop_result :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        llr_disp_code_pop |-> ##2 llr_disp_valid);
+
+    a_result_after_pop :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        llr_disp_valid |-> $past(llr_disp_code_pop, 2));
+  end else begin : g_no_prior
+    a_no_code_pop :
+    assert property (@(posedge clk) disable iff (!chk_rst_n) !llr_disp_code_pop);
+  end
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!chk_rst_n)

@@ -1,7 +1,9 @@
 module anp_llr_soft
   import anp_pkg::*;
 #(
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     parameter int unsigned MAG_W = LLR_W_DEF - 1,
+    parameter int unsigned VALUE_W = MAG_W,
     parameter int unsigned SCALE_W = NSM_W + LLR_SCALE_W,
     parameter int unsigned SIDE_W = 1,
     parameter int unsigned LABEL_BITS = NUM_BITS
@@ -13,19 +15,22 @@ module anp_llr_soft
     input  logic                                  gen_soft_last,
     input  logic [           1:0][LABEL_BITS-1:0] gen_soft_differ,
     input  logic [           1:0][     PED_W-1:0] gen_soft_delta,
+    input  logic [           1:0]                 gen_soft_force,
     input  logic [   SCALE_W-1:0]                 gen_soft_scale,
     input  logic [     NSE_W-1:0]                 gen_soft_exp,
     input  logic [     MAG_W-1:0]                 gen_soft_clip,
     input  logic [    SIDE_W-1:0]                 gen_soft_side,
     output logic                                  soft_gen_valid,
     output logic [    SIDE_W-1:0]                 soft_gen_side,
-    output logic [LABEL_BITS-1:0][     MAG_W-1:0] soft_gen_mag,
+    output logic [LABEL_BITS-1:0][   VALUE_W-1:0] soft_gen_mag,
     output logic [LABEL_BITS-1:0]                 soft_gen_clipped
 );
 
   localparam int unsigned PRODUCT_W = PED_W + SCALE_W;
   localparam int unsigned SHIFT_W = NSE_W + 1;
-  localparam int unsigned ROUND_W = 8;
+  // a prior build keeps four fraction bits for the extrinsic rule, the default build one
+  localparam int unsigned ROUND_W = PRIOR_INPUT ? VALUE_W : 8;
+  localparam int unsigned ROUND_SHIFT = PRIOR_INPUT ? 0 : 3;
 
   // stage 1, differences and scale
   logic                                  pair_valid_s1;
@@ -61,7 +66,7 @@ module anp_llr_soft
   // per-bit search state
   logic [LABEL_BITS-1:0]                 found_q;
   logic [LABEL_BITS-1:0]                 clipped_q;
-  logic [LABEL_BITS-1:0][     MAG_W-1:0] mag_q;
+  logic [LABEL_BITS-1:0][   VALUE_W-1:0] mag_q;
   logic                                  done_valid_q;
   logic [    SIDE_W-1:0]                 done_side_q;
 
@@ -120,7 +125,7 @@ module anp_llr_soft
   logic [SHIFT_W-1:0] shift_s2;
   logic [1:0][PRODUCT_W-1:0] shifted_s2;
 
-  assign shift_s2 = SHIFT_W'(exp_s2) + SHIFT_W'(3);
+  assign shift_s2 = SHIFT_W'(exp_s2) + SHIFT_W'(ROUND_SHIFT);
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_shift
     assign shifted_s2[entry] = product_s2[entry] >> shift_s2;
@@ -139,28 +144,60 @@ module anp_llr_soft
   end
 
   // rounding and clipping
-  logic [1:0][ROUND_W-1:0] rounded_s3;
   logic [1:0]              entry_clipped_s3;
-  logic [1:0][  MAG_W-1:0] entry_mag_s3;
+  logic [1:0][VALUE_W-1:0] entry_mag_s3;
 
-  for (genvar entry = 0; entry < 2; entry++) begin : g_round
-    assign rounded_s3[entry] = ROUND_W'(({1'b0, shifted_s3[entry]} + 1'b1) >> 1);
-    assign entry_clipped_s3[entry] = overflow_s3[entry] || (rounded_s3[entry] > ROUND_W'(clip_s3));
-    assign entry_mag_s3[entry] = entry_clipped_s3[entry] ? clip_s3 : rounded_s3[entry][MAG_W-1:0];
+  if (!PRIOR_INPUT) begin : g_plain
+    logic [1:0][ROUND_W-1:0] rounded_s3;
+
+    // only a prior build flags entries
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_force;
+    assign unused_force = ^gen_soft_force;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_round
+      assign rounded_s3[entry] = ROUND_W'(({1'b0, shifted_s3[entry]} + 1'b1) >> 1);
+      assign entry_clipped_s3[entry] = overflow_s3[entry] || (rounded_s3[entry] > ROUND_W'(clip_s3));
+      assign entry_mag_s3[entry] = entry_clipped_s3[entry] ? clip_s3 : rounded_s3[entry][MAG_W-1:0];
+    end
+  end else begin : g_prior
+    logic [1:0] force_s1;
+    logic [1:0] force_s2;
+    logic [1:0] force_s3;
+
+    // an entry at the saturated ped is flagged and travels with its difference
+    always_ff @(posedge clk) begin
+      if (gen_soft_valid) begin
+        force_s1 <= gen_soft_force;
+      end
+      if (pair_valid_s1) begin
+        force_s2 <= force_s1;
+      end
+      if (pair_valid_s2) begin
+        force_s3 <= force_s2;
+      end
+    end
+
+    // the value saturates, which the later clip absorbs
+    for (genvar entry = 0; entry < 2; entry++) begin : g_value
+      assign entry_clipped_s3[entry] = force_s3[entry];
+      assign entry_mag_s3[entry] = overflow_s3[entry] ? '1 : shifted_s3[entry];
+    end
   end
 
   // first differing entry per bit
   logic [LABEL_BITS-1:0]            found_base;
   logic [LABEL_BITS-1:0]            clipped_base;
-  logic [LABEL_BITS-1:0][MAG_W-1:0] mag_base;
+  logic [LABEL_BITS-1:0][VALUE_W-1:0] mag_base;
   logic [LABEL_BITS-1:0]            found_next;
   logic [LABEL_BITS-1:0]            clipped_next;
-  logic [LABEL_BITS-1:0][MAG_W-1:0] mag_next;
+  logic [LABEL_BITS-1:0][VALUE_W-1:0] mag_next;
 
   // a bit without a counter-hypothesis reads as clipped at the clip value
   assign found_base   = pair_first_s3 ? '0 : found_q;
   assign clipped_base = pair_first_s3 ? '1 : clipped_q;
-  assign mag_base     = pair_first_s3 ? {LABEL_BITS{clip_s3}} : mag_q;
+  assign mag_base     = pair_first_s3 ? {LABEL_BITS{VALUE_W'(clip_s3)}} : mag_q;
 
   always_comb begin
     found_next   = found_base | differ_s3[0] | differ_s3[1];
