@@ -9,8 +9,10 @@ module anp_top
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
     parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX),
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS,
+    localparam int unsigned PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +39,12 @@ module anp_top
     input  logic                   s_samp_tvalid,
     output logic                   s_samp_tready,
 
+    input  logic [PRIOR_DATA_W-1:0] s_prior_tdata,
+    input  logic [ SAMP_USER_W-1:0] s_prior_tuser,
+    input  logic                    s_prior_tlast,
+    input  logic                    s_prior_tvalid,
+    output logic                    s_prior_tready,
+
     output logic [OUT_DATA_W-1:0] m_out_tdata,
     output logic [OUT_USER_W-1:0] m_out_tuser,
     output logic                  m_out_tlast,
@@ -57,6 +65,10 @@ module anp_top
     $error("LAYERS_MAX must be 4 or 8");
   end
 
+  if (PRIOR_INPUT && !SOFT_OUTPUT) begin : g_prior_check
+    $error("PRIOR_INPUT needs SOFT_OUTPUT");
+  end
+
   // input stages
   typedef struct packed {
     chan_mark_t mark;
@@ -73,6 +85,12 @@ module anp_top
     logic [SAMP_DATA_W-1:0] data;
   } samp_beat_t;
 
+  typedef struct packed {
+    logic last;
+    logic [SAMP_USER_W-1:0] user;
+    logic [PRIOR_DATA_W-1:0] data;
+  } prior_beat_t;
+
   chan_beat_t chan_stage_beat;
   chan_beat_t chan_ingest_beat;
   logic chan_ingest_valid;
@@ -83,6 +101,13 @@ module anp_top
   logic samp_rot_valid;
   logic rot_samp_ready;
   logic rot_samp_enable;
+  prior_beat_t prior_rot_beat;
+  logic prior_rot_valid;
+  // the stage that reads them exists only in the prior build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rot_prior_ready;
+  logic rot_prior_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // job control
   logic regs_ingest_enable;
@@ -96,6 +121,7 @@ module anp_top
   logic ingest_regs_frame_err;
   logic rot_regs_frame_err;
   logic rot_regs_job_skip;
+  logic rot_regs_prior_err;
   logic pack_regs_stat_valid;
   logic [JOB_ID_W-1:0] pack_regs_stat_job_id;
   logic [STAT_CNT_W_MAX-1:0] pack_regs_stat_clip;
@@ -140,10 +166,15 @@ module anp_top
   logic rot_disp_valid;
   logic disp_rot_ready;
   vec_t rot_disp_vec;
+  dprior_t rot_disp_prior;
+  pcode_t rot_disp_code;
 
   // lanes
   logic [NUM_LANES-1:0] disp_lane_valid;
   vec_t disp_lane_vec;
+  dprior_t disp_lane_prior;
+  pcode_t [NUM_LANES-1:0] disp_llr_code;
+  logic [NUM_LANES-1:0] llr_disp_code_pop;
   logic [NUM_LANES-1:0] lane_disp_ready;
   logic [NUM_LANES-1:0] lane_disp_empty;
   logic [NUM_LANES-1:0] lane_llr_valid;
@@ -175,7 +206,8 @@ module anp_top
       .KMAX           (KMAX),
       .LLR_W          (LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
-      .LAYERS_MAX     (LAYERS_MAX)
+      .LAYERS_MAX     (LAYERS_MAX),
+      .PRIOR_INPUT    (PRIOR_INPUT)
   ) u_regs (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -197,6 +229,7 @@ module anp_top
       .ingest_regs_frame_err(ingest_regs_frame_err),
       .rot_regs_frame_err   (rot_regs_frame_err),
       .rot_regs_job_skip    (rot_regs_job_skip),
+      .rot_regs_prior_err   (rot_regs_prior_err),
       .pack_regs_stat_valid (pack_regs_stat_valid),
       .pack_regs_stat_job_id(pack_regs_stat_job_id),
       .pack_regs_stat_clip  (pack_regs_stat_clip),
@@ -284,8 +317,9 @@ module anp_top
   );
 
   anp_qr #(
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_qr (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -305,7 +339,8 @@ module anp_top
   anp_matrix_store #(
       .QAM1024        (QAM1024),
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
-      .LAYERS_MAX     (LAYERS_MAX)
+      .LAYERS_MAX     (LAYERS_MAX),
+      .PRIOR_INPUT    (PRIOR_INPUT)
   ) u_matrix_store (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -351,9 +386,43 @@ module anp_top
       .out_data (samp_rot_beat)
   );
 
+  // priors of one RE a beat, one beat deep like the sample stage, whose rate they follow
+  if (PRIOR_INPUT) begin : g_prior_stage
+    prior_beat_t prior_stage_beat;
+
+    assign prior_stage_beat = '{last: s_prior_tlast, user: s_prior_tuser, data: s_prior_tdata};
+
+    anp_input_stage #(
+        .WIDTH($bits(prior_beat_t)),
+        .DEPTH(1)
+    ) u_prior_stage (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .enable   (rot_prior_enable),
+        .in_valid (s_prior_tvalid),
+        .in_ready (s_prior_tready),
+        .in_data  (prior_stage_beat),
+        .out_valid(prior_rot_valid),
+        .out_ready(rot_prior_ready),
+        .out_data (prior_rot_beat)
+    );
+  end else begin : g_no_prior_stage
+    // the ports stay, unread, so that the build keeps one port list
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_prior;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_prior = ^{s_prior_tdata, s_prior_tuser, s_prior_tlast, s_prior_tvalid};
+    assign s_prior_tready = 1'b0;
+    assign prior_rot_valid = 1'b0;
+    assign prior_rot_beat = '0;
+  end
+
   anp_rotate #(
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT),
+      .LLR_W      (LLR_W)
   ) u_rotate (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -362,10 +431,17 @@ module anp_top
       .s_samp_tlast        (samp_rot_beat.last),
       .s_samp_tvalid       (samp_rot_valid),
       .s_samp_tready       (rot_samp_ready),
+      .s_prior_tdata       (prior_rot_beat.data),
+      .s_prior_tuser       (prior_rot_beat.user),
+      .s_prior_tlast       (prior_rot_beat.last),
+      .s_prior_tvalid      (prior_rot_valid),
+      .s_prior_tready      (rot_prior_ready),
       .regs_rot_enable     (regs_rot_enable),
       .rot_samp_enable     (rot_samp_enable),
+      .rot_prior_enable    (rot_prior_enable),
       .rot_regs_frame_err  (rot_regs_frame_err),
       .rot_regs_job_skip   (rot_regs_job_skip),
+      .rot_regs_prior_err  (rot_regs_prior_err),
       .store_bank_state    (store_bank_state),
       .store_bank_desc     (store_bank_desc),
       .store_bank_count    (store_bank_count),
@@ -379,7 +455,9 @@ module anp_top
       .rot_store_free_bank (rot_store_free_bank),
       .rot_disp_valid      (rot_disp_valid),
       .disp_rot_ready      (disp_rot_ready),
-      .rot_disp_vec        (rot_disp_vec)
+      .rot_disp_vec        (rot_disp_vec),
+      .rot_disp_prior      (rot_disp_prior),
+      .rot_disp_code       (rot_disp_code)
   );
 
   anp_dispatch #(
@@ -388,37 +466,45 @@ module anp_top
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
       .LLR_W      (LLR_W),
-      .LAYERS_MAX (LAYERS_MAX)
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dispatch (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .rot_disp_valid (rot_disp_valid),
-      .disp_rot_ready (disp_rot_ready),
-      .rot_disp_vec   (rot_disp_vec),
-      .disp_lane_valid(disp_lane_valid),
-      .disp_lane_vec  (disp_lane_vec),
-      .lane_disp_ready(lane_disp_ready),
-      .lane_disp_empty(lane_disp_empty),
-      .llr_disp_valid (llr_disp_valid),
-      .llr_disp_res   (llr_disp_res),
-      .llr_disp_llr   (llr_disp_llr),
-      .disp_pack_valid(disp_pack_valid),
-      .pack_disp_ready(pack_disp_ready),
-      .disp_pack_res  (disp_pack_res),
-      .disp_pack_llr  (disp_pack_llr)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .rot_disp_valid   (rot_disp_valid),
+      .disp_rot_ready   (disp_rot_ready),
+      .rot_disp_vec     (rot_disp_vec),
+      .rot_disp_prior   (rot_disp_prior),
+      .rot_disp_code    (rot_disp_code),
+      .disp_lane_valid  (disp_lane_valid),
+      .disp_lane_vec    (disp_lane_vec),
+      .disp_lane_prior  (disp_lane_prior),
+      .disp_llr_code    (disp_llr_code),
+      .llr_disp_code_pop(llr_disp_code_pop),
+      .lane_disp_ready  (lane_disp_ready),
+      .lane_disp_empty  (lane_disp_empty),
+      .llr_disp_valid   (llr_disp_valid),
+      .llr_disp_res     (llr_disp_res),
+      .llr_disp_llr     (llr_disp_llr),
+      .disp_pack_valid  (disp_pack_valid),
+      .pack_disp_ready  (pack_disp_ready),
+      .disp_pack_res    (disp_pack_res),
+      .disp_pack_llr    (disp_pack_llr)
   );
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     anp_search_lane #(
-        .KMAX      (KMAX),
-        .QAM256    (QAM256),
-        .QAM1024   (QAM1024),
-        .LAYERS_MAX(LAYERS_MAX)
+        .KMAX       (KMAX),
+        .QAM256     (QAM256),
+        .QAM1024    (QAM1024),
+        .LAYERS_MAX (LAYERS_MAX),
+        .PRIOR_INPUT(PRIOR_INPUT)
     ) u_search_lane (
         .clk            (clk),
         .rst_n          (rst_sync_n),
         .disp_lane_valid(disp_lane_valid[lane]),
         .disp_lane_vec  (disp_lane_vec),
+        .disp_lane_prior(disp_lane_prior),
         .lane_disp_ready(lane_disp_ready[lane]),
         .lane_disp_empty(lane_disp_empty[lane]),
         .lane_llr_valid (lane_llr_valid[lane]),
@@ -433,18 +519,21 @@ module anp_top
         .QAM256     (QAM256),
         .QAM1024    (QAM1024),
         .LLR_W      (LLR_W),
-        .LAYERS_MAX (LAYERS_MAX)
+        .LAYERS_MAX (LAYERS_MAX),
+        .PRIOR_INPUT(PRIOR_INPUT)
     ) u_llr_gen (
-        .clk           (clk),
-        .rst_n         (rst_sync_n),
-        .lane_llr_valid(lane_llr_valid[lane]),
-        .lane_llr_first(lane_llr_first[lane]),
-        .lane_llr_last (lane_llr_last[lane]),
-        .lane_llr_entry(lane_llr_entry[lane]),
-        .lane_llr_ctx  (lane_llr_ctx[lane]),
-        .llr_disp_valid(llr_disp_valid[lane]),
-        .llr_disp_res  (llr_disp_res[lane]),
-        .llr_disp_llr  (llr_disp_llr[lane])
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .lane_llr_valid   (lane_llr_valid[lane]),
+        .lane_llr_first   (lane_llr_first[lane]),
+        .lane_llr_last    (lane_llr_last[lane]),
+        .lane_llr_entry   (lane_llr_entry[lane]),
+        .lane_llr_ctx     (lane_llr_ctx[lane]),
+        .disp_llr_code    (disp_llr_code[lane]),
+        .llr_disp_code_pop(llr_disp_code_pop[lane]),
+        .llr_disp_valid   (llr_disp_valid[lane]),
+        .llr_disp_res     (llr_disp_res[lane]),
+        .llr_disp_llr     (llr_disp_llr[lane])
     );
   end
 

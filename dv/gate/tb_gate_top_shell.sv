@@ -9,8 +9,11 @@ module anp_top
     parameter int unsigned KMAX = KMAX_DEF,
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned GROUPS_PER_BANK = GROUPS_PER_BANK_DEF,
-    localparam int unsigned OUT_BITS = out_bits(QAM1024),
-    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS
+    parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
+    localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX),
+    localparam int unsigned OUT_DATA_W = SOFT_OUTPUT ? OUT_BITS * LLR_W + OUT_BITS : OUT_BITS,
+    localparam int unsigned PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +39,12 @@ module anp_top
     input  logic                   s_samp_tlast,
     input  logic                   s_samp_tvalid,
     output logic                   s_samp_tready,
+
+    input  logic [PRIOR_DATA_W-1:0] s_prior_tdata,
+    input  logic [      SLOT_W-1:0] s_prior_tuser,
+    input  logic                    s_prior_tlast,
+    input  logic                    s_prior_tvalid,
+    output logic                    s_prior_tready,
 
     output logic [OUT_DATA_W-1:0] m_out_tdata,
     output logic [OUT_USER_W-1:0] m_out_tuser,
@@ -69,6 +78,11 @@ module anp_top
       .s_samp_tlast(s_samp_tlast),
       .s_samp_tvalid(s_samp_tvalid),
       .s_samp_tready(s_samp_tready),
+      .s_prior_tdata(s_prior_tdata),
+      .s_prior_tuser(s_prior_tuser),
+      .s_prior_tlast(s_prior_tlast),
+      .s_prior_tvalid(s_prior_tvalid),
+      .s_prior_tready(s_prior_tready),
       .m_out_tdata(m_out_tdata),
       .m_out_tuser(m_out_tuser),
       .m_out_tlast(m_out_tlast),

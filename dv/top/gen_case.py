@@ -10,7 +10,7 @@ import gen_top  # noqa: E402
 
 BUILD_KEYS = {'NUM_LANES': 'num_lanes', 'SOFT_OUTPUT': 'soft', 'QAM256': 'qam256', 'KMAX': 'kmax',
               'LLR_W': 'llr_w', 'GROUPS_PER_BANK': 'groups_per_bank', 'QAM1024': 'qam1024',
-              'LAYERS_MAX': 'layers_max'}
+              'LAYERS_MAX': 'layers_max', 'PRIOR_INPUT': 'prior_input'}
 
 
 def build_item(parser, item):
@@ -22,6 +22,8 @@ def build_item(parser, item):
 
 # the testbench of a build with longer groups pads each group of the file with zero beats
 def widened(lines, case_beats, beats):
+    if beats == case_beats:
+        return list(lines)
     out = []
     index = 0
     for line in lines:

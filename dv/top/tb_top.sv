@@ -6,13 +6,15 @@ module tb_top #(
     parameter int unsigned KMAX = 32,
     parameter int unsigned LLR_W = 8,
     parameter int unsigned GROUPS_PER_BANK = 1024,
-    parameter int unsigned LAYERS_MAX = 4
+    parameter int unsigned LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 );
 
   import anp_pkg::*;
 
   localparam int OUT_SLOTS = out_bits(QAM1024, LAYERS_MAX);
   localparam int OUT_DATA_W = SOFT_OUTPUT ? OUT_SLOTS * LLR_W + OUT_SLOTS : OUT_SLOTS;
+  localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W);
   localparam int RESET_CYCLES = 8;
   localparam longint unsigned DRAIN_TIMEOUT = 5000;
   localparam int END_TIMEOUT = 20000;
@@ -30,6 +32,7 @@ module tb_top #(
     byte kind;
     int line;
     logic [SAMP_DATA_W-1:0] data;
+    logic [PRIOR_DATA_W-1:0] prior;
     logic [CHAN_USER_W-1:0] user;
     logic last;
     logic [APB_ADDR_W-1:0] addr;
@@ -39,6 +42,7 @@ module tb_top #(
     int timeout;
     int chan_at;
     int samp_at;
+    int prior_at;
     int stall;
     int irq_high;
     bit write;
@@ -56,6 +60,8 @@ module tb_top #(
     bit samp_ready;
     bit chan_taken;
     bit samp_taken;
+    bit prior_ready;
+    bit prior_taken;
   } sample_t;
 
   logic clk;
@@ -82,6 +88,14 @@ module tb_top #(
   logic s_samp_tlast;
   logic s_samp_tvalid;
   logic s_samp_tready;
+
+  logic [PRIOR_DATA_W-1:0] s_prior_tdata;
+  logic [7:0] s_prior_tuser;
+  logic s_prior_tlast;
+  logic s_prior_tvalid;
+  logic s_prior_tready;
+  logic prior_tvalid;
+  bit prior_noise;
 
   logic [OUT_DATA_W-1:0] m_out_tdata;
   logic [OUT_USER_W-1:0] m_out_tuser;
@@ -117,6 +131,7 @@ module tb_top #(
   longint unsigned chan_taken_cycle = 0;
   longint unsigned apb_done_cycle = 0;
   longint unsigned samp_taken_cycle = 0;
+  longint unsigned prior_taken_cycle = 0;
   longint unsigned out_taken_cycle = 0;
   bit recording = 1'b0;
   sample_t samples[$];
@@ -139,6 +154,10 @@ module tb_top #(
   longint unsigned samp_accept_cycle[$];
   longint unsigned samp_stalls_before[$];
   longint unsigned samp_stall_cycles;
+  longint unsigned prior_accept_cycle[$];
+  longint unsigned prior_stalls_before[$];
+  longint unsigned prior_stall_cycles;
+  int prior_listed = 0;
   real interval_limit = 0.0;
   longint unsigned chan_group_cycle[$];
   longint unsigned chan_stalls_before[$];
@@ -171,7 +190,8 @@ module tb_top #(
       .KMAX(KMAX),
       .LLR_W(LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LAYERS_MAX(LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -194,6 +214,11 @@ module tb_top #(
       .s_samp_tlast(s_samp_tlast),
       .s_samp_tvalid(s_samp_tvalid),
       .s_samp_tready(s_samp_tready),
+      .s_prior_tdata(s_prior_tdata),
+      .s_prior_tuser(s_prior_tuser),
+      .s_prior_tlast(s_prior_tlast),
+      .s_prior_tvalid(s_prior_tvalid),
+      .s_prior_tready(s_prior_tready),
       .m_out_tdata(m_out_tdata),
       .m_out_tuser(m_out_tuser),
       .m_out_tlast(m_out_tlast),
@@ -243,6 +268,33 @@ module tb_top #(
       .tready(s_samp_tready)
   );
 
+  // The default build ties s_prior_tvalid low, as its integration does. With +prior_noise it
+  // toggles at random there instead, with random data, which the block must ignore.
+  tb_top_stream_driver #(
+      .DATA_W    (PRIOR_DATA_W),
+      .USER_W    (8),
+      .PERIOD_ARG("prior_period=%d"),
+      .GAP_ARG   ("prior_gap_pct=%d")
+  ) u_prior (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tdata(s_prior_tdata),
+      .tuser(s_prior_tuser),
+      .tlast(s_prior_tlast),
+      .tvalid(prior_tvalid),
+      .tready(s_prior_tready)
+  );
+
+  logic noise_tvalid = 1'b0;
+  int unsigned noise_cycles = 0;
+  int unsigned noise_taken = 0;
+  always @(posedge clk) begin
+    if (rst_n && noise_tvalid) noise_cycles++;
+    if (rst_n && noise_tvalid && s_prior_tready !== 1'b0) noise_taken++;
+    #1 noise_tvalid <= prior_noise && 1'($urandom);
+  end
+  assign s_prior_tvalid = PRIOR_INPUT ? prior_tvalid : noise_tvalid;
+
   tb_top_out_checker #(
       .DATA_W(OUT_DATA_W),
       .NUM_SLOTS(OUT_SLOTS),
@@ -269,7 +321,8 @@ module tb_top #(
       .KMAX(KMAX),
       .LLR_W(LLR_W),
       .GROUPS_PER_BANK(GROUPS_PER_BANK),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LAYERS_MAX(LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -284,6 +337,7 @@ module tb_top #(
       .pslverr(pslverr),
       .chan_ready(s_chan_tready),
       .samp_ready(s_samp_tready),
+      .prior_ready(s_prior_tready),
       .chan_taken(s_chan_tvalid && s_chan_tready),
       .samp_taken(s_samp_tvalid && s_samp_tready),
       .out_taken(m_out_tvalid && m_out_tready),
@@ -298,20 +352,24 @@ module tb_top #(
     last_progress = 0;
     released_cycles = 32'hFFFF_FFFF;
     samp_stall_cycles = 0;
+    prior_stall_cycles = 0;
     chan_stall_cycles = 0;
     forever begin
       @(posedge clk);
       cycle++;
 
       if ((s_chan_tvalid && s_chan_tready) || (s_samp_tvalid && s_samp_tready) ||
-          (m_out_tvalid && m_out_tready) || (psel && penable && pready)) begin
+          (s_prior_tvalid && s_prior_tready) || (m_out_tvalid && m_out_tready) ||
+          (psel && penable && pready)) begin
         last_progress = cycle;
       end
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", max_cycles);
       if (cycle - last_progress > stall_limit) begin
         $fatal(
-            1, "watchdog: no transfer for %0d cycles (s_chan %0d, s_samp %0d, m_out %0d of %0d)",
-            stall_limit, u_chan.accepted, u_samp.accepted, u_out.received, u_out.expected.size());
+            1,
+            "watchdog: no transfer for %0d cycles (s_chan %0d, s_samp %0d, s_prior %0d, m_out %0d of %0d)",
+            stall_limit, u_chan.accepted, u_samp.accepted, u_prior.accepted, u_out.received,
+            u_out.expected.size());
       end
 
       // held low in reset and through the first cycle after release, except at the first edge
@@ -344,10 +402,17 @@ module tb_top #(
         if (m_out_tvalid && m_out_tready) out_taken_cycle = cycle;
         if (recording) begin
           samples.push_back('{cycle, s_chan_tready, s_samp_tready, s_chan_tvalid && s_chan_tready,
-                            s_samp_tvalid && s_samp_tready});
+                            s_samp_tvalid && s_samp_tready, s_prior_tready,
+                            s_prior_tvalid && s_prior_tready});
         end
       end
       if (rst_n && released_cycles == 1) release_cycle = cycle;
+
+      // a build without the prior input holds s_prior_tready low, whatever its inputs
+      if (!PRIOR_INPUT && s_prior_tready !== 1'b0) begin
+        $error("s_prior_tready %b in a build without PRIOR_INPUT", s_prior_tready);
+        errors++;
+      end
 
       if (early_guard && s_chan_tvalid && s_chan_tready) begin
         $error("s_chan beat of stimulus line %0d taken before the accesses listed ahead of it",
@@ -369,6 +434,15 @@ module tb_top #(
         samp_taken_cycle = cycle;
       end
 
+      // the s_prior stage takes its next beat in the cycle after its beat leaves, in every test
+      if (rst_n && s_prior_tvalid && s_prior_tready) begin
+        if (prior_taken_cycle != 0 && cycle - prior_taken_cycle < 2) begin
+          $error("s_prior beats taken in cycles %0d and %0d", prior_taken_cycle, cycle);
+          errors++;
+        end
+        prior_taken_cycle = cycle;
+      end
+
       if (rst_n) track_job_change();
 
       if (rst_n && s_chan_tvalid) begin
@@ -385,6 +459,15 @@ module tb_top #(
           samp_stalls_before.push_back(samp_stall_cycles);
         end else begin
           samp_stall_cycles++;
+        end
+      end
+
+      if (rst_n && PRIOR_INPUT && s_prior_tvalid) begin
+        if (s_prior_tready) begin
+          prior_accept_cycle.push_back(cycle);
+          prior_stalls_before.push_back(prior_stall_cycles);
+        end else begin
+          prior_stall_cycles++;
         end
       end
     end
@@ -443,6 +526,7 @@ module tb_top #(
     string names = "";
     if (u_chan.changed_at == $time) names = {names, " s_chan"};
     if (u_samp.changed_at == $time) names = {names, " s_samp"};
+    if (u_prior.changed_at == $time) names = {names, " s_prior"};
     if (u_out.changed_at == $time) names = {names, " m_out_tready"};
     if (u_apb.changed_at == $time) names = {names, " apb"};
     return names == "" ? " none" : names;
@@ -450,13 +534,14 @@ module tb_top #(
 
   // the drivers change every input one or more time units after the edge, and a fall of rst_n
   // clears the ready flops asynchronously, which is the only change allowed between edges
-  always @(s_chan_tready or s_samp_tready) begin
+  always @(s_chan_tready or s_samp_tready or s_prior_tready) begin
     if (ready_check && rst_n && $time != edge_time) begin
       ready_changes++;
       errors++;
       if (ready_changes <= 8) begin
         $error("%s changed %0t after the edge of cycle %0d, inputs changed then:%s (%s)",
-               $sformatf("s_chan_tready %b s_samp_tready %b", s_chan_tready, s_samp_tready),
+               $sformatf("s_chan_tready %b s_samp_tready %b s_prior_tready %b", s_chan_tready,
+                         s_samp_tready, s_prior_tready),
                $time - edge_time, cycle, inputs_changed_now(),
                $sformatf("s_chan tvalid %b tuser %07h, s_samp tvalid %b tuser %02h", s_chan_tvalid,
                          s_chan_tuser, s_samp_tvalid, s_samp_tuser));
@@ -482,7 +567,8 @@ module tb_top #(
     int header_fields;
     int qam1024_position;
     int layers_position;
-    int build[8];
+    int prior_position;
+    int build[9];
     event_t item;
     int case_beats;
     int case_slots;
@@ -508,12 +594,15 @@ module tb_top #(
       item.line = line_number;
       case (kind)
         "#": begin
-          // qam1024 and layers_max are named only in the builds that set them
+          // qam1024, layers_max and prior_input are named only in the builds that set them
           build[6] = 0;
           build[7] = 4;
+          build[8] = 0;
           qam1024_position = field_position(line, "qam1024=");
           layers_position = field_position(line, "layers_max=");
-          header_fields = 8 + int'(qam1024_position >= 0) + int'(layers_position >= 0);
+          prior_position = field_position(line, "prior_input=");
+          header_fields = 8 + int'(qam1024_position >= 0) + int'(layers_position >= 0) +
+              int'(prior_position >= 0);
           count = $sscanf(
               line,
               "# %s seed %d build num_lanes=%d soft=%d qam256=%d kmax=%d llr_w=%d groups_per_bank=%d",
@@ -532,18 +621,23 @@ module tb_top #(
           if (layers_position >= 0) begin
             count += $sscanf(line.substr(layers_position, line.len() - 1), "layers_max=%d", build[7]);
           end
+          if (prior_position >= 0) begin
+            count += $sscanf(line.substr(prior_position, line.len() - 1), "prior_input=%d", build[8]);
+          end
           if (count != header_fields || name != case_name) begin
             $fatal(1, "%s:%0d: header not understood", path, line_number);
           end
           if (build[0] != NUM_LANES || build[1] != int'(SOFT_OUTPUT) || build[2] != int'(QAM256) ||
               build[3] != KMAX || build[4] != LLR_W || build[5] != GROUPS_PER_BANK ||
-              build[6] != int'(QAM1024) || build[7] != int'(case_layers_max)) begin
+              build[6] != int'(QAM1024) || build[7] != int'(case_layers_max) ||
+              build[8] != int'(PRIOR_INPUT)) begin
             $fatal(1, "%s was generated for another build: %s", path, line);
           end
           continue;
         end
         "C": count = $sscanf(line, "C %h %h %d", item.data, item.user, item.last) - 3;
         "S": count = $sscanf(line, "S %h %h %d", item.data, item.user, item.last) - 3;
+        "B": count = $sscanf(line, "B %h %h %d", item.prior, item.user, item.last) - 3;
         "W":
         count = $sscanf(line, "W %h %h %h %d", item.addr, item.word, item.strb, item.result) - 4;
         "R": count = $sscanf(line, "R %h %h %d", item.addr, item.word, item.result) - 3;
@@ -563,6 +657,12 @@ module tb_top #(
         "A":
         count = $sscanf(line, "A %d %h %h %h %d", item.write, item.addr, item.word, item.strb,
                         item.result) - 5;
+        // as A, with the s_chan beat taken in the cycle after the access completes
+        "N": begin
+          item.delay = 1;
+          count = $sscanf(line, "N %d %h %h %h %d", item.write, item.addr, item.word, item.strb,
+                          item.result) - 5;
+        end
         "Z":
         count = $sscanf(
             line,
@@ -611,9 +711,12 @@ module tb_top #(
           u_regs.add_stats(stat[0], stat[1], stat[2], stat[3]);
           continue;
         end
-        "Y":
-        count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
-                        item.irq_high) - 4;
+        // the fifth field, s_prior beats to wait for, is left out where it is zero
+        "Y": begin
+          count = $sscanf(line, "Y %d %d %d %d %d", item.chan_at, item.samp_at, item.stall,
+                          item.irq_high, item.prior_at);
+          count = count == 4 || count == 5 ? 0 : -1;
+        end
         "E": count = $sscanf(line, "E %d %h", item.timeout, item.word) - 2;
         "L":
         count = $sscanf(
@@ -705,11 +808,11 @@ module tb_top #(
   endfunction
 
   function automatic void check_reset_outputs(input string when);
-    if (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0 || m_out_tvalid !== 1'b0 ||
-        pready !== 1'b0 || irq !== 1'b0) begin
+    if (s_chan_tready !== 1'b0 || s_samp_tready !== 1'b0 || s_prior_tready !== 1'b0 ||
+        m_out_tvalid !== 1'b0 || pready !== 1'b0 || irq !== 1'b0) begin
       $error(
-          "%s: s_chan_tready %b s_samp_tready %b m_out_tvalid %b pready %b irq %b, all must be low",
-          when, s_chan_tready, s_samp_tready, m_out_tvalid, pready, irq);
+          "%s: s_chan_tready %b s_samp_tready %b s_prior_tready %b m_out_tvalid %b pready %b irq %b, all must be low",
+          when, s_chan_tready, s_samp_tready, s_prior_tready, m_out_tvalid, pready, irq);
       errors++;
     end
   endfunction
@@ -728,7 +831,7 @@ module tb_top #(
   endtask
 
   function automatic bit is_commit(input event_t item);
-    return (item.kind == "W" || (item.kind inside {"A", "Z"} && item.write)) &&
+    return (item.kind == "W" || (item.kind inside {"A", "N", "Z"} && item.write)) &&
         item.addr == 12'h008 && item.strb[0] && item.word[1];
   endfunction
 
@@ -741,7 +844,7 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"S", "D", "X", "Y", "A", "Z", "L", "F", "G", "U"}) break;
+      if (events[n].kind inside {"S", "D", "X", "Y", "A", "N", "Z", "L", "F", "G", "U"}) break;
       if (is_commit(events[n]) && n + 1 < events.size() && events[n+1].kind != "C") break;
     end
     if (index >= 0) begin
@@ -762,7 +865,8 @@ module tb_top #(
         index = n;
         break;
       end
-      if (events[n].kind inside {"D", "Q", "X", "Y", "A", "Z", "L", "F", "G", "U"}) break;
+      if (events[n].kind inside {"D", "Q", "X", "Y", "A", "N", "Z", "L", "F", "G", "U"}) break;
+      if (events[n].kind == "B") continue;
       if (events[n].kind == "C") chan_seen = 1'b1;
       else if (chan_seen) break;
     end
@@ -775,8 +879,11 @@ module tb_top #(
   endtask
 
   // returns at a falling edge, as every step of run_events does
-  task automatic wait_streams(input int chan_count, input int samp_count);
-    while (u_chan.accepted < chan_count || u_samp.accepted < samp_count) @(negedge clk);
+  task automatic wait_streams(input int chan_count, input int samp_count, input int prior_count);
+    while (u_chan.accepted < chan_count || u_samp.accepted < samp_count ||
+           int'(u_prior.accepted) < prior_count) begin
+      @(negedge clk);
+    end
   endtask
 
   task automatic drain(input event_t item);
@@ -796,12 +903,19 @@ module tb_top #(
 
   // the case asks for the state it resets in, so a reset that misses it fails
   task automatic check_traffic_state(input event_t item, input int chan_base, input int samp_base,
-                                     input int samp_listed);
+                                     input int samp_listed, input int prior_base,
+                                     input int prior_phase);
     int chan_taken = int'(u_chan.accepted) - chan_base;
     int samp_taken = int'(u_samp.accepted) - samp_base;
+    int prior_taken = int'(u_prior.accepted) - prior_base;
     $display(
-        "reset %0d in traffic at cycle %0d: %0d s_chan and %0d of %0d s_samp beats taken, %0d m_out beats out",
-        traffic_resets, cycle, chan_taken, samp_taken, samp_listed, u_out.received);
+        "reset %0d in traffic at cycle %0d: %0d s_chan, %0d of %0d s_samp and %0d of %0d s_prior beats taken, %0d m_out beats out",
+        traffic_resets, cycle, chan_taken, samp_taken, samp_listed, prior_taken, prior_phase,
+        u_out.received);
+    if (item.prior_at > 0 && prior_taken >= prior_phase) begin
+      $error("reset %0d: every s_prior beat of the phase was taken", traffic_resets);
+      errors++;
+    end
     if (item.chan_at > 0 && item.state == 0) begin
       if (chan_taken % CHAN_GROUP_BEATS == 0) begin
         $error("reset %0d: s_chan is at a group boundary", traffic_resets);
@@ -865,18 +979,21 @@ module tb_top #(
   endtask
 
   task automatic reset_in_traffic(input event_t item, input int chan_base, input int samp_base,
-                                  input int samp_listed);
+                                  input int samp_listed, input int prior_base,
+                                  input int prior_phase);
     longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
     int unsigned refused = 0;
     int unsigned chan_checked;
     int unsigned samp_checked;
     while (int'(u_chan.accepted) - chan_base < item.chan_at ||
-           int'(u_samp.accepted) - samp_base < item.samp_at) begin
+           int'(u_samp.accepted) - samp_base < item.samp_at ||
+           int'(u_prior.accepted) - prior_base < item.prior_at) begin
       @(negedge clk);
       if (cycle > limit) begin
-        $fatal(1, "line %0d: %0d s_chan and %0d s_samp beats taken, reset waits for %0d and %0d",
+        $fatal(1,
+               "line %0d: %0d s_chan, %0d s_samp and %0d s_prior beats taken, reset waits for %0d, %0d and %0d",
                item.line, int'(u_chan.accepted) - chan_base, int'(u_samp.accepted) - samp_base,
-               item.chan_at, item.samp_at);
+               int'(u_prior.accepted) - prior_base, item.chan_at, item.samp_at, item.prior_at);
       end
     end
 
@@ -919,7 +1036,7 @@ module tb_top #(
     endcase
 
     traffic_resets++;
-    check_traffic_state(item, chan_base, samp_base, samp_listed);
+    check_traffic_state(item, chan_base, samp_base, samp_listed, prior_base, prior_phase);
     chan_checked = u_chan.accepted;
     samp_checked = u_samp.accepted;
     // the beat offered at the reset goes back to its driver, which must not offer it again while a
@@ -937,6 +1054,7 @@ module tb_top #(
           end
           #1 u_chan.flush();
           u_samp.flush();
+          u_prior.flush();
         end
       join
     end else begin
@@ -945,6 +1063,7 @@ module tb_top #(
     u_out.hold = 1'b0;
     u_chan.flush();
     u_samp.flush();
+    u_prior.flush();
     u_out.cut();
     early_guard = 1'b0;
     early_samp_guard = 1'b0;
@@ -959,9 +1078,10 @@ module tb_top #(
     apb_lock.put(1);
   endtask
 
-  // the access completes in the cycle in which s_chan takes the job's first beat. A few idle
-  // cycles with s_chan_tready high leave the stage empty, so the port takes a beat offered in
-  // the next cycle, and the access is started at the same falling edge.
+  // the access completes in the cycle in which s_chan takes the job's first beat, or item.delay
+  // cycles before it. A few idle cycles with s_chan_tready high leave the stage empty, so the
+  // port takes a beat offered in the next cycle, and the access is started at the same falling
+  // edge or item.delay edges ahead.
   task automatic aligned_access(input event_t item, input event_t beat, input int chan_count);
     longint unsigned limit = cycle + TRAFFIC_TIMEOUT;
     int stable = 0;
@@ -976,19 +1096,27 @@ module tb_top #(
       stable = s_chan_tready === 1'b1 && s_chan_tvalid !== 1'b1 ? stable + 1 : 0;
       if (cycle > limit) $fatal(1, "line %0d: s_chan_tready stayed low", item.line);
     end
-    u_chan.push(beat.data[CHAN_DATA_W-1:0], beat.user, beat.last, 1'b1);
     if (is_commit(item) && item.has_reasons) u_regs.note_commit(item.reasons);
-    u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
+    fork
+      begin
+        repeat (item.delay) @(negedge clk);
+        u_chan.push(beat.data[CHAN_DATA_W-1:0], beat.user, beat.last, 1'b1);
+      end
+      u_apb.access(item.write, item.addr, item.word, item.strb, rdata, slverr);
+    join
     apb_lock.put(1);
-    if (u_chan.accepted != chan_count + 1 || chan_taken_cycle != apb_done_cycle) begin
+    if (item.delay != 0) @(negedge clk);
+    if (u_chan.accepted != chan_count + 1 ||
+        chan_taken_cycle != apb_done_cycle + longint'(item.delay)) begin
       $error("line %0d: the access completed in cycle %0d, the job's first s_chan beat %s",
              item.line, apb_done_cycle,
              u_chan.accepted != chan_count + 1 ? "was not taken" : $sformatf
              ("was taken in cycle %0d", chan_taken_cycle));
       errors++;
     end
-    $display("line %0d: %s 0x%03h completed in cycle %0d, with the s_chan beat of line %0d",
-             item.line, item.write ? "write" : "read", item.addr, apb_done_cycle, beat.line);
+    $display("line %0d: %s 0x%03h completed in cycle %0d, the s_chan beat of line %0d in cycle %0d",
+             item.line, item.write ? "write" : "read", item.addr, apb_done_cycle, beat.line,
+             chan_taken_cycle);
     if (slverr !== item.result[0]) begin
       $error("line %0d: aligned access to 0x%03h: pslverr %b", item.line, item.addr, slverr);
       errors++;
@@ -1055,7 +1183,7 @@ module tb_top #(
       $fatal(1, "line %0d: m_out beat %0d has left before its access", item.line, item.chan_at);
     end
     u_out.stop_at = item.chan_at;
-    wait_streams(chan_count, samp_count);
+    wait_streams(chan_count, samp_count, prior_listed);
     apb_lock.get(1);
     while (!(int'(u_out.received) == item.chan_at && m_out_tvalid === 1'b1)) begin
       @(negedge clk);
@@ -1161,7 +1289,7 @@ module tb_top #(
     logic [APB_DATA_W-1:0] rdata;
     logic slverr;
     // beats that wait for ENABLE are not waited for
-    if (!item.word[0]) wait_streams(chan_count, samp_count);
+    if (!item.word[0]) wait_streams(chan_count, samp_count, prior_listed);
     apb_lock.get(1);
     repeat (4) @(negedge clk);
     if ((item.chan_at > 0 && (u_chan.beats.size() != 0 || s_chan_tvalid)) ||
@@ -1261,6 +1389,7 @@ module tb_top #(
     int samp_count = 0;
     int chan_base = 0;
     int samp_base = 0;
+    int prior_base = 0;
     int early_index;
     int early_samp_index;
     logic [APB_DATA_W-1:0] rdata;
@@ -1283,22 +1412,29 @@ module tb_top #(
             u_samp.push(item.data, item.user[SAMP_USER_W-1:0], item.last);
           samp_count++;
         end
+        "B": begin
+          u_prior.push(item.prior, item.user[7:0], item.last);
+          prior_listed++;
+        end
         "E": pause_inputs(item);
         "L": end_access(item, chan_count, samp_count);
         "F": release_check(item, chan_count);
         "G": enable_edge(item, n, chan_count, samp_count);
         "Y", "U": begin
           apb_lock.get(1);
-          reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base);
+          reset_in_traffic(item, chan_base, samp_base, samp_count - samp_base, prior_base,
+                           prior_listed - prior_base);
           apb_lock.put(1);
           chan_count = int'(u_chan.accepted);
           samp_count = int'(u_samp.accepted);
+          prior_listed = int'(u_prior.accepted);
           chan_base  = chan_count;
           samp_base  = samp_count;
+          prior_base = prior_listed;
           offer_early(n + 1, early_index);
           offer_early_samp(n + 1, early_samp_index);
         end
-        "A": begin
+        "A", "N": begin
           if (n + 1 >= events.size()) $fatal(1, "line %0d: no s_chan beat follows", item.line);
           aligned_access(item, events[n+1], chan_count);
           n++;
@@ -1306,7 +1442,8 @@ module tb_top #(
         end
         default: begin
           // accesses listed with P and V wait for the earlier s_chan beats only
-          wait_streams(chan_count, item.kind inside {"W", "R"} && item.hold ? 0 : samp_count);
+          if (item.kind inside {"W", "R"} && item.hold) wait_streams(chan_count, 0, 0);
+          else wait_streams(chan_count, samp_count, prior_listed);
           case (item.kind)
             "W", "R": begin
               apb_access(item, rdata, slverr);
@@ -1348,7 +1485,7 @@ module tb_top #(
         end
       endcase
     end
-    wait_streams(chan_count, samp_count);
+    wait_streams(chan_count, samp_count, prior_listed);
   endtask
 
   localparam logic [11:0] REGISTERS[15] = '{
@@ -1516,6 +1653,7 @@ module tb_top #(
       errors++;
     end
     $display("MEASURE samp_stall_startup_cycles=%0d", samp_stalls_before[first]);
+    if (prior_accept_cycle.size() != 0) report_prior_stalls();
     if (u_out.offer_cycle.size() != total) begin
       $display("MEASURE latency skipped: %0d vectors, %0d output beats", total,
                u_out.offer_cycle.size());
@@ -1525,8 +1663,23 @@ module tb_top #(
       end
       return;
     end
+    // a vector of a prior job is complete when the later of its two beats is taken
+    if (prior_accept_cycle.size() != 0 && prior_accept_cycle.size() != total) begin
+      $display("MEASURE latency skipped: %0d vectors, %0d s_prior beats", total,
+               prior_accept_cycle.size());
+      if (latency_limit != 0) begin
+        $error("latency not measured against its limit, s_prior beats and vectors do not pair");
+        errors++;
+      end
+      return;
+    end
     for (int n = 0; n < total; n++) begin
-      longint unsigned latency = u_out.offer_cycle[n] - samp_accept_cycle[n];
+      longint unsigned last_in = samp_accept_cycle[n];
+      longint unsigned latency;
+      if (prior_accept_cycle.size() != 0 && prior_accept_cycle[n] > last_in) begin
+        last_in = prior_accept_cycle[n];
+      end
+      latency = u_out.offer_cycle[n] - last_in;
       if (latency > latency_max) latency_max = latency;
       latency_sum += real'(latency);
     end
@@ -1536,6 +1689,28 @@ module tb_top #(
       errors++;
     end
     $display("MEASURE latency_k16_mean_cycles=%0.1f", latency_sum / real'(total));
+  endtask
+
+  // s_prior over the vectors of the steady state, in the same share as s_samp
+  task automatic report_prior_stalls();
+    int total = prior_accept_cycle.size();
+    int first = total / 8;
+    longint unsigned stalls;
+    if (total < 16) begin
+      $display("MEASURE prior skipped: %0d beats", total);
+      if (stall_free) begin
+        $error("too few s_prior beats to measure");
+        errors++;
+      end
+      return;
+    end
+    stalls = prior_stalls_before[total-1] - prior_stalls_before[first];
+    $display("MEASURE prior_stall_steady_cycles=%0d", stalls);
+    $display("MEASURE prior_stall_startup_cycles=%0d", prior_stalls_before[first]);
+    if (stall_free && stalls != 0) begin
+      $error("s_prior stalled in steady state");
+      errors++;
+    end
   endtask
 
   initial begin
@@ -1561,6 +1736,8 @@ module tb_top #(
     void'($value$plusargs("case_layers_max=%d", case_layers_max));
     if (case_layers_max > LAYERS_MAX) $fatal(1, "+case_layers_max above LAYERS_MAX");
     samp_rate   = $test$plusargs("samp_rate");
+    prior_noise = $test$plusargs("prior_noise");
+    if (prior_noise && PRIOR_INPUT) $fatal(1, "+prior_noise is for a build without PRIOR_INPUT");
     ready_check = 1'b1;
     void'($value$plusargs("ready_check=%d", ready_check));
     void'($value$plusargs("bg_pct=%d", bg_pct));
@@ -1623,8 +1800,18 @@ module tb_top #(
       errors++;
     end
     $display(
-        "case %s: %0d s_chan beats, %0d s_samp beats, %0d apb transfers, %0d m_out beats, %0d cycles",
-        case_name, u_chan.accepted, u_samp.accepted, u_apb.transfers, u_out.received, cycle);
+        "case %s: %0d s_chan beats, %0d s_samp beats, %0d s_prior beats, %0d apb transfers, %0d m_out beats, %0d cycles",
+        case_name, u_chan.accepted, u_samp.accepted, u_prior.accepted, u_apb.transfers,
+        u_out.received, cycle);
+    if (prior_noise) begin
+      $display("s_prior_tvalid high in %0d cycles, s_prior_tready not low in %0d of them",
+               noise_cycles, noise_taken);
+      if (noise_cycles == 0 || noise_taken != 0) begin
+        $error("+prior_noise: s_prior_tvalid high in %0d cycles, s_prior_tready not low in %0d",
+               noise_cycles, noise_taken);
+        errors++;
+      end
+    end
     if (traffic_resets != 0) begin
       $display("%0d resets in traffic, %0d expected m_out beats of the jobs they cut never left",
                traffic_resets, u_out.cut_beats);

@@ -7,6 +7,7 @@ module tb_top_reg_checker #(
     parameter int unsigned LLR_W = 8,
     parameter int unsigned GROUPS_PER_BANK = 1024,
     parameter int unsigned LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0,
     parameter int DETAIL_LIMIT = 12
 ) (
     input logic        clk,
@@ -22,6 +23,7 @@ module tb_top_reg_checker #(
     input logic        pslverr,
     input logic        chan_ready,
     input logic        samp_ready,
+    input logic        prior_ready,
     input logic        chan_taken,
     input logic        samp_taken,
     input logic        out_taken,
@@ -30,7 +32,7 @@ module tb_top_reg_checker #(
     input logic        irq
 );
 
-  localparam int NUM_IRQ = 7;
+  localparam int NUM_IRQ = 8;
   localparam int STATS_DEPTH = 8;
   localparam int CFG_TAKEN = 0;
   localparam int JOB_DONE = 1;
@@ -41,7 +43,7 @@ module tb_top_reg_checker #(
       32'h1F3F_FFFF,
       32'h00FF_0FFF,
       32'h0000_7FFF,
-      32'h0000_0FFF,
+      32'h0000_1FFF,
       32'h0000_00FF
   };
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -87,6 +89,7 @@ module tb_top_reg_checker #(
   bit trace;
   bit chan_allowed;
   bit samp_allowed;
+  bit prior_allowed;
   int unsigned done_delay;
   int unsigned errors;
   int unsigned checked[string];
@@ -108,8 +111,8 @@ module tb_top_reg_checker #(
   int samp_index;
   bit enable;
   logic [31:0] shadow[NUM_SHADOW];
-  logic [6:0] irq_enable;
-  logic [9:0] commit_err;
+  logic [NUM_IRQ-1:0] irq_enable;
+  logic [10:0] commit_err;
   bit armed;
   bit configured;
   logic [31:0] job_info;
@@ -163,6 +166,7 @@ module tb_top_reg_checker #(
     samp_index = 0;
     chan_allowed = 1'b0;
     samp_allowed = 1'b0;
+    prior_allowed = 1'b0;
     enable = 1'b0;
     shadow = '{default: '0};
     irq_enable = '0;
@@ -294,7 +298,7 @@ module tb_top_reg_checker #(
       12'h018: want = 32'(commit_err);
       12'h01C: want = job_info;
       12'h020, 12'h024, 12'h028, 12'h02C, 12'h034: want = shadow[shadow_index(addr)];
-      12'h030: want = 32'(QAM1024) | 32'(LAYERS_MAX == 8) << 1;
+      12'h030: want = 32'(QAM1024) | 32'(LAYERS_MAX == 8) << 1 | 32'(PRIOR_INPUT) << 2;
       12'h040: if (head_seen != 0) want = 32'(head.job_id) | 32'h100;
       12'h044: if (head_seen != 0) want = 32'(head.clip);
       12'h048: if (head_seen != 0) want = 32'(head.sat);
@@ -330,7 +334,7 @@ module tb_top_reg_checker #(
     windows.push_back(window);
   endfunction
 
-  function automatic void clear_bits(input logic [6:0] bits);
+  function automatic void clear_bits(input logic [NUM_IRQ-1:0] bits);
     for (int b = 0; b < NUM_IRQ; b++) begin
       if (!bits[b]) continue;
       must[b] = 1'b0;
@@ -346,7 +350,7 @@ module tb_top_reg_checker #(
     for (int n = 0; n < 4; n++) mask[8*n+:8] = {8{strb[n]}};
     if (!mapped(addr)) return;
     if (!late) begin
-      if (addr == 12'h010) clear_bits(7'(data & mask));
+      if (addr == 12'h010) clear_bits(NUM_IRQ'(data & mask));
       return;
     end
     case (addr)
@@ -362,13 +366,13 @@ module tb_top_reg_checker #(
               armed = 1'b1;
               configured = 1'b1;
             end else begin
-              commit_err = 10'(reasons);
+              commit_err = 11'(reasons);
               set_exact(COMMIT_ERR);
             end
           end
         end
       end
-      12'h014: irq_enable = 7'((32'(irq_enable) & ~mask) | (data & mask));
+      12'h014: irq_enable = NUM_IRQ'((32'(irq_enable) & ~mask) | (data & mask));
       12'h020, 12'h024, 12'h028, 12'h02C, 12'h034: begin
         int index = shadow_index(addr);
         shadow[index] = ((shadow[index] & ~mask) | (data & mask)) & CFG_MASK[index];
@@ -516,8 +520,13 @@ module tb_top_reg_checker #(
       end
       if (samp_ready !== 1'b0 && !samp_allowed)
         fail("s_samp_tready high, ENABLE 0 in the cycle before");
+      if (prior_ready !== 1'b0 && !prior_allowed) begin
+        fail($sformatf("s_prior_tready high, PRIOR_INPUT %0d and ENABLE %0d in the cycle before",
+                       PRIOR_INPUT, enable));
+      end
       chan_allowed = enable && configured;
       samp_allowed = enable;
+      prior_allowed = PRIOR_INPUT && enable;
 
       if (done) begin
         if (pslverr !== !mapped(addr)) begin

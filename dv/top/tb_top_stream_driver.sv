@@ -2,6 +2,7 @@ module tb_top_stream_driver #(
     parameter int DATA_W = 32,
     parameter int USER_W = 8,
     parameter string PERIOD_ARG = "period=%d",
+    parameter string GAP_ARG = "gap_pct=%d",
     parameter int DRIVE_DELAY = 1
 ) (
     input  logic              clk,
@@ -62,7 +63,9 @@ module tb_top_stream_driver #(
     gap_pct = 0;
     period = 1;
     since_accept = 0;
+    // a stream with a gap argument of its own falls back to the common one
     void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs(GAP_ARG, gap_pct));
     void'($value$plusargs(PERIOD_ARG, period));
     forever begin
       @(posedge clk or negedge rst_n);

@@ -1425,3 +1425,477 @@ top_l8_q1024_rank_deficient.dut      := anp_top
 top_l8_q1024_rank_deficient.params   := QAM1024=1 LAYERS_MAX=8
 top_l8_q1024_rank_deficient.plusargs := +case=l8_rank_deficient +gap_pct=20 +ready_pct=70
 top_l8_q1024_rank_deficient.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_rank_deficient --build QAM1024=1 --build LAYERS_MAX=8
+
+# a-priori input build
+TESTS += top_prior_basic
+top_prior_basic.f        := dv/top/tb_top.f
+top_prior_basic.top      := tb_top
+top_prior_basic.seed     := 1101
+top_prior_basic.dut      := anp_top
+top_prior_basic.params   := PRIOR_INPUT=1
+top_prior_basic.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70 +samp_rate
+top_prior_basic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build PRIOR_INPUT=1
+
+TESTS += top_prior_random_mi05
+top_prior_random_mi05.f        := dv/top/tb_top.f
+top_prior_random_mi05.top      := tb_top
+top_prior_random_mi05.seed     := 1102
+top_prior_random_mi05.dut      := anp_top
+top_prior_random_mi05.params   := PRIOR_INPUT=1
+top_prior_random_mi05.plusargs := +case=prior_random_mi05 +gap_pct=10 +ready_pct=80
+top_prior_random_mi05.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_random_mi05 --build PRIOR_INPUT=1
+
+TESTS += top_prior_random_mi09
+top_prior_random_mi09.f        := dv/top/tb_top.f
+top_prior_random_mi09.top      := tb_top
+top_prior_random_mi09.seed     := 1103
+top_prior_random_mi09.dut      := anp_top
+top_prior_random_mi09.params   := PRIOR_INPUT=1
+top_prior_random_mi09.plusargs := +case=prior_random_mi09 +gap_pct=20 +prior_gap_pct=30 +ready_pct=70
+top_prior_random_mi09.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_random_mi09 --build PRIOR_INPUT=1
+
+TESTS += top_prior_zero
+top_prior_zero.f        := dv/top/tb_top.f
+top_prior_zero.top      := tb_top
+top_prior_zero.seed     := 1104
+top_prior_zero.dut      := anp_top
+top_prior_zero.params   := PRIOR_INPUT=1
+top_prior_zero.plusargs := +case=prior_zero +gap_pct=0 +ready_pct=100
+top_prior_zero.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero --build PRIOR_INPUT=1
+
+TESTS += top_prior_converged
+top_prior_converged.f        := dv/top/tb_top.f
+top_prior_converged.top      := tb_top
+top_prior_converged.seed     := 1105
+top_prior_converged.dut      := anp_top
+top_prior_converged.params   := PRIOR_INPUT=1
+top_prior_converged.plusargs := +case=prior_converged +gap_pct=10 +ready_pct=90
+top_prior_converged.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_converged --build PRIOR_INPUT=1
+
+TESTS += top_prior_opposite
+top_prior_opposite.f        := dv/top/tb_top.f
+top_prior_opposite.top      := tb_top
+top_prior_opposite.seed     := 1106
+top_prior_opposite.dut      := anp_top
+top_prior_opposite.params   := PRIOR_INPUT=1
+top_prior_opposite.plusargs := +case=prior_opposite +gap_pct=20 +ready_pct=70
+top_prior_opposite.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_opposite --build PRIOR_INPUT=1
+
+TESTS += top_prior_zero_channel
+top_prior_zero_channel.f        := dv/top/tb_top.f
+top_prior_zero_channel.top      := tb_top
+top_prior_zero_channel.seed     := 1107
+top_prior_zero_channel.dut      := anp_top
+top_prior_zero_channel.params   := PRIOR_INPUT=1
+top_prior_zero_channel.plusargs := +case=prior_zero_channel +gap_pct=10 +ready_pct=90 +idle_zero
+top_prior_zero_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero_channel --build PRIOR_INPUT=1
+
+TESTS += top_prior_noise_free
+top_prior_noise_free.f        := dv/top/tb_top.f
+top_prior_noise_free.top      := tb_top
+top_prior_noise_free.seed     := 1108
+top_prior_noise_free.dut      := anp_top
+top_prior_noise_free.params   := PRIOR_INPUT=1
+top_prior_noise_free.plusargs := +case=prior_noise_free +gap_pct=10 +ready_pct=90
+top_prior_noise_free.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_noise_free --build PRIOR_INPUT=1
+
+TESTS += top_prior_narrow
+top_prior_narrow.f        := dv/top/tb_top.f
+top_prior_narrow.top      := tb_top
+top_prior_narrow.seed     := 1109
+top_prior_narrow.dut      := anp_top
+top_prior_narrow.params   := PRIOR_INPUT=1
+top_prior_narrow.plusargs := +case=prior_narrow +gap_pct=20 +ready_pct=70
+top_prior_narrow.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_narrow --build PRIOR_INPUT=1
+
+TESTS += top_prior_mixed
+top_prior_mixed.f        := dv/top/tb_top.f
+top_prior_mixed.top      := tb_top
+top_prior_mixed.seed     := 1110
+top_prior_mixed.dut      := anp_top
+top_prior_mixed.params   := PRIOR_INPUT=1
+top_prior_mixed.plusargs := +case=prior_mixed +gap_pct=10 +ready_pct=90
+top_prior_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_mixed --build PRIOR_INPUT=1
+
+TESTS += top_prior_k1
+top_prior_k1.f        := dv/top/tb_top.f
+top_prior_k1.top      := tb_top
+top_prior_k1.seed     := 1111
+top_prior_k1.dut      := anp_top
+top_prior_k1.params   := PRIOR_INPUT=1
+top_prior_k1.plusargs := +case=prior_k1 +gap_pct=30 +prior_gap_pct=10 +ready_pct=60
+top_prior_k1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_k1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_alternate
+top_prior_alternate.f        := dv/top/tb_top.f
+top_prior_alternate.top      := tb_top
+top_prior_alternate.seed     := 1112
+top_prior_alternate.dut      := anp_top
+top_prior_alternate.params   := PRIOR_INPUT=1
+top_prior_alternate.plusargs := +case=prior_alternate +gap_pct=0 +ready_pct=25 +change_min=8
+top_prior_alternate.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_alternate --build PRIOR_INPUT=1
+
+# either stream slower than the other, and both with gaps
+TESTS += top_prior_slow_prior
+top_prior_slow_prior.f        := dv/top/tb_top.f
+top_prior_slow_prior.top      := tb_top
+top_prior_slow_prior.seed     := 1113
+top_prior_slow_prior.dut      := anp_top
+top_prior_slow_prior.params   := PRIOR_INPUT=1
+top_prior_slow_prior.plusargs := +case=prior_rates +gap_pct=0 +prior_period=6 +ready_pct=100
+top_prior_slow_prior.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rates --build PRIOR_INPUT=1
+
+TESTS += top_prior_slow_samp
+top_prior_slow_samp.f        := dv/top/tb_top.f
+top_prior_slow_samp.top      := tb_top
+top_prior_slow_samp.seed     := 1114
+top_prior_slow_samp.dut      := anp_top
+top_prior_slow_samp.params   := PRIOR_INPUT=1
+top_prior_slow_samp.plusargs := +case=prior_rates +gap_pct=0 +samp_period=6 +prior_period=1 +ready_pct=100
+top_prior_slow_samp.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rates --build PRIOR_INPUT=1
+
+TESTS += top_prior_gaps
+top_prior_gaps.f        := dv/top/tb_top.f
+top_prior_gaps.top      := tb_top
+top_prior_gaps.seed     := 1115
+top_prior_gaps.dut      := anp_top
+top_prior_gaps.ci       := no
+top_prior_gaps.params   := PRIOR_INPUT=1
+top_prior_gaps.plusargs := +case=prior_rates +gap_pct=10 +prior_gap_pct=70 +ready_pct=60
+top_prior_gaps.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rates --build PRIOR_INPUT=1
+
+# prior framing, reset in mid-job on s_prior and a commit just ahead of a job start
+TESTS += top_prior_frame_tlast_early
+top_prior_frame_tlast_early.f        := dv/top/tb_top.f
+top_prior_frame_tlast_early.top      := tb_top
+top_prior_frame_tlast_early.seed     := 1116
+top_prior_frame_tlast_early.dut      := anp_top
+top_prior_frame_tlast_early.params   := PRIOR_INPUT=1
+top_prior_frame_tlast_early.plusargs := +case=prior_frame_tlast_early +gap_pct=10 +ready_pct=90
+top_prior_frame_tlast_early.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_tlast_early --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_no_tlast
+top_prior_frame_no_tlast.f        := dv/top/tb_top.f
+top_prior_frame_no_tlast.top      := tb_top
+top_prior_frame_no_tlast.seed     := 1117
+top_prior_frame_no_tlast.dut      := anp_top
+top_prior_frame_no_tlast.params   := PRIOR_INPUT=1
+top_prior_frame_no_tlast.plusargs := +case=prior_frame_no_tlast +gap_pct=20 +ready_pct=70
+top_prior_frame_no_tlast.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_no_tlast --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_old_slot
+top_prior_frame_old_slot.f        := dv/top/tb_top.f
+top_prior_frame_old_slot.top      := tb_top
+top_prior_frame_old_slot.seed     := 1118
+top_prior_frame_old_slot.dut      := anp_top
+top_prior_frame_old_slot.params   := PRIOR_INPUT=1
+top_prior_frame_old_slot.plusargs := +case=prior_frame_old_slot +gap_pct=0 +ready_pct=100
+top_prior_frame_old_slot.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_old_slot --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_new_slot
+top_prior_frame_new_slot.f        := dv/top/tb_top.f
+top_prior_frame_new_slot.top      := tb_top
+top_prior_frame_new_slot.seed     := 1119
+top_prior_frame_new_slot.dut      := anp_top
+top_prior_frame_new_slot.params   := PRIOR_INPUT=1
+top_prior_frame_new_slot.plusargs := +case=prior_frame_new_slot +gap_pct=30 +prior_gap_pct=0 +ready_pct=60
+top_prior_frame_new_slot.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_new_slot --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_samp
+top_prior_frame_samp.f        := dv/top/tb_top.f
+top_prior_frame_samp.top      := tb_top
+top_prior_frame_samp.seed     := 1120
+top_prior_frame_samp.dut      := anp_top
+top_prior_frame_samp.params   := PRIOR_INPUT=1
+top_prior_frame_samp.plusargs := +case=prior_frame_samp +gap_pct=10 +ready_pct=90
+top_prior_frame_samp.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_samp --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_skip
+top_prior_frame_skip.f        := dv/top/tb_top.f
+top_prior_frame_skip.top      := tb_top
+top_prior_frame_skip.seed     := 1121
+top_prior_frame_skip.dut      := anp_top
+top_prior_frame_skip.params   := PRIOR_INPUT=1
+top_prior_frame_skip.plusargs := +case=prior_frame_skip +gap_pct=0 +ready_pct=100
+top_prior_frame_skip.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_skip --build PRIOR_INPUT=1
+
+TESTS += top_prior_reset
+top_prior_reset.f        := dv/top/tb_top.f
+top_prior_reset.top      := tb_top
+top_prior_reset.seed     := 1122
+top_prior_reset.dut      := anp_top
+top_prior_reset.params   := PRIOR_INPUT=1
+top_prior_reset.plusargs := +case=prior_reset +gap_pct=10 +ready_pct=80
+top_prior_reset.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_reset --build PRIOR_INPUT=1
+
+TESTS += top_prior_commit_scale
+top_prior_commit_scale.f        := dv/top/tb_top.f
+top_prior_commit_scale.top      := tb_top
+top_prior_commit_scale.seed     := 1123
+top_prior_commit_scale.dut      := anp_top
+top_prior_commit_scale.params   := PRIOR_INPUT=1
+top_prior_commit_scale.plusargs := +case=prior_commit_scale +gap_pct=0 +ready_pct=100
+top_prior_commit_scale.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_commit_scale --build PRIOR_INPUT=1
+
+TESTS += top_prior_commit
+top_prior_commit.f        := dv/top/tb_top.f
+top_prior_commit.top      := tb_top
+top_prior_commit.seed     := 1124
+top_prior_commit.dut      := anp_top
+top_prior_commit.params   := PRIOR_INPUT=1
+top_prior_commit.plusargs := +case=prior_commit +gap_pct=10 +ready_pct=90 +idle_zero
+top_prior_commit.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_commit --build PRIOR_INPUT=1
+
+# registers in traffic, release 1.0 registers, and jobs without priors that give the files of the default build
+TESTS += top_prior_apb_traffic
+top_prior_apb_traffic.f        := dv/top/tb_top.f
+top_prior_apb_traffic.top      := tb_top
+top_prior_apb_traffic.seed     := 1125
+top_prior_apb_traffic.dut      := anp_top
+top_prior_apb_traffic.params   := PRIOR_INPUT=1
+top_prior_apb_traffic.plusargs := +case=prior_apb_traffic +gap_pct=20 +ready_pct=60 +reg_check +bg_pct=50 +bg_error_pct=10 +bg_pop
+top_prior_apb_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_apb_traffic --build PRIOR_INPUT=1
+
+TESTS += top_prior_apb_read_traffic
+top_prior_apb_read_traffic.f        := dv/top/tb_top.f
+top_prior_apb_read_traffic.top      := tb_top
+top_prior_apb_read_traffic.seed     := 1126
+top_prior_apb_read_traffic.dut      := anp_top
+top_prior_apb_read_traffic.params   := PRIOR_INPUT=1
+top_prior_apb_read_traffic.plusargs := +case=apb_read_traffic +gap_pct=30 +ready_pct=50 +reg_check +bg_pct=60 +bg_error_pct=10 +bg_pop
+top_prior_apb_read_traffic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case apb_read_traffic --build PRIOR_INPUT=1
+
+TESTS += top_prior_release_regs
+top_prior_release_regs.f        := dv/top/tb_top.f
+top_prior_release_regs.top      := tb_top
+top_prior_release_regs.seed     := 1127
+top_prior_release_regs.dut      := anp_top
+top_prior_release_regs.params   := PRIOR_INPUT=1
+top_prior_release_regs.plusargs := +case=release_regs +gap_pct=20 +ready_pct=70 +idle_zero
+top_prior_release_regs.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case release_regs --build PRIOR_INPUT=1
+
+TESTS += top_prior_mixed_k32_same
+top_prior_mixed_k32_same.f        := dv/top/tb_top.f
+top_prior_mixed_k32_same.top      := tb_top
+top_prior_mixed_k32_same.seed     := 1128
+top_prior_mixed_k32_same.dut      := anp_top
+top_prior_mixed_k32_same.params   := PRIOR_INPUT=1
+top_prior_mixed_k32_same.plusargs := +case=mixed_k32 +gap_pct=20 +ready_pct=70
+top_prior_mixed_k32_same.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case mixed_k32 --build PRIOR_INPUT=1 --same-as PRIOR_INPUT=0
+
+TESTS += top_prior_back_to_back_same
+top_prior_back_to_back_same.f        := dv/top/tb_top.f
+top_prior_back_to_back_same.top      := tb_top
+top_prior_back_to_back_same.seed     := 1129
+top_prior_back_to_back_same.dut      := anp_top
+top_prior_back_to_back_same.params   := PRIOR_INPUT=1
+top_prior_back_to_back_same.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
+top_prior_back_to_back_same.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back --build PRIOR_INPUT=1 --same-as PRIOR_INPUT=0
+
+# issue rate and latency of prior jobs
+TESTS += top_prior_throughput
+top_prior_throughput.f        := dv/top/tb_top.f
+top_prior_throughput.top      := tb_top
+top_prior_throughput.seed     := 1130
+top_prior_throughput.dut      := anp_top
+top_prior_throughput.params   := PRIOR_INPUT=1
+top_prior_throughput.plusargs := +case=prior_throughput +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4
+top_prior_throughput.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_throughput --build PRIOR_INPUT=1
+
+TESTS += top_prior_throughput_paced
+top_prior_throughput_paced.f        := dv/top/tb_top.f
+top_prior_throughput_paced.top      := tb_top
+top_prior_throughput_paced.seed     := 1131
+top_prior_throughput_paced.dut      := anp_top
+top_prior_throughput_paced.params   := PRIOR_INPUT=1
+top_prior_throughput_paced.plusargs := +case=prior_throughput +gap_pct=0 +samp_period=4 +prior_period=4 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_throughput --build PRIOR_INPUT=1
+
+TESTS += top_prior_latency_late_channel
+top_prior_latency_late_channel.f        := dv/top/tb_top.f
+top_prior_latency_late_channel.top      := tb_top
+top_prior_latency_late_channel.seed     := 1132
+top_prior_latency_late_channel.dut      := anp_top
+top_prior_latency_late_channel.params   := PRIOR_INPUT=1
+top_prior_latency_late_channel.plusargs := +case=prior_latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_prior_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_latency_late_channel --build PRIOR_INPUT=1
+
+# the option with one lane, short LLRs and without 256-QAM
+TESTS += top_prior_basic_one_lane
+top_prior_basic_one_lane.f        := dv/top/tb_top.f
+top_prior_basic_one_lane.top      := tb_top
+top_prior_basic_one_lane.seed     := 1133
+top_prior_basic_one_lane.dut      := anp_top
+top_prior_basic_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_prior_basic_one_lane.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70
+top_prior_basic_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_mixed_one_lane
+top_prior_mixed_one_lane.f        := dv/top/tb_top.f
+top_prior_mixed_one_lane.top      := tb_top
+top_prior_mixed_one_lane.seed     := 1134
+top_prior_mixed_one_lane.dut      := anp_top
+top_prior_mixed_one_lane.ci       := no
+top_prior_mixed_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_prior_mixed_one_lane.plusargs := +case=prior_mixed +gap_pct=10 +ready_pct=90
+top_prior_mixed_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_mixed --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_basic_llr_w4
+top_prior_basic_llr_w4.f        := dv/top/tb_top.f
+top_prior_basic_llr_w4.top      := tb_top
+top_prior_basic_llr_w4.seed     := 1135
+top_prior_basic_llr_w4.dut      := anp_top
+top_prior_basic_llr_w4.params   := LLR_W=4 PRIOR_INPUT=1
+top_prior_basic_llr_w4.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70
+top_prior_basic_llr_w4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build LLR_W=4 --build PRIOR_INPUT=1
+
+TESTS += top_prior_mixed_llr_w5
+top_prior_mixed_llr_w5.f        := dv/top/tb_top.f
+top_prior_mixed_llr_w5.top      := tb_top
+top_prior_mixed_llr_w5.seed     := 1136
+top_prior_mixed_llr_w5.dut      := anp_top
+top_prior_mixed_llr_w5.ci       := no
+top_prior_mixed_llr_w5.params   := LLR_W=5 PRIOR_INPUT=1
+top_prior_mixed_llr_w5.plusargs := +case=prior_mixed +gap_pct=10 +ready_pct=90
+top_prior_mixed_llr_w5.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_mixed --build LLR_W=5 --build PRIOR_INPUT=1
+
+TESTS += top_prior_basic_no_qam256
+top_prior_basic_no_qam256.f        := dv/top/tb_top.f
+top_prior_basic_no_qam256.top      := tb_top
+top_prior_basic_no_qam256.seed     := 1137
+top_prior_basic_no_qam256.dut      := anp_top
+top_prior_basic_no_qam256.params   := QAM256=0 PRIOR_INPUT=1
+top_prior_basic_no_qam256.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70
+top_prior_basic_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build QAM256=0 --build PRIOR_INPUT=1
+
+TESTS += top_prior_mixed_no_qam256
+top_prior_mixed_no_qam256.f        := dv/top/tb_top.f
+top_prior_mixed_no_qam256.top      := tb_top
+top_prior_mixed_no_qam256.seed     := 1138
+top_prior_mixed_no_qam256.dut      := anp_top
+top_prior_mixed_no_qam256.ci       := no
+top_prior_mixed_no_qam256.params   := QAM256=0 PRIOR_INPUT=1
+top_prior_mixed_no_qam256.plusargs := +case=prior_mixed +gap_pct=10 +ready_pct=90
+top_prior_mixed_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_mixed --build QAM256=0 --build PRIOR_INPUT=1
+
+# the option with 1024-QAM
+TESTS += top_prior_q1024_basic
+top_prior_q1024_basic.f        := dv/top/tb_top.f
+top_prior_q1024_basic.top      := tb_top
+top_prior_q1024_basic.seed     := 1139
+top_prior_q1024_basic.dut      := anp_top
+top_prior_q1024_basic.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_basic.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70
+top_prior_q1024_basic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build QAM1024=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_random_mi09
+top_prior_q1024_random_mi09.f        := dv/top/tb_top.f
+top_prior_q1024_random_mi09.top      := tb_top
+top_prior_q1024_random_mi09.seed     := 1140
+top_prior_q1024_random_mi09.dut      := anp_top
+top_prior_q1024_random_mi09.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_random_mi09.plusargs := +case=prior_random_mi09 +gap_pct=10 +ready_pct=80
+top_prior_q1024_random_mi09.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_random_mi09 --build QAM1024=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_mixed
+top_prior_q1024_mixed.f        := dv/top/tb_top.f
+top_prior_q1024_mixed.top      := tb_top
+top_prior_q1024_mixed.seed     := 1141
+top_prior_q1024_mixed.dut      := anp_top
+top_prior_q1024_mixed.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_mixed.plusargs := +case=prior_mixed +gap_pct=10 +ready_pct=90
+top_prior_q1024_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_mixed --build QAM1024=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_alternate
+top_prior_q1024_alternate.f        := dv/top/tb_top.f
+top_prior_q1024_alternate.top      := tb_top
+top_prior_q1024_alternate.seed     := 1142
+top_prior_q1024_alternate.dut      := anp_top
+top_prior_q1024_alternate.ci       := no
+top_prior_q1024_alternate.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_alternate.plusargs := +case=prior_alternate +gap_pct=0 +ready_pct=25 +change_min=8
+top_prior_q1024_alternate.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_alternate --build QAM1024=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_frame_new_slot
+top_prior_q1024_frame_new_slot.f        := dv/top/tb_top.f
+top_prior_q1024_frame_new_slot.top      := tb_top
+top_prior_q1024_frame_new_slot.seed     := 1143
+top_prior_q1024_frame_new_slot.dut      := anp_top
+top_prior_q1024_frame_new_slot.ci       := no
+top_prior_q1024_frame_new_slot.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_frame_new_slot.plusargs := +case=prior_frame_new_slot +gap_pct=30 +ready_pct=60
+top_prior_q1024_frame_new_slot.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_new_slot --build QAM1024=1 --build PRIOR_INPUT=1
+
+# the option with 8 layers, alone and with 1024-QAM
+TESTS += top_prior_l8_basic
+top_prior_l8_basic.f        := dv/top/tb_top.f
+top_prior_l8_basic.top      := tb_top
+top_prior_l8_basic.seed     := 1144
+top_prior_l8_basic.dut      := anp_top
+top_prior_l8_basic.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_basic.plusargs := +case=prior_basic +gap_pct=20 +ready_pct=70
+top_prior_l8_basic.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_basic --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_random
+top_prior_l8_random.f        := dv/top/tb_top.f
+top_prior_l8_random.top      := tb_top
+top_prior_l8_random.seed     := 1145
+top_prior_l8_random.dut      := anp_top
+top_prior_l8_random.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_random.plusargs := +case=prior_l8_random +gap_pct=20 +ready_pct=70
+top_prior_l8_random.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_random --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_mixed
+top_prior_l8_mixed.f        := dv/top/tb_top.f
+top_prior_l8_mixed.top      := tb_top
+top_prior_l8_mixed.seed     := 1146
+top_prior_l8_mixed.dut      := anp_top
+top_prior_l8_mixed.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_mixed.plusargs := +case=prior_l8_mixed +gap_pct=10 +ready_pct=90
+top_prior_l8_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_mixed --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_throughput_paced
+top_prior_l8_throughput_paced.f        := dv/top/tb_top.f
+top_prior_l8_throughput_paced.top      := tb_top
+top_prior_l8_throughput_paced.seed     := 1147
+top_prior_l8_throughput_paced.dut      := anp_top
+top_prior_l8_throughput_paced.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_throughput_paced.plusargs := +case=prior_l8_throughput +gap_pct=0 +samp_period=4 +prior_period=4 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_throughput_paced.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_throughput --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_q1024_random
+top_prior_l8_q1024_random.f        := dv/top/tb_top.f
+top_prior_l8_q1024_random.top      := tb_top
+top_prior_l8_q1024_random.seed     := 1148
+top_prior_l8_q1024_random.dut      := anp_top
+top_prior_l8_q1024_random.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_q1024_random.plusargs := +case=prior_l8_random +gap_pct=20 +ready_pct=70
+top_prior_l8_q1024_random.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_random --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_q1024_mixed
+top_prior_l8_q1024_mixed.f        := dv/top/tb_top.f
+top_prior_l8_q1024_mixed.top      := tb_top
+top_prior_l8_q1024_mixed.seed     := 1149
+top_prior_l8_q1024_mixed.dut      := anp_top
+top_prior_l8_q1024_mixed.ci       := no
+top_prior_l8_q1024_mixed.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_q1024_mixed.plusargs := +case=prior_l8_mixed +gap_pct=10 +ready_pct=90
+top_prior_l8_q1024_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_mixed --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+# PRIOR_EN refused in builds without the option, with s_prior_tvalid toggling at random
+TESTS += top_prior_refused
+top_prior_refused.f        := dv/top/tb_top.f
+top_prior_refused.top      := tb_top
+top_prior_refused.seed     := 1150
+top_prior_refused.dut      := anp_top
+top_prior_refused.plusargs := +case=prior_refused +gap_pct=10 +ready_pct=90 +idle_zero +prior_noise
+top_prior_refused.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_refused
+
+TESTS += top_prior_refused_q1024
+top_prior_refused_q1024.f        := dv/top/tb_top.f
+top_prior_refused_q1024.top      := tb_top
+top_prior_refused_q1024.seed     := 1151
+top_prior_refused_q1024.dut      := anp_top
+top_prior_refused_q1024.params   := QAM1024=1
+top_prior_refused_q1024.plusargs := +case=prior_refused +gap_pct=10 +ready_pct=90 +prior_noise
+top_prior_refused_q1024.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_refused --build QAM1024=1
