@@ -1,3 +1,4 @@
+import functools
 import math
 
 NUM_ANT = 8
@@ -10,6 +11,10 @@ PED_SHIFT = 17
 NULL_NORM = 1 << 10
 G_WEAK = 13
 PED_UNIT_MAX = 15
+PED_UNIT_MIN = -16
+WM_W = 12
+WM_FRAC = 5
+AXIS_BITS_MAX = 5
 
 MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256, MOD_QAM1024 = range(5)
 AXIS_POINTS = (2, 4, 8, 16, 32)
@@ -141,12 +146,31 @@ def rsqrt(x):
 
 def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
              subcarriers=12, symbols=1, llr_scale=16, llr_clip=127, bit_order=0, noise_exp=0,
-             qam1024=0, layers_max=LAYERS_MAX_DEF):
+             qam1024=0, layers_max=LAYERS_MAX_DEF, prior_en=0):
     check_layers_max(layers_max)
     return dict(layers=layers, antennas=antennas, modulation=padded(modulation, layers_max), k=k,
                 group_size=group_size, subcarriers=subcarriers, symbols=symbols,
                 llr_scale=llr_scale, llr_clip=llr_clip, bit_order=bit_order,
-                noise_exp=noise_exp, qam1024=qam1024, layers_max=layers_max)
+                noise_exp=noise_exp, qam1024=qam1024, layers_max=layers_max, prior_en=prior_en)
+
+
+# 16 / F = rm * 2^-(f+3), from the constant table that the commit reads
+def prior_scale(llr_scale):
+    if llr_scale == 0:
+        return 0, 0
+    f = bitlen(llr_scale)
+    return ((1 << (f + 8)) + llr_scale) // (2 * llr_scale), f
+
+
+# signed ped unit p and prior weight mantissa Wm of a group of a prior job
+def prior_unit(noise, g, noise_exp, coarse, llr_scale):
+    rm, f = prior_scale(llr_scale)
+    x = max(noise, 1) * rm
+    k = 2 * g - noise_exp - coarse - f - 10
+    p = min(PED_UNIT_MAX, max(PED_UNIT_MIN, 3 - bitlen(x) - k))
+    h = k + p + WM_FRAC
+    wm = usat(x << h, WM_W) if h >= 0 else usat(rnd(x, -h), WM_W)
+    return p, wm
 
 
 # qr unit
@@ -154,7 +178,8 @@ def make_cfg(layers=4, antennas=8, modulation=(1, 1, 1, 1), k=8, group_size=12,
 def zero_entry(size=LAYERS_MAX_DEF):
     return dict(qh=[[(0, 0)] * NUM_ANT for _ in range(size)],
                 r_diag=[0] * size, r_off=[(0, 0)] * (size * (size - 1) // 2), perm=list(range(size)),
-                beta=[0] * size, rho=[0] * size, ns_mant=0, ns_exp=0, exponent=0, ped_unit=0)
+                beta=[0] * size, rho=[0] * size, ns_mant=0, ns_exp=0, exponent=0, ped_unit=0,
+                ped_up=0, ped_down=0, prior_wm=0)
 
 
 OFF_PAIRS = tuple(off_pairs(NUM_LAYERS))
@@ -249,18 +274,26 @@ def qr_group(h, noise, cfg):
 
     # ped unit and noise scale
     ped_unit = 0
-    if qam1024 and noise:
-        ped_unit = min(PED_UNIT_MAX, max(0, 11 + noise_exp - bitlen(noise) - 2 * g))
-    if noise == 0:
-        ns_mant, ns_exp = 0xFFFF, 0
-    else:
-        y, s = rsqrt(noise)
+    prior_wm = 0
+    if cfg.get('prior_en', 0):
+        # the noise floor of 1 sets the unit and the noise scale of a group with zero noise
+        ped_unit, prior_wm = prior_unit(noise, g, noise_exp, coarse_of(n_lay), cfg['llr_scale'])
+        y, s = rsqrt(max(noise, 1))
         ns_mant = usat((y * y) >> 16, 16)
-        ns_exp = 41 + 2 * g - 2 * s - noise_exp + ped_unit - coarse_of(n_lay)
+        ns_exp = max(0, 41 + 2 * g - 2 * s - noise_exp + ped_unit - coarse_of(n_lay))
+    else:
+        if qam1024 and noise:
+            ped_unit = min(PED_UNIT_MAX, max(0, 11 + noise_exp - bitlen(noise) - 2 * g))
+        if noise == 0:
+            ns_mant, ns_exp = 0xFFFF, 0
+        else:
+            y, s = rsqrt(noise)
+            ns_mant = usat((y * y) >> 16, 16)
+            ns_exp = 41 + 2 * g - 2 * s - noise_exp + ped_unit - coarse_of(n_lay)
 
     return dict(qh=[q_full[k][:NUM_ANT] for k in range(size)], r_diag=r_diag, r_off=r_off,
                 perm=perm, beta=beta, rho=rho, ns_mant=ns_mant, ns_exp=ns_exp, exponent=g,
-                ped_unit=ped_unit,
+                ped_unit=ped_unit, ped_up=max(ped_unit, 0), ped_down=max(-ped_unit, 0), prior_wm=prior_wm,
                 q_full=q_full, r_full=r_full, a24=a24, a_norm=a_norm, a_final=a, bias=bias)
 
 
@@ -298,7 +331,8 @@ def context(entry, cfg, job_id, last, pad):
                rho=[0] * size, llr_scale=cfg['llr_scale'], llr_clip=cfg['llr_clip'],
                bit_order=cfg['bit_order'], ns_mant=entry['ns_mant'], ns_exp=entry['ns_exp'],
                ped_unit=entry.get('ped_unit', 0), qam1024=cfg.get('qam1024', 0), job_id=job_id,
-               last=int(last), pad=int(pad))
+               last=int(last), pad=int(pad), prior_en=int(bool(cfg.get('prior_en', 0))),
+               ped_up=max(entry.get('ped_unit', 0), 0), ped_down=max(-entry.get('ped_unit', 0), 0))
     if size != LAYERS_MAX_DEF:
         ctx.update(layers_max=size, coarse=coarse_of(n_lay))
     for j in range(n_lay):
@@ -325,6 +359,74 @@ def det_order(z, layers):
     return [z[layers - 1 - j] if j < layers else (0, 0) for j in range(len(z))]
 
 
+# priors
+
+def axis_bit_count(modulation):
+    return AXIS_POINTS[modulation].bit_length() - 1
+
+
+def label_position(b, bits, bit_order):
+    # axis (0 real, 1 imaginary) and label index of bit b of a layer with `bits` bits an axis
+    if bit_order:
+        return (0, b) if b < bits else (1, b - bits)
+    return b % 2, b // 2
+
+
+def clip_codes(codes, cfg):
+    # codes of unread slots are zero, the others clipped to the job's LLR_CLIP
+    size = layers_max_of(cfg)
+    qam1024 = cfg.get('qam1024', 0)
+    per_layer = bits_per_layer(qam1024)
+    clip = cfg['llr_clip']
+    codes = list(codes)
+    pcode = [0] * out_bits(qam1024, size)
+    for layer in range(min(cfg['layers'], size)):
+        for b in range(2 * axis_bit_count(cfg['modulation'][layer])):
+            slot = per_layer * layer + b
+            code = codes[slot] if slot < len(codes) else 0
+            pcode[slot] = max(-clip, min(clip, code))
+    return pcode
+
+
+def zero_prior(size=LAYERS_MAX_DEF):
+    return [[[(0, 0)] * AXIS_BITS_MAX for _ in range(2)] for _ in range(size)]
+
+
+def prior_map(pcode, entry, cfg):
+    # sign and penalty of every label bit, per detection index and axis
+    size = layers_max_of(cfg)
+    dprior = zero_prior(size)
+    if not cfg.get('prior_en', 0):
+        return dprior
+    n_lay = cfg['layers']
+    per_layer = bits_per_layer(cfg.get('qam1024', 0))
+    wm = entry.get('prior_wm', 0)
+    for j in range(n_lay):
+        layer = entry['perm'][n_lay - 1 - j]
+        bits = axis_bit_count(cfg['modulation'][layer])
+        for b in range(2 * bits):
+            axis, n = label_position(b, bits, cfg['bit_order'])
+            code = pcode[per_layer * layer + b]
+            dprior[j][axis][n] = (int(code < 0), rnd(abs(code) * wm, WM_FRAC))
+    return dprior
+
+
+@functools.lru_cache(maxsize=4096)
+def _penalty_table(aprior, modulation):
+    bits = axis_bit_count(modulation)
+    s_max = AXIS_POINTS[modulation] - 1
+    table = []
+    for s in range(-s_max, s_max + 1, 2):
+        label = axis_bits(s, bits)
+        table.append(min(PED_MAX, sum(pen for n, (neg, pen) in enumerate(aprior[:bits]) if label[n] != neg)))
+    return tuple(table)
+
+
+def penalty_table(aprior, modulation):
+    # entry i is the penalty of axis value -S + 2i
+    return list(_penalty_table(tuple(tuple(bit) for bit in aprior), modulation))
+
+
 # search
 
 def invalid_entry(slot=0, rank=0, layers_max=LAYERS_MAX_DEF):
@@ -347,6 +449,9 @@ def axis_order(w, rho, s_max):
             if -s_max <= s <= s_max:
                 order.append(s)
     return order
+
+
+CAP_TOP, CAP_LOW, CAP_NARROW = 8, 4, 2
 
 
 def level_width(level):
@@ -372,7 +477,7 @@ def residual(ctx, z_det, j, x):
     return sat(re, width), sat(im, width)
 
 
-def children(ctx, z_det, level, parent, slot):
+def children(ctx, z_det, level, parent, slot, prior=None):
     width = level_width(level)
     size = ctx.get('layers_max', LAYERS_MAX_DEF)
     j = level // 2
@@ -396,6 +501,13 @@ def children(ctx, z_det, level, parent, slot):
     order = axis_order(v0 * r, rho, s_max)
     count = min(level_cap(ctx, level), p_axis)
     shift = PED_SHIFT - ctx.get('ped_unit', 0) + ctx.get('coarse', 0)
+    prior_job = ctx.get('prior_en', 0)
+    narrow_prior = prior_job and level == 2 and ctx['narrow']
+    if prior_job:
+        aprior = prior[j][imag] if prior is not None else [(0, 0)] * AXIS_BITS_MAX
+        table = penalty_table(aprior, ctx['modulation'][j])
+    if narrow_prior:
+        count = min(CAP_LOW, p_axis)
 
     out = []
     for rank in range(width):
@@ -405,10 +517,20 @@ def children(ctx, z_det, level, parent, slot):
         s = order[rank]
         e = v0 - r * s
         delta = e * e + beta * (s_max * s_max - s * s)
-        ped = min(PED_MAX, parent['ped'] + min(PED_MAX, delta >> shift))
+        if prior_job:
+            ped = min(PED_MAX, parent['ped'] + (delta >> shift) + table[(s + s_max) // 2])
+        else:
+            ped = min(PED_MAX, parent['ped'] + min(PED_MAX, delta >> shift))
         x = list(parent['x'])
         x[j] = (x[j][0], s) if imag else (s, x[j][1])
         out.append(dict(invalid=0, ped=ped, parent_slot=slot, child_rank=rank, x=x, u_im=u_im))
+
+    # a narrow level 2 keeps the two best of the four nearest by their penalized peds
+    if narrow_prior:
+        kept = sorted(range(count), key=lambda rank: (out[rank]['ped'], rank))[:CAP_NARROW]
+        for rank in range(count):
+            if rank not in kept:
+                out[rank] = invalid_entry(slot, rank, size)
     return out
 
 
@@ -416,19 +538,24 @@ def sort_key(entry):
     return (entry['invalid'], entry['ped'], entry['parent_slot'], entry['child_rank'])
 
 
-def search_level(ctx, z_det, level, parents):
+def search_level(ctx, z_det, level, parents, prior=None):
     cands = []
     for slot, parent in enumerate(parents):
-        cands.extend(children(ctx, z_det, level, parent, slot))
+        cands.extend(children(ctx, z_det, level, parent, slot, prior))
     cands.sort(key=sort_key)
     return cands[:ctx['k']]
 
 
-def search(ctx, z_det):
+def search(ctx, z_det, prior=None):
     size = ctx.get('layers_max', LAYERS_MAX_DEF)
     survivors = root_list(ctx['k'], size)
+    # a job without priors calls search_level with its release arguments, which wrappers in the
+    # generators rely on
     for level in range(levels(size)):
-        survivors = search_level(ctx, z_det, level, survivors)
+        if prior is None:
+            survivors = search_level(ctx, z_det, level, survivors)
+        else:
+            survivors = search_level(ctx, z_det, level, survivors, prior)
     return survivors
 
 
@@ -468,7 +595,7 @@ def symbol_bits(ctx, x):
     return bits
 
 
-def llr(ctx, final, soft=True):
+def llr(ctx, final, soft=True, prior=None):
     valid = [e for e in final if not e['invalid']]
     ped_sat = int(any(e['ped'] == PED_MAX for e in valid))
     ml = valid[0]
@@ -480,10 +607,15 @@ def llr(ctx, final, soft=True):
         others = [(e['ped'], symbol_bits(ctx, e['x'])) for e in valid[1:]]
         clip = ctx['llr_clip']
         mant, exp, scale = ctx['ns_mant'], ctx['ns_exp'], ctx['llr_scale']
+        codes = list(prior) if prior is not None else [0] * len(ml_bits)
         for slot, bit in enumerate(ml_bits):
             if bit is None:
                 continue
             counter = next((ped for ped, bits in others if bits[slot] != bit), None)
+            if ctx.get('prior_en', 0):
+                llrs[slot], clipped = extrinsic(counter, ml['ped'], bit, codes[slot], mant, exp, scale, clip)
+                clip_count += clipped
+                continue
             if counter is None:
                 mag, clipped = clip, True
             else:
@@ -495,11 +627,27 @@ def llr(ctx, final, soft=True):
     return dict(llr=llrs, hard=hard, ped_sat=ped_sat, clip_count=clip_count)
 
 
-def detect(entry, y, cfg, job_id=0, last=0, pad=0, soft=True):
+def extrinsic(counter, ml_ped, bit, code, mant, exp, scale, clip):
+    # a counter at the saturated ped only bounds the a-posteriori llr, so it counts as missing
+    sg = -1 if bit else 1
+    if counter is None or counter == PED_MAX:
+        return sg * clip, True
+    v = (((counter - ml_ped) * mant * scale) >> exp) - sg * 16 * code
+    mag = (abs(v) + 8) >> 4
+    value = min(mag, clip)
+    return (sg if v >= 0 else -sg) * value, mag > clip
+
+
+def detect(entry, y, cfg, job_id=0, last=0, pad=0, soft=True, prior=None):
     ctx = context(entry, cfg, job_id, last, pad)
     z_det = det_order(rotate(entry, y, cfg), cfg['layers'])
-    final = search(ctx, z_det)
-    return llr(ctx, final, soft)
+    if not ctx['prior_en']:
+        if prior is not None:
+            raise ValueError('priors given for a job without PRIOR_EN')
+        return llr(ctx, search(ctx, z_det), soft)
+    pcode = clip_codes(prior if prior is not None else [], cfg)
+    final = search(ctx, z_det, prior_map(pcode, entry, cfg))
+    return llr(ctx, final, soft, pcode)
 
 
 # block level
@@ -524,7 +672,7 @@ REG_STAT_SAT = 0x048
 REG_STAT_POP = 0x04C
 
 ID_VALUE = 0x414E5001
-CFG_MASK = {REG_CFG0: 0x1F3FFFFF, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF, REG_CFG3: 0x00000FFF,
+CFG_MASK = {REG_CFG0: 0x1F3FFFFF, REG_CFG1: 0x00FF0FFF, REG_CFG2: 0x00007FFF, REG_CFG3: 0x00001FFF,
             REG_CFG4: 0x000000FF}
 CFG_REGS = (REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3, REG_CFG4)
 
@@ -535,14 +683,18 @@ IRQ_CHAN_FRAME = 1 << 3
 IRQ_SAMP_FRAME = 1 << 4
 IRQ_STATS_OVF = 1 << 5
 IRQ_JOB_SKIPPED = 1 << 6
+IRQ_PRIOR_FRAME = 1 << 7
+# release 1.0 status bits, which existing stimulus writes to clear them
 IRQ_MASK = 0x7F
+IRQ_BITS = 0xFF
+ERR_PRIOR = 1 << 10
 
 BANK_FREE, BANK_FILL, BANK_READY, BANK_READ = range(4)
 STATS_DEPTH = 8
 STAT_MAX = (1 << 24) - 1
 
 DEFAULT_BUILD = dict(num_lanes=2, soft=1, qam256=1, kmax=32, llr_w=8, groups_per_bank=1024, qam1024=0,
-                     layers_max=LAYERS_MAX_DEF)
+                     layers_max=LAYERS_MAX_DEF, prior_input=0)
 
 
 class ScenarioError(Exception):
@@ -559,12 +711,14 @@ def unpack_cfg(cfg0, cfg1, cfg2, cfg3=0, qam1024=0, cfg4=0, layers_max=LAYERS_MA
     mod_field = [(cfg0 >> (8 + 2 * n)) & 0x3 for n in range(4)] + [(cfg4 >> (2 * n)) & 0x3 for n in range(4)]
     q1024 = cfg3 & 0xFF
     modulation = [MOD_QAM1024 if qam1024 and q1024 >> n & 1 else mod for n, mod in enumerate(mod_field)]
+    llr_scale = cfg2 & 0xFF
+    prior_rm, prior_rf = prior_scale(llr_scale)
     return dict(layers=cfg0 & 0xF, antennas=(cfg0 >> 4) & 0xF, modulation=modulation,
                 k=(cfg0 >> 16) & 0x3F, group_size=(cfg0 >> 24) & 0xF, bit_order=(cfg0 >> 28) & 1,
                 subcarriers=cfg1 & 0xFFF, symbols=(cfg1 >> 16) & 0xFF,
-                llr_scale=cfg2 & 0xFF, llr_clip=(cfg2 >> 8) & 0x7F,
+                llr_scale=llr_scale, llr_clip=(cfg2 >> 8) & 0x7F,
                 noise_exp=(cfg3 >> 8) & 0xF, qam1024=qam1024, q1024=q1024, mod_field=mod_field,
-                layers_max=layers_max)
+                layers_max=layers_max, prior_en=(cfg3 >> 12) & 1, prior_rm=prior_rm, prior_rf=prior_rf)
 
 
 def mod_fields(cfg):
@@ -595,7 +749,7 @@ def pack_cfg3(cfg):
     q1024 = cfg.get('q1024', 0)
     for n, mod in enumerate(cfg['modulation']):
         q1024 |= int(mod == MOD_QAM1024) << n
-    return q1024 | cfg.get('noise_exp', 0) << 8
+    return q1024 | cfg.get('noise_exp', 0) << 8 | cfg.get('prior_en', 0) << 12
 
 
 def commit_errors(cfg, build):
@@ -623,6 +777,8 @@ def commit_errors(cfg, build):
             reasons |= 1 << 8
         if cfg.get('noise_exp', 0):
             reasons |= 1 << 9
+    if cfg.get('prior_en', 0) and (not build.get('prior_input', 0) or cfg['llr_scale'] == 0):
+        reasons |= ERR_PRIOR
     return reasons
 
 
@@ -632,6 +788,23 @@ def copy_cfg(cfg):
 
 def slot_older(s, t):
     return 1 <= (t - s) % 256 <= 127
+
+
+def prior_data(codes, llr_w):
+    mask = (1 << llr_w) - 1
+    return sum((code & mask) << (s * llr_w) for s, code in enumerate(codes))
+
+
+def prior_codes(data, build):
+    # signed codes of one s_prior beat in slot order
+    width = build['llr_w']
+    slots = out_bits(build.get('qam1024', 0), build.get('layers_max', LAYERS_MAX_DEF))
+    if isinstance(data, int):
+        return [sext(data >> (s * width), width) for s in range(slots)]
+    codes = [sext(code, width) for code in data]
+    if len(codes) != slots:
+        raise ValueError('s_prior beat has %d codes, the build has %d slots' % (len(codes), slots))
+    return codes
 
 
 def pack_out(beat, build):
@@ -652,6 +825,8 @@ class Block:
     def __init__(self, build=None):
         self.build = dict(DEFAULT_BUILD, **(build or {}))
         check_layers_max(self.build['layers_max'])
+        if self.build['prior_input'] and not self.build['soft']:
+            raise ValueError('PRIOR_INPUT needs SOFT_OUTPUT')
         self.out = []
         self.reset()
 
@@ -676,6 +851,8 @@ class Block:
         self.rotate_bank = 0
         self.samp_job = None
         self.groups_since_drain = 0
+        self.prior_stage = None
+        self.prior_drop = None
 
     # registers
 
@@ -710,7 +887,8 @@ class Block:
             REG_CFG2: self.shadow[REG_CFG2],
             REG_CFG3: self.shadow[REG_CFG3],
             REG_CFG4: self.shadow[REG_CFG4],
-            REG_BUILD1: self.build['qam1024'] | int(self.build['layers_max'] > NUM_LAYERS) << 1,
+            REG_BUILD1: (self.build['qam1024'] | int(self.build['layers_max'] > NUM_LAYERS) << 1
+                         | self.build.get('prior_input', 0) << 2),
             REG_STAT_JOB: (head[0] | 1 << 8) if head else 0,
             REG_STAT_CLIP: head[1] if head else 0,
             REG_STAT_SAT: head[2] if head else 0,
@@ -731,9 +909,9 @@ class Block:
                 if data & 2:
                     self.commit()
         elif addr == REG_IRQ_STATUS:
-            self.irq_status &= ~(data & mask & IRQ_MASK)
+            self.irq_status &= ~(data & mask & IRQ_BITS)
         elif addr == REG_IRQ_ENABLE:
-            self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & IRQ_MASK
+            self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & IRQ_BITS
         elif addr == REG_STAT_POP:
             if self.stats:
                 self.stats.pop(0)
@@ -866,6 +1044,8 @@ class Block:
                     self.irq_status |= IRQ_SAMP_FRAME
                     self.emit_pad()
                     continue
+                if not self.prior_ready():
+                    return False
                 self.process_re(y, last)
                 return True
             bank = self.banks[self.rotate_bank]
@@ -888,7 +1068,70 @@ class Block:
         desc = bank['desc']
         cfg = desc['cfg']
         self.samp_job = dict(bank=self.rotate_bank, slot=desc['slot'], job_id=desc['job_id'], cfg=cfg,
-                             total=cfg['subcarriers'] * cfg['symbols'], count=0, clip=0, sat=0)
+                             total=cfg['subcarriers'] * cfg['symbols'], count=0, clip=0, sat=0,
+                             prior=cfg.get('prior_en', 0), cut=False)
+
+    # prior stream
+
+    def prior_take(self, data, slot, last):
+        # the s_prior stage holds one beat
+        if not (self.build.get('prior_input', 0) and self.enable) or self.prior_stage is not None:
+            return False
+        self.prior_stage = (prior_codes(data, self.build), slot, int(bool(last)))
+        self.prior_examine()
+        return True
+
+    def prior_open(self):
+        job = self.samp_job
+        return job is not None and job['prior'] and not job['cut']
+
+    def prior_examine(self):
+        # drops and cuts decided at the stage output while a prior job is open, uncut
+        dropped = False
+        while self.enable and self.prior_open() and self.prior_stage is not None:
+            job = self.samp_job
+            _, slot, last = self.prior_stage
+            if self.prior_drop is not None:
+                if slot == self.prior_drop:
+                    self.prior_stage = None
+                    self.prior_drop = None if last else self.prior_drop
+                    dropped = True
+                    continue
+                self.prior_drop = None
+            if slot == job['slot']:
+                break
+            self.irq_status |= IRQ_PRIOR_FRAME
+            if slot_older(slot, job['slot']):
+                self.prior_stage = None
+                dropped = True
+            else:
+                job['cut'] = True
+        return dropped
+
+    def prior_ready(self):
+        if not self.prior_open():
+            return True
+        self.prior_examine()
+        return not self.prior_open() or self.prior_stage is not None
+
+    def prior_for_re(self, end):
+        # clipped codes of the RE, zero for a job without priors and after a cut
+        job = self.samp_job
+        cfg = job['cfg']
+        if not self.prior_open():
+            return clip_codes([], cfg)
+        codes, _, last = self.prior_stage
+        self.prior_stage = None
+        if last and not end:
+            self.irq_status |= IRQ_PRIOR_FRAME
+            job['cut'] = True
+        elif end and not last:
+            self.prior_end_without_tlast()
+        return clip_codes(codes, cfg)
+
+    def prior_end_without_tlast(self):
+        self.irq_status |= IRQ_PRIOR_FRAME
+        self.prior_drop = self.samp_job['slot']
 
     def process_re(self, y, last):
         job = self.samp_job
@@ -903,13 +1146,18 @@ class Block:
         if last != by_count:
             self.irq_status |= IRQ_SAMP_FRAME
 
+        pcode = self.prior_for_re(end)
         ctx = context(entry, cfg, job['job_id'], end, 0)
         z_det = det_order(rotate(entry, y, cfg), cfg['layers'])
-        final = search(ctx, z_det)
-        res = llr(ctx, final, bool(self.build['soft']))
+        if ctx['prior_en']:
+            final = search(ctx, z_det, prior_map(pcode, entry, cfg))
+            res = llr(ctx, final, bool(self.build['soft']), pcode)
+        else:
+            final = search(ctx, z_det)
+            res = llr(ctx, final, bool(self.build['soft']))
         beat = dict(llr=res['llr'], hard=res['hard'], job_id=job['job_id'], ped_sat=res['ped_sat'],
                     clipped=int(res['clip_count'] > 0), pad=0, last=int(end),
-                    clip_count=res['clip_count'])
+                    clip_count=res['clip_count'], prior=pcode)
         self.out.append(beat)
         job['clip'] = min(stat_clip_max(self.build['layers_max']), job['clip'] + res['clip_count'])
         job['sat'] = min(STAT_MAX, job['sat'] + res['ped_sat'])
@@ -919,8 +1167,10 @@ class Block:
     def emit_pad(self):
         job = self.samp_job
         slots = out_bits(self.build['qam1024'], self.build['layers_max'])
+        if self.prior_open():
+            self.prior_end_without_tlast()
         self.out.append(dict(llr=[0] * slots, hard=[0] * slots, job_id=job['job_id'], ped_sat=0, clipped=0,
-                             pad=1, last=1, clip_count=0))
+                             pad=1, last=1, clip_count=0, prior=[0] * slots))
         self.finish_samp_job()
 
     def finish_samp_job(self):
@@ -962,24 +1212,29 @@ class Runner:
         self.block = Block(build)
         self.chan = []
         self.samp = []
+        self.prior = []
         self.log = []
 
     def advance(self):
         moved = True
         while moved:
-            moved = False
+            moved = self.block.prior_examine()
             while self.chan and self.block.chan_beat(*self.chan[0]):
                 self.chan.pop(0)
+                moved = True
+            while self.prior and self.block.prior_take(*self.prior[0]):
+                self.prior.pop(0)
                 moved = True
             while self.samp and self.block.samp_beat(*self.samp[0]):
                 self.samp.pop(0)
                 moved = True
 
     def barrier(self, what):
+        # one s_prior beat may wait in its stage
         self.advance()
-        if self.chan or self.samp:
-            raise ScenarioError('%d s_chan and %d s_samp beats stuck before %s'
-                                % (len(self.chan), len(self.samp), what))
+        if self.chan or self.samp or self.prior:
+            raise ScenarioError('%d s_chan, %d s_samp and %d s_prior beats stuck before %s'
+                                % (len(self.chan), len(self.samp), len(self.prior), what))
 
     def do(self, event):
         kind = event[0]
@@ -989,6 +1244,9 @@ class Runner:
             self.advance()
         elif kind == 'samp':
             self.samp.append(event[1:4])
+            self.advance()
+        elif kind == 'prior':
+            self.prior.append(event[1:4])
             self.advance()
         elif kind == 'write':
             self.barrier(kind)
@@ -1027,6 +1285,7 @@ def run_block(scenario, build=None):
 
     ('chan', tdata, tuser, tlast)      one s_chan beat
     ('samp', y, slot, tlast)           one s_samp beat, y = 8 of (re, im)
+    ('prior', data, slot, tlast)       one s_prior beat, data packed or signed codes in slot order
     ('write', addr, data[, strb])      APB write
     ('read', addr)                     APB read, result (prdata, pslverr)
     ('irq',)                           sample the irq output, result 0 or 1

@@ -506,7 +506,7 @@ def check_q1024_block(report):
         block = m.Block(dict(qam1024=qam1024))
         regs_ok &= block.read(m.REG_BUILD1) == (qam1024, 0)
         block.write(m.REG_CFG3, 0xFFFFFFFF)
-        regs_ok &= block.read(m.REG_CFG3) == (0x0FFF, 0)
+        regs_ok &= block.read(m.REG_CFG3) == (0x1FFF, 0)
         block.write(m.REG_CFG3, 0, 0x2)
         regs_ok &= block.read(m.REG_CFG3) == (0x00FF, 0)
         cfg0 = m.pack_cfg(m.make_cfg(layers=2, antennas=2, modulation=[3, 1, 2, 0]))[0]
@@ -523,7 +523,7 @@ def check_q1024_block(report):
                 regs_ok &= block.pending['noise_exp'] == 0
     regs_ok &= reasons == {(0, 'used'): 0x100, (0, 'unused'): 0, (0, 'exponent'): 0x200, (0, 'both'): 0x300,
                            (1, 'used'): 0, (1, 'unused'): 0, (1, 'exponent'): 0, (1, 'both'): 0}
-    report.expect(regs_ok, 'q1024 block: CFG3 keeps bits 0x0FFF, BUILD1 gives the build, a build without '
+    report.expect(regs_ok, 'q1024 block: CFG3 keeps bits 0x1FFF, BUILD1 gives the build, a build without '
                   'QAM1024 refuses Q1024 on a used layer (bit 8) and NOISE_EXP (bit 9), the 1024-QAM '
                   'build takes Q1024 over MODn')
 

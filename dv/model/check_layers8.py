@@ -270,7 +270,7 @@ def check_block8(report):
         block.write(m.REG_CFG3, 0xFFFFFFFF)
         block.write(m.REG_CFG4, 0xFFFFFFFF)
         ok &= block.read(m.REG_CFG0) == (0x1F3FFFFF, 0)
-        ok &= block.read(m.REG_CFG3) == (0x0FFF, 0)
+        ok &= block.read(m.REG_CFG3) == (0x1FFF, 0)
         ok &= block.read(m.REG_CFG4) == (0xFF, 0)
         for layers in range(16):
             cfg = m.make_cfg(layers=layers, antennas=8, layers_max=layers_max)

@@ -142,7 +142,7 @@ class Scenario:
     # an access that completes in the cycle in which s_chan takes the job's first beat. The model
     # has no cycles, so the outcome that the specification gives for the collision is set by the
     # order in which the two events enter it. The access always goes ahead of the beat in the file.
-    def aligned(self, access, beat, access_first):
+    def aligned(self, access, beat, access_first, lag=0):
         self.run.barrier('aligned access')
         reasons = self.shadow_reasons()
         if access_first:
@@ -157,7 +157,11 @@ class Scenario:
             self.run.log.pop()
         if self.run.chan:
             raise m.ScenarioError('aligned s_chan beat was not taken at once')
-        self.run.log.append((('aligned',) + access, result))
+        # with a lag the beat is taken that many cycles after the access, which suits only an
+        # access that the model takes first
+        if lag and not access_first:
+            raise m.ScenarioError('an access ahead of its s_chan beat is taken first')
+        self.run.log.append((('aligned' if lag == 0 else 'aligned_next',) + access, result))
         if access[0] == 'write':
             self.note_commit(access[1], access[2], access[3], reasons)
         self.run.log.append((beat, None))
@@ -780,7 +784,7 @@ def case_stats_overflow(sc):
 # resets in mid-traffic
 
 def listed_beats(sc):
-    listed = dict(chan=0, samp=0)
+    listed = dict(chan=0, samp=0, prior=0)
     for event, _ in reversed(sc.run.log):
         if event[0] in ('cut', 'cut_access'):
             break
@@ -789,20 +793,22 @@ def listed_beats(sc):
     return listed
 
 
-def reset_in_traffic(sc, start, chan=0, samp=0, stall=0, irq=0):
-    # The testbench resets once chan s_chan and samp s_samp beats listed after start have been
-    # taken, and when stall is set, after s_samp has been refused for stall cycles behind a held
-    # m_out. The model cannot say which beats leave before that, so it runs the phase to its end
-    # and restarts as a fresh block. Beats of the phase that never left are dropped by the
-    # testbench.
+def reset_in_traffic(sc, start, chan=0, samp=0, stall=0, irq=0, prior=0):
+    # The testbench resets once chan s_chan, samp s_samp and prior s_prior beats listed after
+    # start have been taken, and when stall is set, after s_samp has been refused for stall
+    # cycles behind a held m_out. The model cannot say which beats leave before that, so it runs
+    # the phase to its end and restarts as a fresh block. Beats of the phase that never left are
+    # dropped by the testbench.
     listed = listed_beats(sc)
     chan_at = start['chan'] + chan if chan else 0
     samp_at = start['samp'] + samp if samp else 0
-    if chan_at > listed['chan'] or samp_at > listed['samp']:
-        raise m.ScenarioError('reset waits for %d s_chan and %d s_samp beats, %d and %d listed'
-                              % (chan_at, samp_at, listed['chan'], listed['samp']))
+    prior_at = start.get('prior', 0) + prior if prior else 0
+    if chan_at > listed['chan'] or samp_at > listed['samp'] or prior_at > listed['prior']:
+        raise m.ScenarioError('reset waits for %d s_chan, %d s_samp and %d s_prior beats, %d, %d and %d listed'
+                              % (chan_at, samp_at, prior_at, listed['chan'], listed['samp'],
+                                 listed['prior']))
     sc.run.barrier('reset')
-    sc.run.log.append((('cut', chan_at, samp_at, stall, irq), len(sc.run.block.out)))
+    sc.run.log.append((('cut', chan_at, samp_at, stall, irq, prior_at), len(sc.run.block.out)))
     sc.run.block.reset()
 
 
@@ -2251,14 +2257,14 @@ class SearchRecord:
         self.saved = (m.search, m.search_level)
         search, search_level = self.saved
 
-        def record_level(ctx, z_det, level, parents):
-            survivors = search_level(ctx, z_det, level, parents)
+        def record_level(ctx, z_det, level, parents, prior=None):
+            survivors = search_level(ctx, z_det, level, parents, prior)
             self.searches[-1]['valid'].append(sum(1 for e in survivors if not e['invalid']))
             return survivors
 
-        def record(ctx, z_det):
+        def record(ctx, z_det, prior=None):
             self.searches.append(dict(ctx=ctx, z_det=z_det, valid=[]))
-            final = search(ctx, z_det)
+            final = search(ctx, z_det, prior)
             self.searches[-1]['final'] = final
             return final
 
@@ -3144,6 +3150,749 @@ def case_l8_basic(sc):
         sc.job(cfg, slot=30 + n, snr_db=l8_snr(cfg))
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
+# a-priori input build. Cases of that build stop unless the model runs it with PRIOR_INPUT.
+
+def require_prior(sc):
+    if not sc.run.block.build.get('prior_input', 0):
+        raise m.ScenarioError('a case of the build with PRIOR_INPUT')
+
+
+# CFG3 is written for every job of these cases, so PRIOR_EN never stays set from the job before
+def pcfg(prior_en=1, **fields):
+    return cfg_of(prior_en=prior_en, write_cfg3=True, **fields)
+
+
+# Gaussian priors of a given a-priori mutual information have mean sigma^2/2 and spread sigma in
+# natural units, with sigma from the inverse of ten Brink's fit of the J function
+def prior_sigma(mutual_info):
+    h1, h2, h3 = 0.3073, 0.8935, 1.1064
+    return float((-np.log2(1 - mutual_info ** (1 / h3)) / h1) ** (1 / (2 * h2)))
+
+
+PRIOR_SNR = {0: 8, 1: 14, 2: 20, 3: 26, Q: 32}
+
+
+def code_limits(sc):
+    width = sc.run.block.build['llr_w']
+    return -(1 << (width - 1)), (1 << (width - 1)) - 1
+
+
+def sent_symbols(sc, cfg):
+    # transmitted symbols with their label bits in m_out slot order, None where no bit is sent
+    build = sc.run.block.build
+    per_layer = m.bits_per_layer(build['qam1024'])
+    bits = [None] * m.out_bits(build['qam1024'], build['layers_max'])
+    x = np.zeros(sc.width, complex)
+    for l in range(cfg['layers']):
+        mod = cfg['modulation'][l]
+        points = m.AXIS_POINTS[mod]
+        re, im = (int(v) * 2 - (points - 1) for v in sc.rng.integers(0, points, 2))
+        x[l] = (re + 1j * im) / np.sqrt(ENERGY[mod])
+        for n, bit in enumerate(m.layer_bits((re, im), mod, cfg['bit_order'])):
+            bits[per_layer * l + n] = bit
+    return x, bits
+
+
+def received(sc, h, x, cfg, snr_db, scale=1.0):
+    y = h @ x * scale
+    if snr_db is not None:
+        std = np.sqrt(RX_POWER / 10 ** (snr_db / 10) / 2)
+        y = y + std * (sc.rng.standard_normal(8) + 1j * sc.rng.standard_normal(8))
+    y[cfg['antennas']:] = 0
+    return [(q16(v.real), q16(v.imag)) for v in y]
+
+
+# Codes of the sent bits: zero, the sent bit or its opposite at a fixed magnitude, or Gaussian
+# with spread value. Slots that the job does not read carry random codes.
+def prior_codes(sc, cfg, bits, kind, value=0):
+    low, high = code_limits(sc)
+    codes = []
+    for bit in bits:
+        if bit is None:
+            codes.append(int(sc.rng.integers(low, high + 1)))
+            continue
+        sign = 1 - 2 * bit
+        if kind == 'zero':
+            code = 0
+        elif kind == 'sent':
+            code = sign * value
+        elif kind == 'opposite':
+            code = -sign * value
+        elif kind == 'gauss':
+            natural = sign * value * value / 2 + value * sc.rng.standard_normal()
+            code = int(round(natural * cfg['llr_scale'] / 16))
+        else:
+            code = int(sc.rng.integers(low, high + 1))
+        codes.append(max(low, min(high, code)))
+    return codes
+
+
+def prior_res(sc, cfg, channels, snr_db, kind, value=0, scale=1.0):
+    # per RE the sample and the prior codes of its sent bits
+    res = []
+    for r in range(cfg['subcarriers'] * cfg['symbols']):
+        group = (r % cfg['subcarriers']) // cfg['group_size']
+        x, bits = sent_symbols(sc, cfg)
+        res.append((received(sc, channels[group], x, cfg, snr_db, scale), prior_codes(sc, cfg, bits, kind, value),
+                    bits))
+    return res
+
+
+def send_res(sc, slot, res, start=0, count=None, tlast_at=None, samples=True, priors=True):
+    count = len(res) if count is None else count
+    tlast_at = len(res) - 1 if tlast_at is None else tlast_at
+    for r in range(start, count):
+        y, codes, _ = res[r]
+        if samples:
+            sc.run.do(('samp', y, slot, int(r == tlast_at)))
+        if priors:
+            sc.run.do(('prior', codes, slot, int(r == tlast_at)))
+
+
+def prior_job(sc, cfg, slot, snr_db=20, kind='gauss', value=None, commit=True, channel='rayleigh', noise=None,
+              scale=1.0):
+    if commit:
+        sc.commit(cfg)
+    if value is None and kind == 'gauss':
+        value = prior_sigma(0.9)
+    channels = sc.job_channels(cfg, channel)
+    noise = noise_field(snr_db, cfg['noise_exp']) if noise is None else noise
+    sc.send_chan(cfg, slot, channels, noise)
+    res = prior_res(sc, cfg, channels, snr_db, kind, value, scale)
+    send_res(sc, slot, res, priors=bool(cfg['prior_en']))
+    return channels, res
+
+
+def job_outputs(sc, first):
+    return [beat for beat in sc.run.block.out[first:] if not beat['pad']]
+
+
+def used_slots(res):
+    return [[slot for slot, bit in enumerate(bits) if bit is not None] for _, _, bits in res]
+
+
+def require_hard(sc, first, res, what):
+    # the model's decisions must be the sent bits, or the case does not test what it names
+    for beat, (_, _, bits) in zip(job_outputs(sc, first), res):
+        if any(bit is not None and beat['hard'][slot] != bit for slot, bit in enumerate(bits)):
+            raise m.ScenarioError('%s: the model decides other bits than the sent ones' % what)
+
+
+def prior_modulations(sc):
+    return top_modulations(sc)
+
+
+# 4x4 and 4x8 jobs at K=16 over every modulation of the build
+def prior_random(sc, mutual_info):
+    require_prior(sc)
+    sc.start()
+    sigma = prior_sigma(mutual_info)
+    clip = llr_clip_max(sc)
+    slot = 1
+    for antennas in (4, 8):
+        for n, mod in enumerate(prior_modulations(sc)):
+            cfg = pcfg(k=min(16, kmax_of(sc)), antennas=antennas, modulation=[mod] * 4, group_size=2,
+                       subcarriers=4, symbols=2, llr_scale=16 + 24 * n, llr_clip=clip - n % 2,
+                       bit_order=n % 2, noise_exp=noise_exp_of([mod]))
+            prior_job(sc, cfg, slot, PRIOR_SNR[mod] - (6 if antennas == 4 else 9), 'gauss', sigma)
+            slot += 1
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_prior_random_mi05(sc):
+    prior_random(sc, 0.5)
+
+
+def case_prior_random_mi09(sc):
+    prior_random(sc, 0.9)
+
+
+# Zero priors in prior jobs, then the same REs in jobs without priors. The prior jobs keep
+# their own PED unit and weight, so the two halves are each checked against the model, and the
+# generator prints how far apart the model puts them.
+def case_prior_zero(sc):
+    require_prior(sc)
+    sc.start()
+    plans = (dict(modulation=[1] * 4), dict(modulation=[2, 0, 3, 1], bit_order=1),
+             dict(layers=2, antennas=4, modulation=[3, 2, 0, 0]))
+    runs = []
+    for n, plan in enumerate(plans):
+        cfg = pcfg(k=16, group_size=2, subcarriers=4, symbols=2, llr_scale=16, **plan)
+        first = len(sc.run.block.out)
+        channels, res = prior_job(sc, cfg, 1 + n, 20, 'zero')
+        runs.append((cfg, channels, res, first))
+    for n, (cfg, channels, res, first) in enumerate(runs):
+        plain = dict(cfg, prior_en=0)
+        sc.commit(plain)
+        sc.send_chan(plain, 10 + n, channels, noise_field(20))
+        start = len(sc.run.block.out)
+        send_res(sc, 10 + n, res, priors=False)
+        differ = hard = 0
+        for with_prior, without in zip(job_outputs(sc, first)[:len(res)], job_outputs(sc, start)):
+            differ += sum(a != b for a, b in zip(with_prior['llr'], without['llr']))
+            hard += sum(a != b for a, b in zip(with_prior['hard'], without['hard']))
+        print('prior_zero job %d: %d LLRs and %d hard bits differ from the job without priors'
+              % (n, differ, hard))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# finding 30: a converged decoder at 10 dB, and priors against the sent bits at the clip
+def case_prior_converged(sc):
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    cfg = pcfg(k=16, modulation=[1] * 4, group_size=4, subcarriers=8, symbols=2, llr_scale=16, llr_clip=clip)
+    first = len(sc.run.block.out)
+    _, res = prior_job(sc, cfg, 1, 10, 'sent', clip)
+    require_hard(sc, first, res, 'prior_converged')
+    wide = pcfg(k=16, antennas=4, modulation=[2, 1, 2, 1], group_size=2, subcarriers=4, symbols=2,
+                llr_scale=40, llr_clip=clip, bit_order=1)
+    prior_job(sc, wide, 2, 12, 'sent', code_limits(sc)[1])
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_prior_opposite(sc):
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    for n, snr_db in enumerate((10, 20)):
+        cfg = pcfg(k=16, modulation=[1, 1, 2, 0], group_size=4, subcarriers=8, symbols=1, llr_scale=16,
+                   llr_clip=clip, bit_order=n)
+        prior_job(sc, cfg, 1 + n, snr_db, 'opposite', clip)
+    cfg = pcfg(k=8, layers=2, antennas=2, modulation=[3, 1, 0, 0], group_size=2, subcarriers=4, symbols=1,
+               llr_scale=255, llr_clip=clip)
+    prior_job(sc, cfg, 3, 24, 'opposite', code_limits(sc)[0])
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# finding 34: with zero noise a zero channel gives extrinsic LLRs of 0 and a noise-free channel
+# the clip, the priors entering the metric through the noise floor. The first three jobs keep
+# every candidate in the list, so every bit has a counter-hypothesis. The last one, at K=8, lacks
+# many and gives the clip for those.
+def case_prior_zero_channel(sc):
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    plans = (('sent', clip, dict(k=32, layers=2, antennas=2, modulation=[0, 0, 0, 0])),
+             ('gauss', prior_sigma(0.9), dict(k=16, layers=1, antennas=1, modulation=[1, 0, 0, 0], bit_order=1)),
+             ('random', 0, dict(k=min(32, kmax_of(sc)), layers=1, antennas=4, modulation=[2, 0, 0, 0])),
+             ('gauss', prior_sigma(0.5), dict(k=8, modulation=[0, 1, 2, 0])))
+    for n, (kind, value, plan) in enumerate(plans):
+        cfg = pcfg(group_size=2, subcarriers=4, symbols=1, llr_scale=16 + 50 * n, llr_clip=clip, **plan)
+        first = len(sc.run.block.out)
+        prior_job(sc, cfg, 1 + n, None, kind, value, channel='zero', noise=0)
+        sc.run.barrier('the check of the zero channel')
+        if n < 3 and any(value for beat in job_outputs(sc, first) for value in beat['llr']):
+            raise m.ScenarioError('prior_zero_channel: the model gives extrinsic LLRs other than 0')
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_prior_noise_free(sc):
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    for n, (kind, value) in enumerate((('gauss', prior_sigma(0.5)), ('sent', clip), ('opposite', clip))):
+        cfg = pcfg(k=16, modulation=[2, 1, 3, 0][n:] + [1] * n, group_size=2, subcarriers=4, symbols=1,
+                   llr_scale=16 + 30 * n, llr_clip=clip)
+        first = len(sc.run.block.out)
+        _, res = prior_job(sc, cfg, 1 + n, None, kind, value, noise=0)
+        for beat, slots in zip(job_outputs(sc, first), used_slots(res)):
+            if any(abs(beat['llr'][slot]) != clip for slot in slots):
+                raise m.ScenarioError('prior_noise_free: the model gives an extrinsic LLR below the clip')
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# finding 33: 2x2 16-QAM at K=32 sets the narrow flag. Both layers have the real centre at -0.8
+# grid units, r^2 equal to the noise and priors of 10 natural units on the two bits of the real
+# axis that favour -3, which has the lowest total metric and is third nearest.
+FINDING28_SCALE = 160
+
+
+def finding28_res(sc, cfg):
+    d = 1 / np.sqrt(ENERGY[1])
+    gain = np.sqrt(RX_POWER)
+    label = m.axis_bits(-3, 2)
+    res = []
+    for r in range(cfg['subcarriers'] * cfg['symbols']):
+        x = np.zeros(sc.width, complex)
+        bits = [None] * m.out_bits(sc.run.block.build['qam1024'], sc.width)
+        codes = [0] * len(bits)
+        per_layer = m.bits_per_layer(sc.run.block.build['qam1024'])
+        for l in range(2):
+            im = int(sc.rng.integers(0, 4)) * 2 - 3
+            x[l] = (-0.8 + 1j * im) * d
+            for b in range(4):
+                axis, n = (b % 2, b // 2) if not cfg['bit_order'] else (b // 2, b % 2)
+                if axis == 0:
+                    codes[per_layer * l + b] = (1 - 2 * label[n]) * 10 * FINDING28_SCALE // 16
+        y = np.zeros(8, complex)
+        y[:2] = gain * x[:2]
+        res.append(([(q16(v.real), q16(v.imag)) for v in y], codes, bits))
+    return res
+
+
+def case_prior_narrow(sc):
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    cfg = pcfg(k=32, layers=2, antennas=2, modulation=[1, 1, 0, 0], group_size=2, subcarriers=4, symbols=2,
+               llr_scale=FINDING28_SCALE, llr_clip=clip)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg, 'diagonal')
+    # sigma^2 equals the squared half spacing of 16-QAM on the diagonal gain
+    sc.send_chan(cfg, 1, channels, int(round(RX_POWER / ENERGY[1] * (1 << 20))))
+    first = len(sc.run.block.out)
+    res = finding28_res(sc, cfg)
+    send_res(sc, 1, res)
+    per_layer = m.bits_per_layer(sc.run.block.build['qam1024'])
+    for beat in job_outputs(sc, first):
+        for l in range(2):
+            if beat['hard'][per_layer * l:per_layer * l + 4:2] != m.axis_bits(-3, 2):
+                raise m.ScenarioError('prior_narrow: the model does not decide the MAP point -3')
+    for n, (mod, k) in enumerate(((1, 32), (0, 8), (1, 32))):
+        plain = pcfg(k=k, layers=2, antennas=2, modulation=[mod, mod, 0, 0], group_size=2, subcarriers=4,
+                     symbols=2, llr_scale=24, llr_clip=clip, bit_order=n % 2)
+        prior_job(sc, plain, 2 + n, 8 + 4 * mod, 'gauss', prior_sigma(0.5 + 0.2 * n))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def prior_plans(sc, k):
+    clip = llr_clip_max(sc)
+    top = top_modulation(sc)
+    plans = [dict(plan, modulation=[top if mod == 3 else mod for mod in plan['modulation']]) for plan in MIXED_PLANS]
+    return [pcfg(prior_en=int(n != 2), k=min(k, kmax_of(sc)), llr_scale=16 + 19 * n, llr_clip=clip - n % 3,
+                 noise_exp=noise_exp_of(plan['modulation'][:plan['layers']]), **plan)
+            for n, plan in enumerate(plans)]
+
+
+# jobs overlapped as in mixed_jobs, each with its priors after its samples
+def overlapped_prior_jobs(sc, cfgs, first_slot, snrs, kinds):
+    held = None
+    sc.commit(cfgs[0])
+    for n, (cfg, snr_db) in enumerate(zip(cfgs, snrs)):
+        slot = (first_slot + n) % 256
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(snr_db, cfg['noise_exp']))
+        if n + 1 < len(cfgs):
+            sc.commit(cfgs[n + 1])
+        else:
+            # the read waits for the last channel, as the commits do for the others
+            sc.read(m.REG_JOB_INFO)
+        if held:
+            send_res(sc, held[0], held[1], priors=held[2])
+        kind, value = kinds[n % len(kinds)]
+        held = (slot, prior_res(sc, cfg, channels, snr_db, kind, value), bool(cfg['prior_en']))
+    send_res(sc, held[0], held[1], priors=held[2])
+
+
+MIXED_KINDS = (('gauss', 3.9), ('gauss', 2.0), ('sent', 40), ('random', 0), ('opposite', 20), ('zero', 0))
+
+
+def case_prior_mixed(sc):
+    require_prior(sc)
+    sc.start()
+    overlapped_prior_jobs(sc, prior_plans(sc, 16), 100, MIXED_SNR, MIXED_KINDS)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_prior_k1(sc):
+    require_prior(sc)
+    sc.start()
+    overlapped_prior_jobs(sc, prior_plans(sc, 1), 250, MIXED_SNR, MIXED_KINDS)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+    cfg = pcfg(k=2, modulation=[2, 1, 0, 1], group_size=2, subcarriers=4, symbols=1, llr_scale=16)
+    prior_job(sc, cfg, 7, 20, 'gauss', prior_sigma(0.9))
+    sc.check()
+
+
+# PRIOR_EN alternates from job to job, with many vectors in flight at each change
+def case_prior_alternate(sc):
+    require_prior(sc)
+    sc.start()
+    top = top_modulation(sc)
+    cfgs = [pcfg(prior_en=(n + 1) % 2, k=16, modulation=[top, 1, 2, 0][n % 4:] + [1] * (n % 4), group_size=4,
+                 subcarriers=8, symbols=3, llr_scale=16 + 11 * n, llr_clip=llr_clip_max(sc), bit_order=n % 2,
+                 noise_exp=noise_exp_of([top]))
+            for n in range(8)]
+    overlapped_prior_jobs(sc, cfgs, 40, [22] * 8, (('gauss', 3.9), ('gauss', 2.0)))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# long prior jobs for the rate tests, in which either stream can be the slower one
+def case_prior_rates(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = pcfg(k=8, modulation=[2] * 4, group_size=6, subcarriers=24, symbols=4, llr_scale=32)
+    prior_job(sc, cfg, 1, 22, 'gauss', prior_sigma(0.9))
+    plain = pcfg(prior_en=0, k=8, modulation=[1] * 4, group_size=6, subcarriers=12, symbols=2)
+    prior_job(sc, plain, 2, 20)
+    cfg = pcfg(k=16, layers=2, antennas=4, modulation=[3, 1, 0, 0], group_size=3, subcarriers=12, symbols=4,
+               llr_scale=20, bit_order=1)
+    prior_job(sc, cfg, 3, 26, 'gauss', prior_sigma(0.5))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# prior framing. Each error is followed by a clean prior job checked bit for bit.
+
+def frame_cfg(**fields):
+    plan = dict(k=8, modulation=[1, 2, 0, 1], group_size=2, subcarriers=4, symbols=2, llr_scale=24)
+    plan.update(fields)
+    return pcfg(**plan)
+
+
+# The job takes the set committed for the job with the error, so that no commit waits for the
+# error's trailing beats, which are dropped only once this job is open.
+def clean_prior_job(sc, slot):
+    prior_job(sc, frame_cfg(), slot, 20, 'gauss', prior_sigma(0.9), commit=False)
+
+
+def framed_job(sc, cfg, slot):
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, slot, channels, noise_field(20))
+    return channels, prior_res(sc, cfg, channels, 20, 'gauss', prior_sigma(0.9))
+
+
+# PRIOR_FRAME is read after the drain, in which JOB_DONE is set, and cleared after the check
+def prior_check(sc):
+    sc.check(irq_enable=m.IRQ_PRIOR_FRAME | m.IRQ_JOB_DONE)
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_BITS)
+
+
+# tlast on the fourth prior beat of an 8-RE job: its later REs have zero priors and take no beat
+def case_prior_frame_tlast_early(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 1)
+    send_res(sc, 1, res, samples=False, count=4, tlast_at=3)
+    send_res(sc, 1, res, priors=False)
+    clean_prior_job(sc, 2)
+    prior_check(sc)
+    # the same on the first beat, and on the beat before the last
+    _, res = framed_job(sc, cfg, 3)
+    send_res(sc, 3, res, samples=False, count=1, tlast_at=0)
+    send_res(sc, 3, res, priors=False)
+    _, res = framed_job(sc, cfg, 4)
+    send_res(sc, 4, res, samples=False, count=7, tlast_at=6)
+    send_res(sc, 4, res, priors=False)
+    clean_prior_job(sc, 5)
+    prior_check(sc)
+
+
+# the job ends without tlast on s_prior, and the beats up to the next tlast are dropped
+def case_prior_frame_no_tlast(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 1)
+    send_res(sc, 1, res, priors=False)
+    send_res(sc, 1, res, samples=False, tlast_at=-1)
+    extra = prior_res(sc, cfg, sc.job_channels(cfg), 20, 'random')
+    send_res(sc, 1, extra, samples=False, count=3, tlast_at=2)
+    clean_prior_job(sc, 2)
+    prior_check(sc)
+    # a beat of the next slot ends the drop
+    _, res = framed_job(sc, cfg, 3)
+    send_res(sc, 3, res, priors=False)
+    send_res(sc, 3, res, samples=False, tlast_at=-1)
+    send_res(sc, 3, extra, samples=False, count=2, tlast_at=-1)
+    clean_prior_job(sc, 4)
+    prior_check(sc)
+
+
+# beats of an older slot ahead of the job's own are dropped
+def case_prior_frame_old_slot(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 9)
+    stale = prior_res(sc, cfg, sc.job_channels(cfg), 20, 'random')
+    send_res(sc, 8, stale, samples=False, count=3, tlast_at=2)
+    send_res(sc, 200, stale, samples=False, count=1, tlast_at=-1)
+    send_res(sc, 9, res)
+    clean_prior_job(sc, 10)
+    prior_check(sc)
+
+
+# a beat of the next slot while a prior job is open cuts that job's priors and waits
+def case_prior_frame_new_slot(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, first, noise_field(20))
+    sc.send_chan(cfg, 2, second, noise_field(20))
+    res = prior_res(sc, cfg, first, 20, 'gauss', prior_sigma(0.9))
+    later = prior_res(sc, cfg, second, 20, 'gauss', prior_sigma(0.9))
+    send_res(sc, 1, res, samples=False, count=3, tlast_at=-1)
+    send_res(sc, 2, later, samples=False)
+    send_res(sc, 1, res, priors=False)
+    send_res(sc, 2, later, priors=False)
+    clean_prior_job(sc, 3)
+    prior_check(sc)
+
+
+# s_samp framing errors in prior jobs: an early tlast, a job ended by the count without tlast, and
+# a slot change that closes the job with a pad RE
+def case_prior_frame_samp(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 1)
+    send_res(sc, 1, res, samples=False)
+    send_res(sc, 1, res, priors=False, count=5, tlast_at=4)
+    clean_prior_job(sc, 2)
+    prior_check(sc)
+    _, res = framed_job(sc, cfg, 3)
+    send_res(sc, 3, res, samples=False)
+    send_res(sc, 3, res, priors=False, tlast_at=-1)
+    clean_prior_job(sc, 4)
+    prior_check(sc)
+    sc.commit(cfg)
+    first = sc.job_channels(cfg)
+    second = sc.job_channels(cfg)
+    sc.send_chan(cfg, 5, first, noise_field(20))
+    sc.send_chan(cfg, 6, second, noise_field(20))
+    res = prior_res(sc, cfg, first, 20, 'gauss', prior_sigma(0.9))
+    later = prior_res(sc, cfg, second, 20, 'gauss', prior_sigma(0.9))
+    send_res(sc, 5, res, count=5)
+    send_res(sc, 6, later)
+    clean_prior_job(sc, 7)
+    prior_check(sc)
+
+
+# samples of slot 2 skip the bank of slot 1, whose priors are then older than the open job's
+def case_prior_frame_skip(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    sc.commit(cfg)
+    skipped = sc.job_channels(cfg)
+    kept = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, skipped, noise_field(20))
+    sc.send_chan(cfg, 2, kept, noise_field(20))
+    send_res(sc, 1, prior_res(sc, cfg, skipped, 20, 'random'), samples=False)
+    send_res(sc, 2, prior_res(sc, cfg, kept, 20, 'gauss', prior_sigma(0.9)))
+    clean_prior_job(sc, 3)
+    prior_check(sc)
+
+
+# finding 31: reset after 100 of the 336 prior beats of a job, the source sending the rest after
+# it, and jobs of the same length after that
+def case_prior_reset(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg(k=4, group_size=12, subcarriers=12, symbols=28)
+    small = frame_cfg()
+    sc.commit(small)
+    for slot in (1, 2):
+        clean_prior_job(sc, slot)
+    sc.check()
+    sc.commit(cfg)
+    start = listed_beats(sc)
+    running = sc.job_channels(cfg)
+    sc.send_chan(cfg, 3, running, noise_field(20))
+    res = prior_res(sc, cfg, running, 20, 'gauss', prior_sigma(0.9))
+    send_res(sc, 3, res)
+    reset_in_traffic(sc, start, prior=100)
+
+    sc.write(m.REG_CTRL, 1)
+    read_after_reset(sc)
+    sc.commit(cfg)
+    send_res(sc, 3, res, start=120, samples=False)
+    for slot in (4, 5):
+        prior_job(sc, cfg, slot, 20, 'gauss', prior_sigma(0.9), commit=False)
+    prior_check(sc)
+
+
+# finding 32: a job whose first s_chan beat is taken in the cycle after the commit that changes
+# LLR_SCALE takes the new prior weight
+def case_prior_commit_scale(sc):
+    require_prior(sc)
+    sc.start()
+    # s_chan_tready rises only after the first accepted commit
+    prior_job(sc, frame_cfg(llr_scale=100), 0, 16, 'gauss', prior_sigma(0.9))
+    noise = noise_field(16)
+    for n, scale in enumerate((16, 200, 1, 255, 7)):
+        cfg = frame_cfg(llr_scale=scale, bit_order=n % 2)
+        sc.set_cfg(cfg)
+        sc.run.do(('drain',))
+        channels = sc.job_channels(cfg)
+        h = sc.h_ints(channels[0])
+        re, im = h[0][0]
+        last = int(len(channels) == 1)
+        beat = ('chan', (re & 0xFFFF) | (im & 0xFFFF) << 16, noise | last << 16 | (1 + n) << 17, 0)
+        sc.aligned(('write', m.REG_CTRL, 3, 0xF), beat, access_first=True, lag=1)
+        chan_tail(sc, h, noise, 1 + n, last, 1)
+        for g in range(1, len(channels)):
+            sc.chan_group(sc.h_ints(channels[g]), noise, 1 + n, int(g == len(channels) - 1))
+        send_res(sc, 1 + n, prior_res(sc, cfg, channels, 16, 'gauss', prior_sigma(0.9)))
+        sc.check()
+
+
+# PRIOR_EN refused with LLR_SCALE 0, alone and with other reasons, in the prior build
+def case_prior_commit(sc):
+    require_prior(sc)
+    sc.start()
+    sc.read(m.REG_BUILD1)
+    sc.write(m.REG_IRQ_ENABLE, 0xFFFFFFFF)
+    sc.read(m.REG_IRQ_ENABLE)
+    sc.write(m.REG_CFG3, 0xFFFFFFFF)
+    sc.read(m.REG_CFG3)
+    good = frame_cfg()
+    sc.commit(good)
+    for fields in (dict(llr_scale=0), dict(llr_scale=0, k=0), dict(llr_scale=0, llr_clip=0, layers=5),
+                   dict(llr_scale=0, prior_en=0), dict(llr_scale=1)):
+        sc.commit(frame_cfg(**fields))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+        sc.read(m.REG_CFG3)
+    sc.write(m.REG_IRQ_STATUS, m.IRQ_BITS)
+    prior_job(sc, frame_cfg(llr_scale=1), 1, 20, 'gauss', prior_sigma(0.9), commit=False)
+    sc.commit(frame_cfg(llr_scale=0))
+    sc.read(m.REG_COMMIT_ERR)
+    prior_job(sc, frame_cfg(llr_scale=0, prior_en=0), 2, 20)
+    sc.check()
+
+
+# PRIOR_EN refused in a build without the option, where CFG3 bit 12, IRQ_ENABLE bit 7 and
+# BUILD1 still read as in the specification
+def case_prior_refused(sc):
+    if sc.run.block.build.get('prior_input', 0):
+        raise m.ScenarioError('prior_refused is a case of a build without PRIOR_INPUT')
+    sc.start()
+    sc.read(m.REG_BUILD1)
+    sc.write(m.REG_IRQ_ENABLE, 0xFFFFFFFF)
+    sc.read(m.REG_IRQ_ENABLE)
+    sc.write(m.REG_IRQ_ENABLE, 0)
+    good = cfg_of(k=16, modulation=[2, 1, 0, 3], subcarriers=4, symbols=2, write_cfg3=True)
+    sc.commit(good)
+    for fields in (dict(prior_en=1), dict(prior_en=1, llr_scale=0), dict(prior_en=1, k=0, group_size=13),
+                   dict(prior_en=1, noise_exp=2)):
+        sc.commit(cfg_of(subcarriers=4, symbols=2, write_cfg3=True, **fields))
+        sc.read(m.REG_COMMIT_ERR)
+        sc.read(m.REG_STATUS)
+        sc.read(m.REG_CFG3)
+    sc.job(good, slot=1, snr_db=24, commit=False)
+    sc.check(irq_enable=m.IRQ_JOB_DONE | m.IRQ_COMMIT_ERR)
+    sc.job(cfg_of(k=8, layers=2, antennas=2, modulation=[1, 3, 0, 0], subcarriers=4, symbols=1, write_cfg3=True),
+           slot=2, snr_db=24)
+    sc.check()
+
+
+def case_prior_basic(sc):
+    require_prior(sc)
+    sc.start()
+    top = top_modulation(sc)
+    clip = llr_clip_max(sc)
+    prior_job(sc, pcfg(k=min(16, kmax_of(sc)), modulation=[top, 2, 1, 0], group_size=3, subcarriers=6,
+                       llr_clip=clip, llr_scale=16, noise_exp=noise_exp_of([top])), 1, 24, 'gauss', prior_sigma(0.9))
+    prior_job(sc, pcfg(prior_en=0, k=min(8, kmax_of(sc)), modulation=[1] * 4, subcarriers=4, llr_clip=clip), 2, 20)
+    prior_job(sc, pcfg(k=min(32, kmax_of(sc)), layers=2, antennas=4, modulation=[1, 0, 0, 0], subcarriers=4,
+                       symbols=2, llr_clip=clip, llr_scale=64, bit_order=1), 3, 14, 'sent', clip)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# register accesses in traffic with prior jobs, checked by the testbench's register checker
+def case_prior_apb_traffic(sc):
+    require_prior(sc)
+    sc.annotate = True
+    sc.start()
+    plans = (dict(k=16, modulation=[2] * 4, group_size=3, subcarriers=6, symbols=3),
+             dict(prior_en=0, k=4, layers=2, antennas=4, modulation=[0, 1, 0, 0], group_size=2, subcarriers=4,
+                  symbols=4, bit_order=1),
+             dict(k=8, layers=3, antennas=6, modulation=[1, 3, 2, 0], group_size=4, subcarriers=8, symbols=2),
+             dict(k=32, layers=1, antennas=2, modulation=[3, 0, 0, 0], group_size=5, subcarriers=10, symbols=2))
+    cfgs = [pcfg(**dict(dict(llr_scale=16 + 9 * n), **plan)) for n, plan in enumerate(plans)]
+    sc.write(m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_PRIOR_FRAME)
+    overlapped_prior_jobs(sc, cfgs, 60, (24, 20, 22, 26), (('gauss', 3.9), ('gauss', 2.0)))
+
+    # ENABLE cleared and set again while samples and priors stream
+    cfg = pcfg(k=8, modulation=[1, 2, 1, 0], group_size=4, subcarriers=8, symbols=4, llr_scale=30)
+    sc.pcommit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 64, channels, noise_field(22))
+    res = prior_res(sc, cfg, channels, 22, 'gauss', prior_sigma(0.9))
+    send_res(sc, 64, res, count=12)
+    sc.pwrite(m.REG_CTRL, 0)
+    for _ in range(4):
+        sc.vread(m.REG_STATUS)
+    sc.pwrite(m.REG_CTRL, 1)
+    send_res(sc, 64, res, start=12)
+    apb_final_reads(sc)
+
+
+def prior_throughput_cfg(sc, layers=4, symbols=8):
+    require_prior(sc)
+    mod = top_modulation(sc) if layers == 8 else 3
+    return pcfg(k=16, layers=layers, antennas=8, modulation=[mod] * layers, group_size=12, subcarriers=96,
+                symbols=symbols, llr_scale=16, llr_clip=llr_clip_max(sc), noise_exp=noise_exp_of([mod]))
+
+
+def case_prior_throughput(sc):
+    cfg = prior_throughput_cfg(sc)
+    sc.start()
+    prior_job(sc, cfg, 1, 30, 'gauss', prior_sigma(0.9))
+    sc.check()
+
+
+def case_prior_latency_late_channel(sc):
+    require_prior(sc)
+    sc.start()
+    first = prior_throughput_cfg(sc, symbols=1)
+    first.update(subcarriers=4, group_size=4)
+    second = prior_throughput_cfg(sc, symbols=1)
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise_field(30))
+    sc.commit(second)
+    later = sc.job_channels(second)
+    sc.send_chan(second, 2, later, noise_field(30))
+    send_res(sc, 1, prior_res(sc, first, running, 30, 'gauss', prior_sigma(0.9)))
+    send_res(sc, 2, prior_res(sc, second, later, 30, 'gauss', prior_sigma(0.9)))
+    sc.check()
+
+
+def case_prior_l8_throughput(sc):
+    require_layers_max(sc, 8)
+    cfg = prior_throughput_cfg(sc, layers=8)
+    sc.start()
+    prior_job(sc, cfg, 1, 32 + 6 * int(cfg['noise_exp'] != 0), 'gauss', prior_sigma(0.9))
+    sc.check()
+
+
+def case_prior_l8_random(sc):
+    require_layers_max(sc, 8)
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    for n, mod in enumerate(top_modulations(sc)):
+        cfg = dict(l8_cfg([mod] * 8, k=16, group_size=3, subcarriers=6, symbols=2, bit_order=n % 2, llr_clip=clip,
+                          llr_scale=16 + 20 * n), prior_en=1, write_cfg3=True)
+        prior_job(sc, cfg, 1 + n, SNR_8X8[mod] - 4, 'gauss', prior_sigma(0.5 + 0.4 * (n % 2)))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+def case_prior_l8_mixed(sc):
+    require_layers_max(sc, 8)
+    require_prior(sc)
+    sc.start()
+    clip = llr_clip_max(sc)
+    top = top_modulation(sc)
+    plans = ((8, 8, [top, 0, 1, 2, 3, 2, 1, 0]), (5, 6, [1, 2, 0, top, 1]), (3, 4, [2, top, 1]),
+             (6, 8, [0, 0, 1, 1, 2, 2]), (1, 1, [top]))
+    cfgs = []
+    for n, (layers, antennas, modulation) in enumerate(plans):
+        base = l8_cfg(modulation, antennas=antennas, k=16, group_size=2, subcarriers=4, symbols=2, bit_order=n % 2,
+                      llr_clip=clip - n % 2, llr_scale=20 + 13 * n)
+        cfgs.append(dict(base, prior_en=int(n != 3), write_cfg3=True))
+    overlapped_prior_jobs(sc, cfgs, 70, [l8_snr(cfg) - 2 for cfg in cfgs], MIXED_KINDS)
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 
@@ -3159,7 +3908,8 @@ def write_case(name, folder, seed):
     # qam1024 and layers_max are named only where they are set, so the files of other builds stay
     # as they were
     shown = [(key, value) for key, value in build.items()
-             if (key != 'qam1024' or value) and (key != 'layers_max' or value != 4)]
+             if (key not in ('qam1024', 'prior_input') or value) and (key != 'layers_max' or value != 4)]
+    prior_digits = (slots * build['llr_w'] + 3) // 4
     stim = ['# %s seed %d build %s' % (name, seed, ' '.join('%s=%d' % kv for kv in shown))]
     if sc.annotate:
         for job in sc.run.block.jobs:
@@ -3173,6 +3923,9 @@ def write_case(name, folder, seed):
             stim.append('C %08x %07x %d' % event[1:4])
         elif kind == 'samp':
             stim.append('S %064x %02x %d' % (m.samp_data(event[1]), event[2], event[3]))
+        elif kind == 'prior':
+            data = event[1] if isinstance(event[1], int) else m.prior_data(event[1], build['llr_w'])
+            stim.append('B %0*x %02x %d' % (prior_digits, data, event[2], event[3]))
         elif kind == 'write':
             stim.append('W %03x %08x %x %d' % (event[1], event[2], event[3], result))
         elif kind == 'read':
@@ -3184,14 +3937,15 @@ def write_case(name, folder, seed):
         elif kind == 'reset':
             stim.append('X')
         elif kind == 'cut':
-            stim.append('Y %d %d %d %d' % event[1:5])
+            # the s_prior count is left out where it is zero, so the files of other builds stay
+            stim.append('Y %d %d %d %d' % event[1:5] + (' %d' % event[5] if event[5:] and event[5] else ''))
         elif kind == 'pwrite':
             stim.append('P %03x %08x %x %d' % (event[1], event[2], event[3], result))
         elif kind == 'vread':
             stim.append('V %03x' % event[1])
-        elif kind in ('aligned', 'reset_access'):
-            head = 'A' if kind == 'aligned' else 'Z %d %d' % event[1:3]
-            access = event[1:] if kind == 'aligned' else event[3:]
+        elif kind in ('aligned', 'aligned_next', 'reset_access'):
+            head = {'aligned': 'A', 'aligned_next': 'N'}.get(kind) or 'Z %d %d' % event[1:3]
+            access = event[3:] if kind == 'reset_access' else event[1:]
             if access[0] == 'write':
                 stim.append('%s 1 %03x %08x %x %d' % (head, access[1], access[2], access[3],
                                                       result or 0))

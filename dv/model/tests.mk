@@ -45,3 +45,17 @@ model_correlated_8layer.f      := dv/model/model_independent.f
 model_correlated_8layer.top    := tb_pass_file
 model_correlated_8layer.seed   := 1
 model_correlated_8layer.gen    := python3 dv/model/check_correlated8.py --out $(TEST_DIR)
+
+# a-priori input build: exhaustive max-log map, extrinsic llrs against floating point, the review's cases,
+# the ranges of the prior unit and the framing of s_prior in the block model
+TESTS += model_prior
+model_prior.f      := dv/model/model_independent.f
+model_prior.top    := tb_pass_file
+model_prior.seed   := 1
+model_prior.gen    := python3 dv/model/check_prior.py --out $(TEST_DIR)
+
+# accuracy of prior jobs against a floating-point k-best with the same caps and metric, outside the per-landing checks
+.PHONY: accuracy-prior
+accuracy-prior:
+	@mkdir -p $(BUILD)/model
+	python3 dv/model/accuracy_prior.py --jobs 6 --out $(BUILD)/model/accuracy_prior.txt
