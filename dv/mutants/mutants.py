@@ -2,8 +2,10 @@
 """Draws one-line RTL mutants and runs them against the unit tests.
 
 draw: picks lines with shuf on a fixed random source, half in control logic,
-and appends them to the table. --since limits the pick to lines added since a
-revision. Rows already in the table are never redrawn.
+and appends them to the table with a comment line that holds the draw's
+options. --since limits the pick to lines added since a revision. Rows already
+in the table are never redrawn, and a generate condition whose block only stops
+elaboration is never drawn.
 run: applies each mutant of a unit marked for CI to a copy of the tree and runs
 the unit's test there. A failing simulation kills the mutant. A build error, a
 missing line or a wall-clock time-out is not a kill.
@@ -64,6 +66,8 @@ SKIP_LINE = re.compile(
     r"assert|assume|cover|property|\$)"
 )
 
+ELABORATION_MESSAGE = re.compile(r"^\s*\$(error|fatal|warning|info)\b")
+
 
 def read_rows(path):
     rows = []
@@ -79,12 +83,19 @@ def read_rows(path):
     return rows
 
 
-def write_rows(path, rows):
+def read_draws(path):
+    if not path.exists():
+        return []
+    return [line for line in path.read_text().splitlines() if line.startswith("# draw ")]
+
+
+def write_rows(path, rows, draws=None):
     header = [
         "# deliberate test bugs: one-line RTL mutants, applied only to copies of the tree",
         "# status: ci (runs in make mutants), pending (its unit's tests do not pass yet),",
         "# waived (reason given), equivalent (proved, see dv/mutants/equiv), open (survives,",
         "# not yet resolved, listed in the known issues), gone (line gone or no longer builds)",
+        *(read_draws(path) if draws is None else draws),
         "\t".join(COLUMNS),
     ]
     body = ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
@@ -123,6 +134,14 @@ def operator_for(text, offset):
     return None
 
 
+def elaboration_check(source, number):
+    # a generate condition whose block only stops elaboration holds no logic
+    for text in source[number:]:
+        if text.strip():
+            return bool(ELABORATION_MESSAGE.match(text))
+    return False
+
+
 def added_lines(since):
     result = subprocess.run(
         ["git", "diff", "--unified=0", since, "--", "rtl"],
@@ -154,8 +173,11 @@ def candidates(units, since=None):
             continue
         if unit_of(path, units) is None:
             continue
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        source = path.read_text().splitlines()
+        for number, text in enumerate(source, start=1):
             if SKIP_LINE.match(text) or not text.strip():
+                continue
+            if elaboration_check(source, number):
                 continue
             if operator_for(text, 0) is None:
                 continue
@@ -194,6 +216,7 @@ def draw(args):
         items = [item for item in pool[kind] if tuple(item.split(":")) not in taken]
         picks += [(kind, item) for item in shuf(items, count, args.seed)]
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    picks_first = f"m{next_id:02d}"
     for kind, item in picks:
         file, number = item.split(":")
         text = (ROOT / file).read_text().splitlines()[int(number) - 1]
@@ -214,7 +237,18 @@ def draw(args):
             }
         )
         next_id += 1
-    write_rows(TABLE, rows)
+    if picks:
+        options = f"--count {args.count} --seed {args.seed}"
+        if args.since:
+            options = f"--since {args.since} " + options
+        if args.unit:
+            options = f"--unit {args.unit} " + options
+        last = rows[-1]["id"]
+        span = f"{picks_first} to {last}" if picks_first != last else last
+        draws = read_draws(TABLE) + [f"# draw {span}: {options}"]
+    else:
+        draws = None
+    write_rows(TABLE, rows, draws)
     print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
 
 
