@@ -51,6 +51,7 @@ elab-refuse: $(BUILD)/anp.f
 	@mkdir -p $(BUILD)/elab
 	$(call refuse_build,refuse,QAM1024=1 QAM256=0,QAM1024 needs QAM256)
 	$(call refuse_build,refuse_layers,LAYERS_MAX=6,LAYERS_MAX must be 4 or 8)
+	$(call refuse_build,refuse_prior,PRIOR_INPUT=1 SOFT_OUTPUT=0,PRIOR_INPUT needs SOFT_OUTPUT)
 elab: elab-refuse
 
 # flattened file lists
@@ -119,7 +120,10 @@ clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f
 
 # proofs, one make target per task so that they run in parallel
-FORMAL_TASKS := sorter.prove sorter.prove_c4 reorder.prove config.prove config.prove_read config.prove_fill config.bmc
+FORMAL_TASKS := sorter.prove sorter.prove_c4 sorter.prove_prior reorder.prove config.prove config.prove_read config.prove_fill config.bmc
+# the rank sort with 4 children a parent stays out of the per-landing checks, its base case passed step 10 of 16
+# after 35 minutes
+FORMAL_SLOW_TASKS := sorter.prove_prior_c4
 FORMAL_COVER_TASKS := sorter.cover reorder.cover config.cover
 
 define formal_rules
@@ -134,11 +138,12 @@ formal-$(1):
 	else echo "formal $(1): FAILED, see $(BUILD)/formal/$(1).log"; exit 1; fi
 endef
 
-$(foreach task,$(FORMAL_TASKS) $(FORMAL_COVER_TASKS),$(eval $(call formal_rules,$(task))))
+$(foreach task,$(FORMAL_TASKS) $(FORMAL_SLOW_TASKS) $(FORMAL_COVER_TASKS),$(eval $(call formal_rules,$(task))))
 
-.PHONY: formal formal-cover
+.PHONY: formal formal-cover formal-slow
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 formal-cover: $(addprefix formal-,$(FORMAL_COVER_TASKS))
+formal-slow: $(addprefix formal-,$(FORMAL_SLOW_TASKS))
 
 # model accuracy against a floating-point K-best, outside the per-landing checks
 .PHONY: accuracy

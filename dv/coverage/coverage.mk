@@ -15,7 +15,7 @@ coverage_manifest = $(foreach test,$(1),$(foreach field,$(COVERAGE_FIELDS), \
 
 # the build options at their defaults, as in rtl/anp_pkg.sv
 BUILD_DEFAULTS := NUM_LANES=2 SOFT_OUTPUT=1 QAM256=1 QAM1024=0 LAYERS_MAX=4 KMAX=32 LLR_W=8 \
-  GROUPS_PER_BANK=1024
+  GROUPS_PER_BANK=1024 PRIOR_INPUT=0
 build_options = $(filter $(foreach option,$(BUILD_DEFAULTS),$(word 1,$(subst =, ,$(option)))=%),$(1))
 default_build_tests = $(foreach test,$(1), \
   $(if $(filter-out $(BUILD_DEFAULTS),$(call build_options,$($(test).params))),,$(test)))
