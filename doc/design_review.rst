@@ -149,3 +149,90 @@ built. Its cases are numbered on from the table above.
      - medium
      - In the 1024-QAM build the QR unit chooses a PED unit per group from the noise and the exponent g, stores it with the group entry, and the element shifts the increment by it. The noise scale's exponent takes it out again. The default build keeps its fixed PED_SHIFT
      - ``make accuracy-1024`` (1024-QAM layers of a 4x4 job with two 1024-QAM and two QPSK layers at K=16 within 0.3 dB of a floating-point K-best), ``qr_q1024_noise``, ``top_q1024_mixed``
+
+8-layer build
+-------------
+
+The plan for the 8-layer build was reviewed in the same way before it was
+built, with the findings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - 8-layer build, K=4, group size 12: lane 0 takes a vector every 2 cycles, and a level of layers 4 to 7 with the extra cancellation stage takes 10 + 2 + 4 = 16 cycles, so its context FIFO of 8 entries is full at t=16 when the ninth record is pushed. The push is refused, every later vector of that lane takes its predecessor's record, and tlast lands on the wrong RE
+     - high
+     - Each level boundary's context FIFO is sized from that level's own latency at one vector every 2 cycles (9 entries after levels 8, 10, 12 and 14)
+     - ``top_l8_full_rate_k3``, ``top_l8_full_rate_k4``, ``search_lane_l8_k3``, ``search_lane_l8_k4``, with the lane's assertion ``a_context_room``
+   * - 25
+     - 8x8 256-QAM noise-free channel, column norms 0.49, columns 1 to 7 rotated by -45 degrees against column 0, every symbol 15+15i: Re z0 = 80.1 saturates at 64 with a 22-bit z, the true vector's PED saturates and the decisions are another vector's
+     - high
+     - z, the residual, ``v0`` and ``u_im`` take 23 bits in the 8-layer build and 24 with 1024-QAM
+     - ``top_l8_correlated``, ``top_l8_q1024_correlated``, ``search_lane_l8_correlated``, ``model_correlated_8layer`` against a floating-point detector, ``make synth-stitched`` of the 8-layer lane
+   * - 26
+     - A build-wide coarser PED scale in the 8-layer build gives a 4-layer job PED differences of 1 LSB where the default build gives 3, so LLRs and STAT_SAT differ between builds for the same job
+     - high
+     - The PED unit is chosen per job from the layer count: the released rule for 1 to 4 layers and one bit coarser (c = 1) for 5 to 8, taken out again in the noise scale's exponent
+     - ``top_l8_same_jobs`` and ``top_l8_q1024_same_jobs`` (the same jobs and expected outputs as the default and 1024-QAM builds), ``make accuracy-8layer``
+   * - 27
+     - K=1, 8 layers of 256-QAM: all 64 LLRs are clipped, the 6-bit per-RE clip count wraps to 0, the clipped flag reads 0 and STAT_CLIP gains nothing
+     - medium
+     - The per-RE clip count takes 7 bits and STAT_CLIP 27 bits in the 8-layer build
+     - ``top_l8_k1_clip``, ``top_l8_q1024_k1_clip``
+   * - 28
+     - QR column step with 16 real multipliers: an 8-layer pass takes 64 cycles and two passes with their gap 68, past the 64-cycle interval, so ``s_chan`` stalls
+     - medium
+     - 32 real multipliers a step, one row a cycle, so both passes and the gap fit in 64 cycles
+     - ``top_l8_throughput_two_jobs`` (QR interval 64.00, no refused ``s_chan`` cycle), ``qr_l8_random``
+   * - 29
+     - A 4-layer job in the 8-layer build passes through levels 8 to 15 and takes about 347 cycles at K=16, which neither the same-outputs promise nor the latency target stated
+     - low
+     - The 8-layer build's 380-cycle target applies to every job in it, and the specification states the longer latency of a job of up to 4 layers
+     - ``top_l8_latency_4layer``, ``top_l8_throughput_paced`` against 380 cycles
+
+A-priori input build
+--------------------
+
+The plan for the a-priori input build was reviewed in the same way before it
+was built, with the findings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - 4x4 16-QAM at about 10 dB, LLR_SCALE 16, priors equal to the sent bits at 127 (a converged decoder). With the fixed PED unit one natural unit is about 1,024 PED LSB, so each disagreeing bit's penalty saturates the PED. The final list is the sent vector followed by entries at 0xFFFF, and the extrinsic LLR comes out near 60 - 127 = -67, against both channel and prior
+     - high
+     - In a prior job the QR unit chooses each group's PED unit from the prior weight, so that one code is 4 to 8 PED LSB, and a counter-hypothesis at the saturated PED counts as missing (LLR_CLIP with the first entry's sign)
+     - ``top_prior_converged`` (every extrinsic sign and value against the model), ``model_prior`` (the same point without a saturated PED, and extrinsic LLRs against floating-point max-log over the same final list)
+   * - 31
+     - Reset in traffic after 100 of 336 prior beats of a job: the prior source sends the rest, the first job after reset takes them, and every later job of equal length is detected with its predecessor's priors, with no error. A slot change or a skipped job gives the same skew
+     - high
+     - ``s_prior`` carries the slot number in ``tuser[7:0]`` and the slot rules apply: an older slot's beats are dropped with PRIOR_FRAME, and a newer slot's beat cuts the open job's priors and waits for its own job
+     - ``top_prior_reset``, ``top_prior_frame_samp`` (slot change), ``top_prior_frame_skip``, each followed by jobs checked bit for bit; ``front_rotate_prior`` and ``front_rotate_prior_short`` for every row of the prior framing table
+   * - 32
+     - LLR_SCALE 0 passed commit, so 16/LLR_SCALE divides by zero, and with a serial divider at commit a job whose first ``s_chan`` beat comes in the cycle after the commit takes the old quotient
+     - medium
+     - 16/LLR_SCALE comes from a constant table in the commit cycle and travels with the pending set, and PRIOR_EN with LLR_SCALE 0 is refused with COMMIT_ERR bit 10
+     - ``regs_commit_prior``, ``regs_prior_prior`` (the table for every LLR_SCALE and a job that starts in the cycle after its commit), ``top_prior_commit_scale``, ``top_prior_commit``, ``top_prior_refused`` (default build)
+   * - 33
+     - 2x2 16-QAM at K=32 sets the narrow flag, so level 2 keeps its 2 nearest children. Centre at -0.8 with r^2 = sigma^2 and priors of 10 natural units on both bits of that axis give totals 10.04, 23.24, 4.84 and 24.44 for -1, +1, -3, +3, so the MAP point -3 is third and never enumerated
+     - medium
+     - With the narrow flag a prior job's level 2 enumerates the 4 nearest children, and the element keeps the 2 first in key order with their penalties
+     - ``model_prior`` (exhaustive max-log MAP at K=32 on 2x2 QPSK and 16-QAM with priors, and that case), ``top_prior_narrow``, ``search_pe_l2_prior``, ``search_lane_prior_narrow``
+   * - 34
+     - Zero channel and zero noise with priors: the prior weight from the noise is 0, so the priors never enter the metric, every PED is 0 and the extrinsic LLR is -L_A (a prior of +100 comes back as -100, where 0 is right)
+     - medium
+     - The prior weight is normalized by the PED unit and the noise floor of 1 sets the unit of a group with zero noise, so every nonzero prior enters the metric. A zero channel gives extrinsic LLRs within one code of 0 and a noise-free channel gives the clip
+     - ``top_prior_zero_channel``, ``top_prior_noise_free``, ``model_prior``

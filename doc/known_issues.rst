@@ -76,3 +76,19 @@ not yet run, with its reason.
      - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
    * - The equivalent mutants are proved in four builds and at chosen levels
      - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45 and m50 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane
+   * - Every build has the ``s_prior`` ports
+     - SystemVerilog has no optional ports, so the top carries ``s_prior_tdata``, ``s_prior_tuser``, ``s_prior_tlast``, ``s_prior_tvalid`` and ``s_prior_tready`` in every build. A build without ``PRIOR_INPUT`` never reads the inputs and holds ``s_prior_tready`` low (``top_prior_refused`` and ``top_prior_refused_q1024`` toggle ``s_prior_tvalid`` at random and fail on a high ``s_prior_tready``), and its integration ties ``s_prior_tvalid`` low. Every other port, register field, cycle count and result of the default build is that of the build before the option
+   * - A prior job with zero priors is not bit-exact to the same job without priors
+     - The architecture's list of cases calls the two equal. Under the specification a prior job takes its PED unit from the prior weight (one code is 4 to 8 PED LSB), whatever its codes, and a counter-hypothesis at PED 0xFFFF gives the clip, so its LLRs differ from those of the job without priors by the PED quantization (``top_prior_zero`` checks both jobs bit for bit against the model and prints the difference: 4 LLRs differ and no hard bit). Jobs with PRIOR_EN = 0 in the prior build are bit-exact to the default build (``top_prior_mixed_k32_same``, ``top_prior_back_to_back_same``)
+   * - A small LLR_SCALE gives a prior job a coarse metric
+     - One code is worth 4 to 8 PED LSB, so a natural unit is LLR_SCALE/4 to LLR_SCALE/2 PED LSB, which is coarser than 4 PED LSB for LLR_SCALE below 16. ``make accuracy-prior`` measured LLR_SCALE 16 only. At LLR_SCALE 16 the gap in extrinsic mutual information to floating point reaches 0.0107 bit at 12 dB below the BER-1e-3 point (16-QAM, I_A 0.9), and a diagnosis run at LLR_SCALE 64 gave 0.0021 bit
+   * - The zero-channel case gives extrinsic LLRs near 0 only where the list holds a counter-hypothesis
+     - With a zero channel the metric is the priors alone, and a bit whose flip is not in the final list has no counter-hypothesis and gets LLR_CLIP, as the specification says. ``top_prior_zero_channel`` requires LLRs within one code of 0 only in jobs whose list holds every candidate
+   * - A prior job whose group lies beyond the bank's written count returns minus its priors
+     - Such an RE is rotated with the zero entry (no error, as in every build), whose prior weight and noise scale are 0, so every PED is 0 and each extrinsic LLR with a counter-hypothesis is the negated prior code. Found in the model by reasoning, not tested at the top level
+   * - The rank sort with 4 children a parent is not proved
+     - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
+   * - The equivalent mutants are proved in the builds without the a-priori input option only
+     - The rows marked equivalent were proved before the option was added, and the level element and LLR generator lines they mutate also run in the prior build, where the element has another square and sum stage. They were not proved again in the prior build
+   * - The gate-level test was not run on this RTL
+     - ``make gate-test`` and ``make gate-test-routed`` last passed on an earlier RTL. The gate-level shell now has the 8-layer and a-priori input parameters and the ``s_prior`` ports, but no netlist of the current RTL was simulated

@@ -15,7 +15,7 @@ The port-level behaviour is in the interface specification.
               | start, close (descriptor, groups sent)   (2 banks)   |
               +------------------------------------------>           |
                                                     entry, state     |
-   s_samp ------------------------------------> anp_rotate           |
+   s_samp, s_prior ---------------------------> anp_rotate           |
                                                     | vec_t          |
                                                anp_dispatch          |
                                         lane 0 |          | lane 1   |
@@ -45,6 +45,14 @@ stage still compares the slot number of the beat at the stage output, so the
 slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
 the rotation unit takes at most one RE every 2 cycles, and a second would only
 hold samples longer while the search lanes are busy.
+
+The a-priori input build has a third stage on ``s_prior``, one beat deep like
+the ``s_samp`` stage, whose rate it follows. A beat is taken only into an
+empty register, so the stage passes at most one beat every 2 cycles, dropped
+beats included. Its enable ``rot_prior_enable`` is ENABLE, so beats that the
+rotation unit does not take yet, such as priors sent ahead of their job, wait
+in the stage and at the source. A build without the option has no stage and
+holds ``s_prior_tready`` low.
 
 Register file and channel framing
 ---------------------------------
@@ -127,6 +135,36 @@ The output packer delivers each job's clip count on 27 bits
 (``STAT_CNT_W_MAX``) in every build and saturates it at
 ``stat_cnt_width(LAYERS_MAX)`` bits. The statistics FIFO stores that many bits,
 and the packer drives the upper three bits zero in the default build.
+
+PRIOR_EN (CFG3 bit 12), the PRIOR_FRAME status bit and its enable, COMMIT_ERR
+bit 10 and BUILD1 bit 2 are decoded in every build. An accepted commit takes
+PRIOR_EN into ``cfg_t.prior_en`` only in the a-priori input build. That build
+also fills ``prior_rm`` and ``prior_rf`` from a constant table of 256 entries
+indexed by the shadow LLR_SCALE (rm and f as the interface specification
+defines them, both zero for LLR_SCALE 0), so the factor is ready in the commit
+cycle and no divider sits behind LLR_SCALE. A build without the option
+generates no table and holds the three fields at zero.
+
+.. list-table:: Fields of the a-priori input option at commit and read
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Field
+     - Build without ``PRIOR_INPUT``
+     - A-priori input build
+   * - PRIOR_EN set
+     - Refused, COMMIT_ERR bit 10
+     - ``cfg_t.prior_en`` set, refused with COMMIT_ERR bit 10 when LLR_SCALE
+       is 0
+   * - ``prior_rm``, ``prior_rf``
+     - Zero
+     - From the table of LLR_SCALE
+   * - IRQ_STATUS bit 7 (PRIOR_FRAME)
+     - Never set
+     - Set by ``rot_regs_prior_err``
+   * - BUILD1 bit 2 (PRIOR_INPUT)
+     - Reads 0
+     - Reads 1
 
 ``anp_chan_ingest_frame`` holds the only copy of the ``s_chan`` job framing.
 It applies the framing rules of the interface specification (slot numbers,
@@ -333,6 +371,10 @@ build gives the same netlist as before the option was added. The scaling
 stage differs slightly, because its descriptor input follows the wider shared
 types.
 
+In the a-priori input build the QR unit also forms the prior weight and the
+signed PED unit of each group beside the scaling, as set out under A-priori
+input build. The interval and the latency to the entry write do not change.
+
 Rotation and store
 ------------------
 
@@ -342,7 +384,9 @@ own registers, and frees the bank with ``rot_store_free`` and
 ``rot_store_free_bank`` when the job's last RE has left it, or when it
 discards a READY bank. It emits ``vec_t`` (one rotated observation for each
 layer of the build and the vector context ``vctx_t``) with valid and ready,
-at most one every 2 cycles.
+at most one every 2 cycles. In the a-priori input build the RE's priors
+(``rot_disp_prior``) and codes (``rot_disp_code``) leave beside it with the
+same valid and ready.
 
 The store registers the read data after its bank select, so an entry reaches
 ``store_rot_rd_entry`` two cycles after its read (``rot_store_rd_valid``, bank,
@@ -363,16 +407,20 @@ count, which in the 8-layer build is twice the rate that the lanes need at
 K=16. The latency from issue to the result queue is the same in every build.
 
 Each bank of the store is one single-port RAM of ``GROUPS_PER_BANK`` words of
-``grp_entry_width(QAM1024, LAYERS_MAX)`` bits. The store packs only the
-fields of its build into the word, in the order of ``grp_entry_t``: the rows
-of ``qh``, the diagonal, the off-diagonals, the permutation at
+``grp_entry_width(QAM1024, LAYERS_MAX, PRIOR_INPUT)`` bits. The store packs
+only the fields of its build into the word, in the order of ``grp_entry_t``:
+the rows of ``qh``, the diagonal, the off-diagonals, the permutation at
 ``perm_width(LAYERS_MAX)`` bits an entry, beta, rho, the noise scale and the
-exponent, and ``ped_unit`` at the low end only with 1024-QAM. The default
-build's word therefore has the layout of release 1.0. Fields beyond the build
-read back as zero. Without 1024-QAM the store also gives each descriptor with
-``noise_exp`` and the top bit of every modulation code at zero, and without
-the 8-layer option with the top bit of ``layers`` and the modulation of
-layers 4 to 7 at zero.
+exponent, and ``ped_unit`` at the low end only with 1024-QAM or a-priori
+input. The a-priori input build adds ``ped_down`` and ``prior_wm`` below
+``ped_unit`` in every word (``front_store_prior`` and ``front_store_prior_l8``
+report the width). The default build's word therefore has the layout of
+release 1.0. Fields beyond the build read back as zero. Without 1024-QAM the
+store also gives each descriptor with ``noise_exp`` and the top bit of every
+modulation code at zero, and without the 8-layer option with the top bit of
+``layers`` and the modulation of layers 4 to 7 at zero. Without the a-priori
+input option it gives ``prior_en``, ``prior_rm`` and ``prior_rf`` of the
+descriptor as zero.
 
 .. list-table::
    :header-rows: 1
@@ -392,6 +440,12 @@ layers 4 to 7 at zero.
      - 60 (15 x 4 of 256 x 256)
    * - 8 layers with 1024-QAM
      - 3,607
+     - 60 (15 x 4 of 256 x 256)
+   * - A-priori input, with or without 1024-QAM
+     - 1,576
+     - 28 (7 x 4 of 256 x 256)
+   * - A-priori input and 8 layers, with or without 1024-QAM
+     - 3,624
      - 60 (15 x 4 of 256 x 256)
 
 The multiplier saturates z to ``z_width(QAM1024, LAYERS_MAX)`` bits, which
@@ -458,19 +512,30 @@ macros (twelve with 1024-QAM). All of these sizes come from ``LAYERS_MAX`` throu
 default build keeps its FIFO of 32 entries of 305 bits and its 6-bit clip
 count.
 
+In the a-priori input build each lane also has a prior FIFO, a RAM wrapper of
+``result_depth(LAYERS_MAX)`` words that holds the clipped codes of each vector
+sent to the lane at ``LLR_W`` bits for each slot that the build fills. It is
+written at dispatch and read once per vector by the lane's LLR generator. At
+8-bit LLRs a word is 256 bits (320 with 1024-QAM, 512 and 640 in the 8-layer
+builds), and with RAM macros the wrapper tiles it with six 32 x 46
+register-file macros (seven with 1024-QAM, eight and ten 64 x 64 macros in the
+8-layer builds). The result FIFO, the credits and the lane order are those of
+the build without the option.
+
 Search lane
 -----------
 
 ``anp_search_lane`` holds one pair of ``anp_level_pe`` and
 ``anp_survivor_sorter`` for each level, eight in the default build and 16 in
-the 8-layer build. A level takes 2 parents a cycle (``lvl_parent_t``)
-for ``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
+the 8-layer build. A level takes 2 parents a cycle (``lvl_parent_t``) for
+``ceil(K/2)`` cycles and gives the next level 2 survivors a cycle in list
 order. The per-layer slice of the context (``lvl_ctx_t``) travels beside the
 levels, and the LLR fields (``lctx_t``) travel to the lane's output with the
 final list (``final_t``). K reaches each element with every beat and is not
-part of the slice. The element emits a block of ``2 x CHILDREN`` candidates a cycle,
-each parent's children sorted by key, with the parent slot and child rank
-filled in. Levels 0 and 1 have 8 children a parent, the others 4.
+part of the slice. The element emits a block of ``2 x CHILDREN`` candidates a
+cycle, each parent's children sorted by key (in rank order in a prior job of
+the a-priori input build), with the parent slot and child rank filled in.
+Levels 0 and 1 have 8 children a parent, the others 4.
 
 Each parent's children follow the Schnorr-Euchner order of the interface
 specification. The select stage finds the nearest point from the threshold
@@ -485,9 +550,10 @@ The element takes 6 cycles, or 9 at the real levels from 2 on, where three
 cancellation stages (``anp_level_cancel``) form the axis value from ``z`` and
 the symbols already detected. The counts are the same in every build,
 including the 1024-QAM build, except for the real levels of layers 4 to 7 in
-the 8-layer build (see below). Its own stages are listed below, P being the
-number of grid points an axis (16 in the default build, 8 without 256-QAM and
-32 with 1024-QAM).
+the 8-layer build (see below) and the a-priori input build, whose element has
+one more stage (see A-priori input build). Its own stages are listed below, P
+being the number of grid points an axis (16 in the default build, 8 without
+256-QAM and 32 with 1024-QAM).
 
 .. list-table::
    :header-rows: 1
@@ -590,12 +656,14 @@ leaves the lane in a shared type, it is sign-extended (``z``, symbols,
 in the default build.
 
 Because no stage is added, the lane takes 155 cycles at K=16 from level 0 to
-its output in the default and 1024-QAM builds, against a budget of 156 (``search_lane_s21`` and
-``search_lane_q1024``). When the 1024-QAM lane was added, ``make synth
-TOP=anp_search_lane SYNTH_BUILD=QAM1024=1`` gave it 978,687 cells and 150,331
-registers with 35 ps to spare, and the default lane then had 744,009 cells
-and 124,866 registers with 8 ps. The default lane's figure moves between
-commits (see the known issues), and its release figure is in the README.
+its output in the default and 1024-QAM builds, against a budget of 156
+(``search_lane_s21`` and ``search_lane_q1024``). The a-priori input build
+takes two cycles less (see A-priori input build). When the 1024-QAM lane was
+added, ``make synth TOP=anp_search_lane SYNTH_BUILD=QAM1024=1`` gave it
+978,687 cells and 150,331 registers with 35 ps to spare, and the default lane
+then had 744,009 cells and 124,866 registers with 8 ps. The default lane's
+figure moves between commits (see the known issues), and its release figure is
+in the README.
 
 8-layer lane
 ~~~~~~~~~~~~
@@ -853,6 +921,12 @@ then the products ``delta * M * F`` are formed, and then they are shifted by
 bits a layer. ``anp_out_pack`` turns each result into an ``m_out`` beat and
 pushes the job's statistics to the register file at each job's last RE.
 
+In a soft-output build a result leaves the generator 5 cycles after the last
+pair of its list. The a-priori input build adds a stage after the slot
+mapping, which takes the prior codes off, so its results leave after 6 cycles
+(see A-priori input build). The checker requires both counts
+(``a_result_follows`` in ``back_llr_gen`` and ``back_llr_gen_prior``).
+
 In the 1024-QAM build the generator reads symbols at 6 bits and modulation
 codes at 3 bits, and labels every axis with 5 Gray bits, 10 a layer and 40 a
 vector. For a 1024-QAM axis value with magnitude m, ``a0`` is the sign and
@@ -886,12 +960,342 @@ largest job of 8 layers, while the saturated-PED total keeps 24.
 ``pack_regs_stat_clip`` has 27 bits in every build, and its top three bits
 are zero in a build with 4 layers.
 
+A-priori input build
+--------------------
+
+With ``PRIOR_INPUT`` = 1 the block takes a-priori LLR codes on ``s_prior``,
+adds a penalty to the search metric for each detected bit that disagrees with
+its prior, and takes the prior off again in the LLR generator, so that the LLR
+slots of a prior job carry extrinsic LLRs. The rotation unit takes the codes
+of an RE together with its samples, clips them and turns them into a sign and
+a penalty for every label bit in detection order. The penalty is formed with
+the prior weight that the QR unit computes for each group, beside a PED unit
+that can be negative. The levels add the penalties in their PED add. The
+codes themselves travel with the vector to the dispatcher and wait in a FIFO
+of their lane until its LLR generator needs them.
+
+Apart from the register fields, which are decoded in every build, every piece
+of this hardware is generated under ``if (PRIOR_INPUT)``. The unit ports that
+carry priors exist in every build, and a build without the option drives them
+with zero and reads none of them. In the a-priori input build a job with
+PRIOR_EN = 0 takes the same logic with zero priors, a prior weight of zero and
+the PED unit of its build, and the element and the LLR generator then reduce
+to the arithmetic of the build without the option.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Signal or field
+     - From, to
+     - Content
+   * - ``cfg_t`` ``prior_en``, ``prior_rm``, ``prior_rf``
+     - Register file, through the bank descriptor to the QR and rotation units
+     - PRIOR_EN, and rm and f of LLR_SCALE, set at commit
+   * - ``grp_entry_t`` ``prior_wm``, ``ped_down``, ``ped_unit``
+     - QR unit, through the store to the rotation unit
+     - Prior weight ``Wm`` and the signed PED unit of the group
+   * - ``s_prior_*``, ``rot_prior_enable``
+     - ``s_prior`` stage, rotation unit
+     - Codes of one RE with their handshake, and the stage enable
+   * - ``rot_regs_prior_err``
+     - Rotation unit, register file
+     - One pulse per PRIOR_FRAME event
+   * - ``rot_disp_prior``, ``disp_lane_prior`` (``dprior_t``)
+     - Rotation unit, dispatcher, lanes
+     - Sign and penalty of each label bit in detection order
+   * - ``rot_disp_code`` (``pcode_t``)
+     - Rotation unit, dispatcher
+     - Clipped codes in ``m_out`` slot order
+   * - ``vctx_t`` ``prior_en``, ``ped_down``
+     - Rotation unit, dispatcher, lanes
+     - PRIOR_EN of the job and the down shift of the group
+   * - ``lvl_ctx_t`` ``prior``, ``prior_en``, ``ped_down``
+     - Search lane, level element
+     - Priors of both axes of the level's layer
+   * - ``lctx_t`` ``prior_en``
+     - Search lane, LLR generator
+     - PRIOR_EN of the vector
+   * - ``disp_llr_code``, ``llr_disp_code_pop``
+     - Dispatcher, LLR generator
+     - Prior FIFO word of the lane and its read
+
+The PED unit p of a group of a prior job lies in -16 to 15. It is carried as
+two unsigned fields, ``ped_unit`` (0 to 15, a left shift as in the 1024-QAM
+build) and ``ped_down`` (0 to 16, a right shift), of which at most one is
+nonzero. The PED increment is therefore
+``delta >> (17 + c + ped_down - ped_unit)``. A group of a job without priors
+has ``ped_down`` and ``prior_wm`` at zero and the ``ped_unit`` of its build.
+
+Prior stream
+~~~~~~~~~~~~
+
+The rotation unit looks at the beat at the ``s_prior`` stage output only while
+ENABLE is set and a prior job is open whose priors have not been cut. It
+compares the beat's slot number with the open job's in the order used on the
+sample side, and each beat falls into one of the cases below.
+``s_prior_tready`` toward the stage is high for a dropped beat and for a
+matching beat whose RE issues in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Case
+     - Beat
+     - Action
+   * - Drop
+     - Slot number held with the drop flag, while the flag is set
+     - Leaves the stage. The flag clears with a beat that carries ``tlast``
+       or with a beat of another slot number, which is then handled as below
+   * - Older
+     - Older than the open job
+     - Leaves the stage, PRIOR_FRAME
+   * - Newer
+     - Newer than the open job
+     - The job's priors are cut, PRIOR_FRAME. The beat stays in the stage
+   * - Match
+     - The open job's slot number
+     - Leaves with the RE that issues in the cycle
+
+The rotation unit holds its ready toward the ``s_samp`` stage low in a prior
+job until a matching beat waits at the prior stage output, so an RE of the job
+issues only with a beat on each stream. A pad RE of a prior job waits while
+the prior beat is a drop, older or newer beat. Two more events come with an
+RE. A matching beat with ``tlast`` on an RE that does not end the job cuts the
+job's priors, and an end of the job (by count, by ``tlast`` or by the pad RE)
+without a matching beat that carries ``tlast`` sets the drop flag with the
+job's slot number. The cut flag clears at the next job start. No RE or pad RE
+issues before the beat's own case is settled, so at most one of the four
+events falls in a cycle (``a_prior_events_onehot``). They are collected in one
+register, which gives ``rot_regs_prior_err`` one cycle after the event.
+
+In the cycle in which an RE issues, each code of the beat is clipped to
+-LLR_CLIP to LLR_CLIP and set to zero outside the job's layers and outside the
+2B bits of its layer's modulation. An RE that takes no beat has zero codes,
+which is every RE of a job without priors, every pad RE and every RE after the
+priors are cut. The codes enter the first pipeline stage with the RE and then
+a queue of 6 entries, together with PRIOR_EN of the job and ``ped_down`` of
+the group's entry. This queue, the mapper's queue of 6 entries and the context
+and result queues pop together.
+
+Prior mapper
+~~~~~~~~~~~~
+
+``anp_prior_map`` sits beside the rotation multiplier and uses its two phases.
+In the first phase, the cycle after the issue, it gathers the codes of
+detection indices 0 to ``LAYERS_MAX/2 - 1`` and registers them with the
+group's ``prior_wm``. In the second phase it gathers the other half while the
+penalties of the first half are formed. For detection index j it takes the
+codes of input layer ``perm[j]`` and, for label bit n of each axis, the slot
+that BIT_ORDER gives. Indices at or above the layer count and bits at or above
+the layer's B are zero. Each code becomes a sign and a magnitude of
+``LLR_W - 1`` bits, and the penalty ``(|L| * Wm + 16) >> 5`` is kept at 14 bits
+(at most 16,252). The signs and penalties of the RE are ready three cycles
+after the issue, well before the multiplier's result, and wait in their queue,
+so the mapper adds no cycle to the rotation unit.
+
+A phase forms ``LAYERS_MAX/2 x 2 x AXIS_BITS`` products of ``LLR_W - 1`` by 12
+bits, AXIS_BITS being 4, or 5 with 1024-QAM. That is 16 products in the
+default size, 20 with 1024-QAM, 32 in the 8-layer build and 40 in the 8-layer
+build with 1024-QAM.
+
+The vector leaves with ``rot_disp_prior`` and ``rot_disp_code``, whose codes
+are sign-extended to 8 bits, and its context carries PRIOR_EN, ``ped_down``
+and the group's ``ped_unit``, also in a build without 1024-QAM. As in the
+default build, the first vector leaves 9 cycles after its sample and the unit
+takes one RE every 2 cycles with both streams at full rate
+(``front_rotate_prior_rate``, against ``front_rotate_rate``).
+
+Prior weight in the QR unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The QR unit forms the prior weight, the signed PED unit and the noise-scale
+exponent of every group in a short pipeline beside the scaling. It reads the
+job's fields from the descriptor at beat 0 and needs the group's exponent g
+only at the handoff to the first column step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Cycle
+     - Registers
+     - Work
+   * - Beat 0
+     - ``group_prior_q``, ``group_noise_q``, ``group_rm_q``, ``group_rf_q``,
+       ``group_noise_exp_q``, ``group_coarse_q``
+     - PRIOR_EN, rm, f, NE and c of the job, and the group's noise
+   * - Next cycle
+     - ``terms_q``
+     - ``X = n' * rm`` on 24 bits with ``n' = max(n, 1)``, and the sums
+       ``NE + c + f + 10`` and ``41 - 2s - NE - c``, s taken from
+       ``bitlen(n')``
+   * - Last beat
+     - ``closed_q``
+     - ``3 - bitlen(X) + NE + c + f + 10`` and ``5 - (NE + c + f + 10)``,
+       held until the handoff
+   * - Handoff
+     - ``unit_q``
+     - p clamped to -16 to 15, ``h = k + p + 5`` and
+       ``E = max(0, 41 + 2g - 2s - NE + p - c)``, from the exponent that the
+       scaling hands on
+   * - Handoff + 1
+     - Prior FIFO
+     - ``Wm`` from X shifted by h, rounded when h is negative and saturated to
+       12 bits, pushed with p split into ``ped_unit`` and ``ped_down``
+
+The scaling hands a group to the first column step before the next group's
+last beat (``a_handoff_before_next_end``), so one register holds the terms of
+the last beat. The fields then wait in a FIFO of 8 entries, which the group's
+entry write pops. At full rate 6 groups lie between the two with 4 layers and
+7 with 8 layers. The entry of a prior group takes ``ns_exp`` = E, ``ped_unit``,
+``ped_down`` and ``prior_wm`` from the FIFO, and its ``ns_mant`` is 0xFFFE,
+the mantissa of ``RSQRT(1)``, when the noise is zero. Every other group keeps
+the entry of its build. The scaling, the column steps and the noise rows use
+the noise n unchanged, so the interval stays 32 cycles (64 with 8 layers) and
+the entry is written 230 cycles after beat 0 (519 with 8 layers), as in the
+build without the option (``qr_prior``, ``qr_prior_l8``).
+
+Penalties in the level element
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The element takes the priors of its axis (``lvl_ctx_t.prior[0]`` at a real
+level, ``prior[1]`` at an imaginary one), PRIOR_EN and ``ped_down`` on a
+vector's first beat and carries them beside its parameters. On the first beat
+in the grid stage it builds the penalty table, one entry per grid point, each
+the sum of the penalties of the label bits whose Gray label disagrees with the
+prior's sign, saturated at 0xFFFF. The table is registered with the select
+stage. The element adds one stage and takes 7 cycles at levels 0 and 1 and at
+the imaginary levels, 10 at the real levels from 2 on and 11 at the real
+levels of layers 4 to 7 in the 8-layer build (``search_pe_l0_prior``,
+``search_pe_l2_prior``, ``search_pe_l8_prior_l8`` and the other element tests
+of the prior builds, which require that latency).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Stage
+     - Registers
+     - Work
+   * - Input
+     - ``stage_parent``, ``stage_params``, ``stage_prior``
+     - Parents, control, the layer's context and the axis's priors are taken
+   * - Multiply
+     - As in the default build, with ``mul_prior``
+     - ``w = v0 * r`` and the odd multiples
+   * - Grid
+     - As in the default build, with ``grid_prior``
+     - Threshold compares, errors and biases
+   * - Select
+     - ``select_point``, ``select_error``, ``select_bias``,
+       ``select_table``, ``select_down``
+     - Nearest point, child order and errors, and the penalty table. The
+       bias is not scaled by the PED unit
+   * - Square
+     - ``square_halves``, ``square_cross``, ``square_bias``,
+       ``square_base``, ``square_over``
+     - The whole error squared in a signed high and an unsigned low half, and
+       the parent PED plus the child's table entry placed at bit
+       ``17 + c + d - p``
+   * - Sum
+     - ``sum_total``, ``sum_over``, ``sum_shift``
+     - Parts, bias and placed PED added
+   * - Output
+     - ``out_held``
+     - Sum shifted right by ``17 + c + d - p``, one clamp at ``PED_MAX``,
+       the narrow rule, child entries formed
+
+The PED unit enters only through the shift, which lies in 2 to 33 (34 in the
+8-layer build). The error is squared in full, so no error range is flagged,
+and the over flag is set only when the parent PED plus the table entry reaches
+0xFFFF. The output takes 16 bits from the shifted sum, so the child PED is
+
+``min(0xFFFF, PED_parent + T[s] + (delta >> (17 + c + d - p)))``
+
+for every input. The sum is 51 bits (52 in the 8-layer builds), which holds
+every exact total.
+
+The children keep the Schnorr-Euchner order of their ranks, so a parent's
+children need not come in PED order in a prior job. With ``narrow`` set, level
+2 of a prior job enumerates ``min(4, P)`` children. At the output each of them
+counts the siblings that come first by (invalid, PED, rank) and is kept when
+fewer than 2 do, and the others are marked invalid. Levels other than 2 have
+no keep logic.
+
+Search lane and rank sort
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the a-priori input build each layer's part of the lane's context record
+holds the signs and penalties of both axes after the layer's core fields, at
+the build's label bits an axis (4, or 3 without 256-QAM and 5 with 1024-QAM).
+That is ``2 x AXIS_BITS x 15`` bits a layer, 120 in the default size. They
+leave the record with the core after the layer's imaginary level, as the other
+fields of the layer do. PRIOR_EN and ``ped_down`` sit at the top of the
+record, and the record keeps ``ped_unit`` also in a build without 1024-QAM.
+Each level passes its layer's priors, PRIOR_EN and ``ped_down`` to its element
+in ``lvl_ctx_t``, and the lane gives PRIOR_EN to the LLR generator in
+``lctx_t``. The lane's checker requires priors only in prior jobs and only at
+the label bits of their own layers.
+
+The penalties leave a parent's children out of PED order, so the survivor
+sorter of this build replaces its Batcher merge by ``anp_rank_sort``, which
+sorts the whole block of ``2 x CHILDREN`` entries in two stages. The first
+compares every pair of entries on the key, a tie going to the lower position,
+and registers the rank of each entry, the number of entries ahead of it. The
+second selects for each output position the entry of that rank. The ranks form
+a permutation, so the selection is an OR of the entries whose rank matches
+(``a_rank_unique``, ``a_output_sorted`` and ``a_output_permutation``). The
+merge takes 3 stages for a block of 8 and 4 for a block of 16, so the sorter
+is one cycle shorter from level 2 on and two cycles shorter at levels 0 and 1.
+With the element's added stage a level takes one cycle less at levels 0 and 1
+and the same time at the others.
+
+At K=16 the lane takes 153 cycles from level 0 to its output against a budget
+of 164 (``search_lane_prior_s121``), and 313 cycles in the 8-layer build
+against 324 (``search_lane_prior_l8``). The context FIFOs keep the depths of
+the build without the option.
+
+Prior FIFOs and extrinsic LLRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatcher writes the codes of each vector into the prior FIFO of the lane
+that takes it, in the cycle of the dispatch, keeping only the build's slots.
+The LLR generator reads the FIFO (``llr_disp_code_pop``) in the cycle in which
+its soft path finishes a list, and the word arrives in the next cycle with
+the extrinsic stage. The lanes keep order, so the FIFO needs no tags. The
+credits bound it to the depth of the result FIFO, and a vector reaches its
+LLR generator long after its dispatch, so a read never meets its own write.
+The dispatcher's checker follows each word from dispatch to read
+(``a_code_order``, ``a_code_no_overflow``, ``a_code_no_underflow``).
+
+In this build the soft path keeps the scaled PED difference of each bit,
+``(delta * M * F) >> E``, at 12 bits with four fraction bits and saturates it
+instead of rounding and clipping it. It flags a counter-hypothesis at PED
+0xFFFF of a prior vector, which then counts as missing. The stage after the
+slot mapping registers the values, the hard bits, the missing flags, the clip
+and PRIOR_EN, and takes the codes from the FIFO. For each used slot it forms
+``v = value - 16 * sg * L`` on 14 bits, sg being +1 for a hard bit of 0 and -1
+otherwise and L taken as zero in a vector without priors, rounds ``(|v| + 8)
+>> 4`` and clips the result to LLR_CLIP. The LLR has the sign of sg, inverted
+when v is negative, and a missing counter-hypothesis gives ``sg * LLR_CLIP``.
+The clip count is formed again over the extrinsic LLRs. A saturated value of
+4095 still exceeds the largest clip after the largest prior is taken off (4095
+- 16 x 127 = 2063, which rounds to 129), so the saturation never changes an
+LLR. Rounding at four fraction bits gives the same result as the default
+build's rounding at one, so a vector without priors gets the LLRs of the build
+without the option.
+
 Widths per build
 ----------------
 
 The table lists the main widths that differ between the builds, at 8-bit
 LLRs where the LLR width enters. The element's errors, thresholds, steps and
-biases grow with the residual and the grid as set out under Search lane.
+biases grow with the residual and the grid as set out under Search lane. The
+a-priori input option keeps the widths of the build that it extends, except
+that it carries the PED unit and ``ped_down`` in every build and widens the
+group entry word (see Rotation and store).
 
 .. list-table::
    :header-rows: 1

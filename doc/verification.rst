@@ -21,8 +21,10 @@ under 100 minutes on two, which leaves it about 190 CPU minutes. Coverage
 takes most of it in its Verilator builds, one for each testbench and parameter
 set, so the coverage step of the per-landing run counts the default build
 only. ``make test`` runs every declared test but those declared with ``.ci :=
-no``. No declaration carries that mark at present, because the simulator runs
-of every test take about 21 CPU minutes. The CPU time of each step, user and
+no``. Seven top-level tests of the a-priori input build carry that mark
+(A-priori input build, Tests outside the per-landing run). Before that build
+no test carried it, because the simulator runs of every test took about 21
+CPU minutes. The CPU time of each step, user and
 system time of its make target on the shared build machine, was:
 
 .. list-table::
@@ -95,11 +97,11 @@ adds a build or a run to ``.ci/run``.
    * - Target
      - What it checks
    * - ``lint``
-     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``), and the three 8-layer builds (``LAYERS_MAX=8``, with ``QAM1024=1``, and with one lane, hard output, no 256-QAM and ``KMAX=8``). The waivers and their reasons are in ``lint/verilator.vlt``
+     - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``), the three 8-layer builds (``LAYERS_MAX=8``, with ``QAM1024=1``, and with one lane, hard output, no 256-QAM and ``KMAX=8``), and the three a-priori input builds (``PRIOR_INPUT=1``, with ``QAM1024=1`` and with ``LAYERS_MAX=8``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
      - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
    * - ``elab``
-     - The synthesis front end reads each of the ten builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256`` and on ``LAYERS_MAX=6`` with ``LAYERS_MAX must be 4 or 8``
+     - The synthesis front end reads each of the thirteen builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``, on ``LAYERS_MAX=6`` with ``LAYERS_MAX must be 4 or 8`` and on ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` with ``PRIOR_INPUT needs SOFT_OUTPUT``
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
@@ -156,7 +158,8 @@ noise rows below 256 need NOISE_EXP, so the default-build set has noise 0.
 
 The edge case of the rotation tests (``front_rotate_edge``) rotates samples
 at exponent 13 to values at and beyond the 22-bit limit of z. The unit tests
-of the 1024-QAM build are listed under 1024-QAM build.
+of the 1024-QAM build are listed under 1024-QAM build, and those of the
+a-priori input build under A-priori input build.
 
 The store and rotation tests also run in the 8-layer build, alone and with
 1024-QAM (names ending in ``_l8`` and ``_l8_q1024``). The store tests check
@@ -320,8 +323,9 @@ DUT starts from a random state, and a cycle watchdog fails a hung test. The
 cases cover the corner cases of the requirements and every framing row of the
 interface specification, and they run on the default build, on one lane, on
 the hard-output build, with 4-bit LLRs and without 256-QAM. The cases of the
-1024-QAM build are listed under 1024-QAM build, and those of the 8-layer
-build under 8-layer build.
+1024-QAM build are listed under 1024-QAM build, those of the 8-layer build
+under 8-layer build, and those of the a-priori input build under A-priori
+input build.
 
 ``top_weak_channel`` runs five jobs on weak channels with noise 0 (every
 used port value of the channel from 1 to the largest that keeps A24 at 255
@@ -778,7 +782,7 @@ second time as concurrent SVA and runs in simulation.
      - Result
    * - ``sorter``
      - The output is exactly the K smallest inputs by key, sorted, with nothing lost or duplicated (KMAX 4, 4-bit key)
-     - Proved by k-induction, depth 16, for 2 and 4 children a parent
+     - Proved by k-induction, depth 16, for 2 and 4 children a parent. In the a-priori input build proved for 2 children a parent (A-priori input build)
    * - ``reorder``
      - Results leave in input order, nothing is lost or duplicated, and each leaves within 18 cycles of acceptance (2 lanes, result FIFOs of 2, lane latency up to 3, output ready at least every 2 cycles)
      - Proved by k-induction, depth 24
@@ -1429,6 +1433,648 @@ and the second run, with these rows on commit 86985f2, was clean.
      - clean on commit 437b4cf
      - 6.5 minutes, 239 s of processor time, 1.8 GB at most
 
+A-priori input build
+--------------------
+
+The tests of the a-priori input build run the unit and top-level testbenches
+with ``PRIOR_INPUT=1``, alone and with one lane, 4-, 5- and 6-bit LLRs, no
+256-QAM, 1024-QAM and 8 layers. ``regs_prior``, ``regs_prior_small``,
+``regs_prior_layers8``, ``top_prior_refused`` and ``top_prior_refused_q1024``
+run builds without the option, which must refuse PRIOR_EN. Each row below
+names where its expected values come from: the reference model with
+``prior_input`` set in its build, or an implementation of the rules of the
+interface specification (A-priori input build) written in the test generator
+or testbench apart from the model. A generator that holds such an
+implementation also compares it with the model wherever the model gives the
+same value, and stops on a difference. No test of the build is listed in
+``dv/known_failing.txt``.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``anp_model.py`` applies every rule of the a-priori input build to a job with
+``prior_en`` set, and ``gen_case.py --build PRIOR_INPUT=1`` sets the build for
+the top-level cases. ``model_prior`` (``check_prior.py``) checks the model
+against references of its own and runs in ``make test``. The findings below
+are those of the design review (A-priori input build), which the check's
+report numbers 25, 28 and 29 in place of 30, 33 and 34. The figures of its
+last run are in ``dv/model/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - What it checks
+   * - Block
+     - Every row of the prior framing table, PRIOR_FRAME and its interrupt,
+       BUILD1 bit 2, CFG3 bit 12, IRQ_ENABLE bit 7 and COMMIT_ERR bit 10 in
+       builds with and without the option, against codes and register values
+       written out in the check
+   * - Mapping
+     - 3,200 random symbol vectors over 1 to 8 layers, every modulation, both
+       bit orders and random permutations in four builds. The penalties read
+       from the detection-order tables sum to those of the slot labels against
+       the clipped codes, and unread slots are zero
+   * - MAP
+     - 600 vectors each of 2x2 QPSK and 16-QAM at K=32 (narrow flag set),
+       zero noise and -3 to 30 dB, LLR_SCALE 1 to 255 and six kinds of
+       priors. The first entry of the final list reaches the minimum of an
+       exhaustive max-log MAP search with the fixed-point channel metric plus
+       the penalties of the slot labels, and its hard bits are those of the
+       minimum where it is unique
+   * - Finding 33
+     - 2x2 16-QAM at K=32 with the narrow flag, a real centre at -0.8 and
+       priors of 10 natural units towards -3. The model decides -3, the MAP
+       point, which is third in Schnorr-Euchner order
+   * - Finding 30
+     - 4x4 16-QAM at K=16 and 10 dB, LLR_SCALE 16, priors at 127 equal to the
+       sent bits, 400 vectors. No hard bit error, no saturated PED, and every
+       extrinsic LLR within the bound of the floating-point extrinsic below
+   * - Finding 34
+     - 240 vectors on a zero channel with zero noise, in which every
+       extrinsic LLR with a counter-hypothesis lies within 1 code of 0, and
+       240 vectors on a noise-free diagonal channel with zero noise and priors
+       agreeing, opposing or zero at the clip, in which every LLR is the clip
+       towards the sent bit
+   * - Extrinsic
+     - 400 vectors each of 4x4 16-QAM and 64-QAM at K=16, 2x2 16-QAM at
+       K=32, 4x8 QPSK at K=8 and 4x4 1024-QAM at K=32 in the 1024-QAM build,
+       with Gaussian priors. Every extrinsic LLR before the clip is within its
+       bound of the floating-point max-log extrinsic LLR over the same final
+       list, which takes the quantized channel, samples and noise and the
+       clipped codes. The bound sums the floors of the PED increments, the
+       rounding of the penalties and of the output, the QR error and the
+       rounding of rm and Wm (``dv/model/README.rst``)
+   * - Ranges
+     - p, Wm and E over 3,600 groups, realistic ones (-5 to 45 dB,
+       LLR_SCALE 4 to 128) and others (zero noise, zero channel, LLR_SCALE 1
+       to 255, the 1024-QAM and 8-layer builds). E fits 6 bits, Wm 12 bits,
+       ``ped_down`` 0 to 16 and a penalty 14 bits (at most 16,252), and Wm
+       is 128 to 256 wherever p does not clamp
+
+The check also prints how far a prior job with zero priors lies from the same
+job without priors, which the specification does not require to be equal.
+
+Accuracy
+~~~~~~~~
+
+``make accuracy-prior`` runs ``accuracy_prior.py``. It is not a test and is
+not part of the per-landing run. It measures prior jobs of the model against a
+floating-point K-best with the same K, child caps, narrow rule and metric on
+4x4 Rayleigh channels with 16-QAM and 64-QAM at K=16, with Gaussian priors of
+the sent bits at a-priori mutual information I_A of 0.5 and 0.9, LLR_SCALE 16,
+LLR_CLIP 127 and BIT_ORDER 1. Two checks run first and fail the run on any
+difference: the floating-point search with every child and a large K against
+an exhaustive max-log MAP search with the same priors (1,000 vectors each of
+2x2 QPSK, 2x2 16-QAM and 3x3 QPSK), and the vectorized model of the sweep
+against ``detect`` of ``anp_model.py``. The target is 0.3 dB at BER 1e-3 of
+the a-posteriori decisions and 0.02 bit of extrinsic mutual information I_E
+at that SNR. The loss of the child caps is measured against a floating-point
+search that takes every child. The method and the SNRs are in
+``dv/model/README.rst``.
+
+.. list-table:: ``make accuracy-prior`` at seed 3
+   :header-rows: 1
+   :widths: 24 10 24 22 20
+
+   * - Case
+     - I_A
+     - Model against float at BER 1e-3 (dB)
+     - I_E below float (bit)
+     - Loss of the caps (dB)
+   * - 4x4 16-QAM
+     - 0.5
+     - 0.00
+     - 0.0001
+     - 0.00
+   * - 4x4 16-QAM
+     - 0.9
+     - -0.03
+     - 0.0003
+     - 0.00
+   * - 4x4 64-QAM
+     - 0.5
+     - 0.01
+     - 0.0002
+     - 0.01
+   * - 4x4 64-QAM
+     - 0.9
+     - 0.01
+     - 0.0004
+     - 0.02
+
+The target is met in every case, and both checks passed. Two runs took 6.6
+and 7.5 minutes with six worker processes on the shared build machine. Only
+LLR_SCALE 16 was measured against the target (known issues).
+
+Unit tests
+~~~~~~~~~~
+
+Each unit test of the build runs in the testbench of its unit, as in the
+default build, and the unit's bound checker runs in every one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks, and where the expected values come from
+   * - ``regs_prior``, ``regs_prior_small``, ``regs_prior_layers8``
+     - Builds without the option (default, the reduced register build and
+       ``LAYERS_MAX=8``). BUILD1 bit 2 reads 0, CFG3 bit 12 and IRQ_ENABLE
+       bit 7 read back, a commit with PRIOR_EN is refused with COMMIT_ERR bit
+       10 alone and beside other reasons, PRIOR_FRAME never sets, and the
+       configuration carries no prior fields. Expected values from the
+       testbench's register model
+   * - ``regs_prior_prior``, ``_llr6``, ``_qam1024``, ``_layers8``
+     - The same sequence in the prior build. The rm and f of the committed
+       configuration for every LLR_SCALE from 1 to 255 against a table that
+       the testbench computes in floating point, LLR_SCALE 0 with PRIOR_EN
+       refused with bit 10, a job that starts in the cycle after the commit
+       that changes LLR_SCALE takes the new rm and f, and PRIOR_FRAME sets,
+       masks and clears as a sticky bit, and a pulse in the cycle of its
+       clear keeps it set
+   * - ``regs_commit_prior``, ``regs_shadow_prior``, ``regs_commit_meet_prior``, ``regs_irq_prior``, ``regs_apb_prior``, ``regs_reset_prior``, ``regs_q1024_prior``, ``regs_layers_prior``, ``regs_release_prior``
+     - The register tests of the default build run in the prior build,
+       against the testbench's register model
+   * - ``regs_random_prior``, ``_qam1024``, ``_layers8``
+     - Random traffic with PRIOR_EN and PRIOR_FRAME pulses against the
+       register model. The test fails with fewer than 10 accepted commits
+       with PRIOR_EN or 10 PRIOR_FRAME events
+   * - ``front_store_prior``, ``_q1024``, ``_l8``
+     - The RAM word is 1,576 bits (3,624 in the 8-layer build), and every
+       entry reads back with its ``ped_unit``, ``ped_down`` and prior weight,
+       at least 500 of them with prior fields. Against the written entries
+   * - ``qr_prior``, ``_q1024``, ``_l8``, ``_l8_q1024``
+     - Groups with and without priors, among them zero channels, zero noise,
+       noise 1, full-scale channels and weak matrices, with LLR_SCALE 1 to
+       255, every NOISE_EXP in the 1024-QAM build and 4, 5 and 8 layers in
+       the 8-layer builds. Entries bit for bit against the model. The
+       generator computes the PED unit, ``ped_down``, Wm and noise scale of
+       every prior group from the specification, compares them with the
+       model's, and requires each Wm of 32 to 4,094 to lie within 2^-4 of
+       16 / LLR_SCALE natural units computed in floating point from the
+       noise scale. Groups without priors keep the rule of their build
+   * - ``qr_prior_banks_gaps``
+     - 60 groups, about half of them with priors, in alternating banks whose
+       descriptors change after beat 0, with input gaps in 30% of cycles and a
+       reset at group 29
+   * - ``front_rotate_prior``, ``_slow``, ``_fast``, ``_short``, ``_edge``
+     - Prior jobs beside jobs without priors, with ``s_prior`` offered in
+       90%, 20%, 100%, 100% and 70% of cycles and ``s_samp`` in 90%, 95%,
+       20%, 100% and 90%, so that either stream holds back the other, and a
+       reset in ``_fast``. Prior groups take random weights up to 4,095 and
+       PED units from -16 to 15, and ``_edge`` the largest penalty. The prior
+       source plants every framing case: an early ``tlast``, a ``tlast`` on a
+       middle beat, too few beats, a last beat without ``tlast``, extra beats,
+       beats of an older slot, no beats, only as many beats as the samples of
+       a job cut short, and beats sent for a job without priors. z against
+       the model. The prior framing, the clip of the codes and the
+       detection-order signs and penalties are written in the generator from
+       the specification, which also counts the PRIOR_FRAME pulses
+   * - ``front_rotate_prior_llr4``, ``_q1024``, ``_edge_q1024``, ``_l8``, ``_l8_q1024``
+     - The same with 4-bit LLRs, with 1024-QAM and with 8 layers, with a
+       reset in ``_l8``
+   * - ``front_rotate_prior_rate``, ``_rate_l8``, ``_rate_l8_q1024``
+     - Long clean prior jobs with both streams offered in every cycle. One
+       RE every 2 cycles, as ``front_rotate_rate`` requires, and the first
+       vector 9 cycles after its sample, the figure of the default build
+   * - ``search_pe_l0_prior`` to ``search_pe_l7_prior``, ``search_pe_l2_prior_s2``
+     - 300 vectors at each level of the default size, with signed PED units
+       from -16 to 15, penalties up to 16,252, saturated parents and tables,
+       and jobs without priors beside them. The expected children, with the
+       penalty table, the child PED and the narrow rule at level 2, are
+       formed in the generator from the specification, on the residual,
+       Schnorr-Euchner order and labels of the model, and compared with the
+       model's children
+   * - ``search_pe_*_prior_q1024``, ``_no_qam256``, ``_l8``, ``_l8_q1024``
+     - The same at levels 0, 1, 2, 3, 6 and 7 with 1024-QAM, 2 and 3 without
+       256-QAM, 0, 2, 8, 9, 14 and 15 with 8 layers, and 14 and 15 with both
+   * - ``rank_sort_16``, ``rank_sort_8``, ``rank_sort_4_l8_q1024``
+     - 20,000 blocks of 16, 8 and 4 entries at the survivor widths, back to
+       back and with gaps, keys drawn so that at least a quarter of the blocks
+       hold ties. Every output block against a stable sort in the testbench,
+       2 cycles after its input
+   * - ``sorter_c2_prior``, ``sorter_c4_prior``, ``sorter_c8_prior``, ``sorter_kmax4_prior``, ``sorter_c8_prior_l8_q1024``
+     - The survivor sorter of the prior build, whose halves arrive unsorted
+       in three of four blocks, for every K from 1 to KMAX, against the sort
+       in the testbench
+   * - ``search_lane_prior_s121``, ``_s122``
+     - 400 vectors through the lane, four in five of them prior jobs with
+       random signed PED units and penalties. Final lists against the
+       model's search with priors, which a second search written in the
+       generator from the specification must equal on every vector. The
+       latency at K=16 must be at most 164 cycles
+   * - ``search_lane_prior_k3``, ``_k4``
+     - 300 vectors at K=3 and K=4 with no gap between vectors
+   * - ``search_lane_prior_narrow``
+     - 300 vectors of 2 layers with a QPSK top layer at K of 8 and more, so
+       that level 2 of a prior job keeps the 2 first of its 4 children
+   * - ``search_lane_prior_no_qam256``, ``_q1024``, ``_l8``, ``_l8_k4``, ``_l8_q1024``
+     - The same with the other build options, the 8-layer lanes within their
+       324-cycle budget
+   * - ``back_llr_gen_prior``, ``_w4``, ``_no_qam256``, ``_qam1024``
+     - Final lists of the LLR generator tests, three in four with priors that
+       agree with the first entry, oppose it, are zero, small or mixed, and
+       noise in the slots that the vector does not read. Extrinsic LLRs, hard
+       bits, saturated flag and clip count against the extrinsic rule
+       written in the generator from the specification. Vectors without
+       priors, and prior vectors with zero priors and no counter-hypothesis
+       at 0xFFFF, must also equal the model's LLR rule
+   * - ``back_llr_gen_prior_l8``, ``_l8_qam1024_w4``
+     - The same in the 8-layer builds, with at least 8 vectors whose every
+       slot is clipped
+   * - ``back_dispatch_prior``, ``_one_lane``, ``_no_qam256_w4``, ``_qam1024``, ``_l8``
+     - Behavioural lanes that stop for 1,000 cycles, so that the per-lane
+       prior FIFO fills to its depth. Each lane must take the priors of its
+       own vector, and every prior FIFO read must return the codes written
+       with that lane's vector, in order and in the slots the build keeps.
+       The test fails unless a FIFO was full, read in consecutive cycles and
+       read beside a write
+   * - ``back_dispatch_prior_macros``, ``_l8_qam1024_macros``
+     - The same on the RAM macro models, 1,500 and 2,000 vectors
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The testbench takes ``PRIOR_INPUT`` and drives ``s_prior`` from the ``B``
+lines of the stimulus with a driver of its own, with random gaps
+(``+prior_gap_pct``) or one beat every N cycles (``+prior_period``, and
+``+samp_period`` for ``s_samp``). The checks below run in the top-level
+tests of every build, the last one in the tests with ``+reg_check``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - ``s_prior`` rate
+     - ``s_prior`` takes beats in two consecutive cycles
+   * - ``s_prior`` in a build without the option
+     - ``s_prior_tready`` is not low in any cycle. With ``+prior_noise``
+       ``s_prior_tvalid`` toggles at random with random data there
+   * - Reset
+     - ``s_prior_tready`` is high one time step after ``rst_n`` falls, at an
+       edge while it is low or at one of the first two edges after it rises
+   * - Combinational path
+     - ``s_prior_tready`` changes at a time other than that of a rising edge
+   * - Register checker (``+reg_check``)
+     - ``s_prior_tready`` is high in a cycle that does not follow one with
+       ENABLE set, or at all in a build without the option, or BUILD1 bit 2
+       does not give the build
+
+With ``+measure`` a vector of a prior job counts as taken when the later of
+its ``s_samp`` and ``s_prior`` beats is taken, so its latency runs from that
+beat. The testbench also prints the ``s_prior`` stall cycles, and
+``+stall_free`` fails the test when either stream is refused after the first
+eighth of its beats. The ``Y`` line of a reset in traffic also waits for a
+given number of ``s_prior`` beats.
+
+Every expected beat, register read and statistics entry of a case comes from
+the model of its build, and each case of the build stops unless the model
+runs it with ``prior_input`` set. Where a case exists for a property of its
+stimulus, the case writer measures that property on the model and stops with
+an error when it is not met:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Property asserted by the case writer
+   * - ``prior_converged``
+     - The model's hard bits of the first job are the sent bits
+   * - ``prior_zero_channel``
+     - Every extrinsic LLR of the first three jobs, whose final lists hold
+       every candidate, is 0
+   * - ``prior_noise_free``
+     - Every LLR of a slot that the job reads is at the clip
+   * - ``prior_narrow``
+     - The model decides -3 on the real axis of both layers of the first job
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - ``top_prior_basic``
+     - A 4x8 job of the build's largest modulation, 64-QAM, 16-QAM and QPSK
+       at K=16 with Gaussian priors (I_A 0.9), a 16-QAM job without priors and a 2x4 job at K=32
+       with priors equal to the sent bits at the clip, with ``+samp_rate``
+   * - ``top_prior_random_mi05``, ``top_prior_random_mi09``
+     - 4x4 and 4x8 jobs at K=16 of every modulation, Gaussian priors at I_A
+       0.5 and 0.9, LLR_SCALE from 16 in steps of 24, both bit orders, the
+       second with gaps on ``s_prior``
+   * - ``top_prior_zero``
+     - Three prior jobs with every code zero, then the same channels and
+       samples in jobs without priors. Both halves against the model, and
+       the case writer prints how many LLRs and hard bits differ
+   * - ``top_prior_converged``
+     - Design review finding 30. 4x8 16-QAM at K=16, 10 dB, LLR_SCALE 16,
+       priors equal to the sent bits at the clip, then a mixed job at 12 dB
+       with priors at the largest code. Every extrinsic sign and value
+       against the model
+   * - ``top_prior_opposite``
+     - Priors opposite to the sent bits at the clip at 10 and 20 dB, then a
+       2x2 job at LLR_SCALE 255 whose codes lie at the ends of the code range
+       (127 and -128), which the input clip limits. The case passes a
+       negative magnitude for that job, so its codes agree with the sent bits
+   * - ``top_prior_zero_channel``
+     - Design review finding 34. Zero channels and zero noise, four jobs of
+       1, 2 and 4 layers with agreeing, Gaussian and random priors
+   * - ``top_prior_noise_free``
+     - Design review finding 34. Rayleigh channels with zero noise, priors
+       Gaussian, agreeing and opposing at the clip
+   * - ``top_prior_narrow``
+     - Design review finding 33. 2x2 16-QAM at K=32 with the narrow flag,
+       then three 2x2 jobs with Gaussian priors
+   * - ``top_prior_mixed``, ``top_prior_k1``
+     - Seven overlapping jobs of mixed modulations, layers and group sizes,
+       each committed while the one before runs, one of them without
+       priors, with six kinds of priors, at K=16 and at K=1
+   * - ``top_prior_alternate``
+     - Eight overlapping jobs that alternate PRIOR_EN, with ``m_out`` ready
+       in 25% of cycles and ``+change_min=8``
+   * - ``top_prior_slow_prior``, ``top_prior_slow_samp``
+     - Three jobs of 24 to 96 REs, the second without priors, with
+       ``s_prior`` one beat every 6 cycles and ``s_samp`` in every cycle, and
+       the reverse
+   * - ``top_prior_frame_tlast_early``, ``_no_tlast``, ``_old_slot``, ``_new_slot``
+     - One case for each row of the prior framing table: ``tlast`` on the
+       first, fourth and seventh beat of an 8-RE job, a job whose beats end
+       without ``tlast`` (the drop ended by the next ``tlast`` and by a beat
+       of the next slot), beats of slots 8 and 200 ahead of job 9, and a beat
+       of slot 2 after three of slot 1. PRIOR_FRAME is read and cleared after
+       each, and a clean prior job follows, checked bit for bit
+   * - ``top_prior_frame_samp``, ``top_prior_frame_skip``
+     - Prior jobs with an early ``tlast`` on ``s_samp``, a job ended by its
+       count without ``tlast``, a slot change that closes a job with a pad
+       RE, and samples of slot 2 that skip the bank of slot 1, whose
+       ``s_prior`` beats are then dropped by the slot rule (design review
+       finding 31)
+   * - ``top_prior_reset``
+     - Design review finding 31. A reset after 100 of the 336 ``s_prior``
+       beats of a job. The source then sends the job's remaining beats, and
+       two jobs of the same length follow, checked bit for bit
+   * - ``top_prior_commit_scale``
+     - Design review finding 32. Five jobs whose first ``s_chan`` beat is
+       taken in the cycle after the commit that changes LLR_SCALE (16, 200,
+       1, 255, 7)
+   * - ``top_prior_commit``
+     - BUILD1, CFG3 and IRQ_ENABLE reads, commits with PRIOR_EN and
+       LLR_SCALE 0 alone and beside other reasons, each refused with
+       COMMIT_ERR bit 10, and the jobs after them on the accepted set
+   * - ``top_prior_apb_traffic``
+     - Four overlapping jobs, one without priors, with the register checker
+       and background accesses, and ENABLE cleared and set while samples and
+       priors stream
+   * - ``top_prior_apb_read_traffic``, ``top_prior_release_regs``
+     - The ``apb_read_traffic`` and ``release_regs`` cases of the default
+       build in the prior build
+   * - ``top_prior_mixed_k32_same``, ``top_prior_back_to_back_same``
+     - The ``mixed_k32`` and ``back_to_back`` cases, whose jobs have no
+       priors, in the prior build. ``gen_case.py --same-as PRIOR_INPUT=0``
+       stops unless the model of the build without the option gives the same
+       stimulus and expected files
+   * - ``top_prior_throughput``
+     - 768 REs of 4x8 256-QAM at K=16 with Gaussian priors, both streams
+       offered in every cycle, ``+measure +latency_limit=200
+       +interval_limit=4``
+   * - ``top_prior_throughput_paced``
+     - The same job with a beat on each stream every 4 cycles and
+       ``+stall_free``
+   * - ``top_prior_latency_late_channel``
+     - A 4-RE job followed by a prior job whose channel is still in the QR
+       unit, ``+latency_limit=200``
+   * - ``top_prior_basic_one_lane``, ``_llr_w4``, ``_no_qam256``
+     - ``prior_basic`` with ``NUM_LANES=1``, ``LLR_W=4`` and ``QAM256=0``
+   * - ``top_prior_q1024_basic``, ``_random_mi09``, ``_mixed``
+     - The cases of the same names with 1024-QAM as the largest modulation
+   * - ``top_prior_l8_basic``, ``top_prior_l8_random``, ``top_prior_l8_mixed``
+     - ``prior_basic`` in the 8-layer build, an 8x8 job of each modulation
+       at K=16 with I_A 0.5 and 0.9, and five overlapping jobs of 8, 5, 3, 6
+       and 1 layers, one without priors
+   * - ``top_prior_l8_throughput_paced``
+     - 768 REs of 8x8 256-QAM at K=16, a beat on each stream every 4
+       cycles, ``+interval_limit=4 +stall_free +latency_limit=380``
+   * - ``top_prior_l8_q1024_random``
+     - ``prior_l8_random`` in the 8-layer 1024-QAM build
+   * - ``top_prior_refused``, ``top_prior_refused_q1024``
+     - Default and 1024-QAM builds. BUILD1 bit 2 reads 0, IRQ_ENABLE bit 7
+       reads back, commits with PRIOR_EN alone and beside LLR_SCALE 0, K 0
+       and NOISE_EXP are refused with COMMIT_ERR bit 10, and two jobs run,
+       with ``+prior_noise``
+
+Tests outside the per-landing run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seven top-level tests of the build are declared with ``.ci := no``. Each runs
+a case whose feature another test of the per-landing run already covers in
+another build or at other rates. ``make test-full`` and ``make
+coverage-full`` run them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Covered in the per-landing run by
+   * - ``top_prior_gaps``
+     - ``top_prior_slow_prior`` and ``top_prior_slow_samp``, the same case
+       with each stream the slower one, where this test gives both streams
+       random gaps
+   * - ``top_prior_mixed_one_lane``
+     - ``top_prior_mixed`` on two lanes and ``top_prior_basic_one_lane``
+   * - ``top_prior_mixed_llr_w5``
+     - ``top_prior_mixed`` and ``top_prior_basic_llr_w4``
+   * - ``top_prior_mixed_no_qam256``
+     - ``top_prior_mixed`` and ``top_prior_basic_no_qam256``
+   * - ``top_prior_q1024_alternate``
+     - ``top_prior_alternate`` in the prior build
+   * - ``top_prior_q1024_frame_new_slot``
+     - ``top_prior_frame_new_slot`` in the prior build
+   * - ``top_prior_l8_q1024_mixed``
+     - ``top_prior_l8_mixed`` and ``top_prior_l8_q1024_random``
+
+Proof of the rank sort
+~~~~~~~~~~~~~~~~~~~~~~
+
+In the prior build the survivor sorter sorts the whole block of a level in
+two stages by rank, in place of the Batcher merge of two sorted halves. The
+sorter proof therefore has two tasks of that build, which drop the input
+rule that each half is sorted. Ties of keys within one block may leave in any
+order, and equal keys of earlier blocks still go first. The properties are
+those of the ``sorter`` proof (KMAX 4, 4-bit key).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Task
+     - Make target
+     - Result
+   * - ``sorter.prove_prior``
+     - ``make formal``
+     - Proved for 2 children a parent, base case to depth 16 and induction,
+       in about 5 CPU minutes
+   * - ``sorter.prove_prior_c4``
+     - ``make formal-slow``
+     - Not proved. Run for 4 children a parent, it passed the induction
+       step, and its base case had reached step 10 of 16 after 35 minutes
+       when the run was stopped
+
+The proved properties run as concurrent SVA in the checkers of the survivor
+sorter and of the rank sort in every sorter and lane test of the build.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+The bound checkers state the properties below about the build. Those of a
+build without ``PRIOR_INPUT`` show that no prior field, PRIOR_FRAME event or
+``s_prior`` beat passes a unit there. The prior build also changes some
+earlier assertions: the checks of a zero PED unit and of the noise scale's
+rule apply to jobs without priors only, the sorted-block assertion of the
+level element to blocks of vectors without priors on the element's axis,
+and the survivor sorter's rule that each half of a block is sorted to builds
+without the option. The LLR generator's checker takes a latency of 6 cycles
+in the prior build, one more than in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Statement
+   * - ``a_prior_refused``, ``a_prior_refuses`` (register file)
+     - After a refused commit, COMMIT_ERR bit 10 is set exactly when the
+       shadow set had PRIOR_EN and the build lacks the option or LLR_SCALE
+       is 0, and such a commit is refused
+   * - ``a_prior_in_build``, ``a_prior_scale_range`` (register file)
+     - Without the option the pending and active sets carry no prior field.
+       A pending set with PRIOR_EN has rm in 128 to 256 and f in 1 to 8. The
+       pending set's rm and f must also be those of its LLR_SCALE, checked by
+       an exact integer inequality
+   * - ``a_prior_frame_set``, ``a_prior_frame_quiet`` (register file)
+     - A PRIOR_FRAME pulse sets IRQ_STATUS bit 7, and without the option the
+       bit never sets
+   * - ``a_ped_unit_range``, ``a_prior_fields_zero`` (QR unit)
+     - Every entry has ``ped_down`` at most 16 and at most one of
+       ``ped_unit`` and ``ped_down`` nonzero. An entry of a group without
+       priors has no prior weight and no ``ped_down``
+   * - ``a_prior_noise_floor``, ``a_prior_weight_range`` (QR unit)
+     - A prior group with zero noise has the noise scale mantissa of RSQRT(1)
+       (0xFFFE). A prior group whose PED unit is off both clamps has Wm in
+       128 to 256
+   * - ``a_handoff_before_next_end``, ``a_handoff_of_ended_group`` (QR unit)
+     - The scaling hands each group to the first column step before the next
+       group's last beat, and only a group that has ended, so that the terms
+       held from a group's last beat are still its own at the hand-over
+   * - ``a_entry_no_prior``, ``a_desc_no_prior`` (matrix store)
+     - Without the option, entries read with no prior weight or ``ped_down``
+       and descriptors hold no prior field
+   * - ``a_prior_stage_enable``, ``a_prior_ready_needs_enable`` (rotation unit)
+     - The ``s_prior`` stage is enabled exactly when the build has the option
+       and the rotation unit is enabled, and ``s_prior_tready`` is low while
+       it is not
+   * - ``a_prior_beat_in_job``, ``a_prior_cut_takes_none``, ``a_pad_takes_no_prior`` (rotation unit)
+     - A beat leaves the ``s_prior`` stage only while a prior job with uncut
+       priors is open, never once the job's priors are cut and never with a
+       pad RE
+   * - ``a_prior_paired``, ``a_prior_take_with_re`` (rotation unit)
+     - An RE of an uncut prior job is issued with a beat of its own slot
+       number, and a beat is used only with an issued RE
+   * - ``a_newer_waits``, ``a_older_dropped``, ``a_early_not_last``, ``a_unended_sets_drop`` (rotation unit)
+     - A beat of a newer slot waits, a beat of an older slot is dropped
+       without an issue, an early ``tlast`` comes on a used beat that is not
+       the job's last RE, and a last RE without ``tlast`` starts the drop
+   * - ``a_prior_events_onehot``, ``a_prior_err_pulse`` (rotation unit)
+     - At most one framing event a cycle, each giving one PRIOR_FRAME pulse
+       in the next cycle
+   * - ``a_prior_hold``, ``a_prior_known``, ``a_prior_controls_known`` (rotation unit)
+     - Priors and codes hold while the dispatcher refuses a vector, and they
+       and the stream controls are never unknown
+   * - ``a_prior_zero_without_job``, ``a_prior_unused_layer_zero``, ``a_ped_down_prior_only`` (rotation unit)
+     - A vector of a job without priors or of a pad RE has zero priors and
+       codes, layers past the job's have zero priors, and only a prior job
+       has ``ped_down``
+   * - ``a_pen_range``, ``a_ped_down_range``, ``a_code_clipped``, ``a_code_past_build_zero`` (rotation unit)
+     - Every penalty is at most 16,252, ``ped_down`` at most 16, every code
+       within the job's LLR_CLIP, and codes past the build's slots zero
+   * - ``a_prior_queue_with_vec``, ``a_prior_tied_off``, ``a_prior_vec_tied_off`` (rotation unit)
+     - The queues of the codes and of the mapped priors each hold an entry
+       whenever the unit hands a vector to the dispatcher. Without the option, the stage, its framing state
+       and every vector's prior fields stay zero
+   * - ``a_prior_pass`` (dispatcher)
+     - A lane takes the priors that the rotation unit offered with its vector
+   * - ``a_code_no_overflow``, ``a_code_no_underflow``, ``a_code_order`` (dispatcher)
+     - Each lane's prior FIFO never holds more entries than the lane has
+       result credits, is never read empty, and returns the codes of the lane's vectors in
+       dispatch order in the slots the build keeps
+   * - ``a_prior_zero`` (dispatcher)
+     - Without the option the lanes and LLR generators receive no priors or
+       codes
+   * - ``a_code_pop_result``, ``a_result_after_pop``, ``a_no_code_pop`` (LLR generator)
+     - Every prior FIFO read is followed 2 cycles later by a result, and
+       every result by a read 2 cycles before it. Without the option there
+       is no read
+   * - ``a_prior_job``, ``a_ped_down_range``, ``a_prior_placed`` (search lane)
+     - Only a prior job of the prior build carries ``ped_down`` (at most 16),
+       and priors only in the label bits of its own layers and modulations
+   * - ``a_prior_tied_off``, ``a_job_without_priors`` (level element)
+     - Without the option, and in a job without priors, a level gets no
+       priors and no ``ped_down``
+   * - ``a_ped_down_range``, ``a_prior_bit`` (level element)
+     - ``ped_down`` at most 16 and not beside a ``ped_unit``, every penalty at
+       most 16,252, and no prior on a label bit beyond the layer's
+       constellation
+   * - ``a_narrow_kept``, ``a_valid_first`` (level element)
+     - At level 2 of a narrow prior job each parent keeps at most 2 valid
+       children, and elsewhere the valid children of a parent come before
+       its invalid ones
+   * - ``a_rank_unique``, ``a_output_sorted``, ``a_output_permutation`` (rank sort)
+     - Each output position is taken by exactly one entry, the output block
+       is sorted by key, and it holds every input entry as often as the input
+
+Cover points of the new checkers record prior commits, a refused LLR_SCALE of
+0, PRIOR_FRAME events, prior groups with a downward and an upward PED unit, a
+full prior FIFO and a FIFO read beside a write.
+
+Per-landing run
+~~~~~~~~~~~~~~~
+
+The per-landing run covers the build as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - For the a-priori input build
+   * - ``lint``
+     - Verilator and slang lint ``PRIOR_INPUT=1`` alone, with ``QAM1024=1``
+       and with ``LAYERS_MAX=8``. ``lint-unread`` does not run on these
+       builds. In the builds it checks, its list names the ``s_prior`` and
+       prior inputs that a build without the option never reads
+   * - ``elab``
+     - The synthesis front end reads the same three builds, and
+       ``elab-refuse`` requires ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` to stop with
+       the message ``PRIOR_INPUT needs SOFT_OUTPUT``
+   * - ``formal``
+     - ``sorter.prove_prior``. ``sorter.prove_prior_c4`` runs in ``make
+       formal-slow`` only
+   * - ``coverage``
+     - The tests of the build are not counted (``PRIOR_INPUT=0`` is one of
+       the ``BUILD_DEFAULTS``), except those that set no build option:
+       ``regs_prior``, the rank sort tests and ``top_prior_refused``. ``make
+       coverage-full`` runs every test of the build in Verilator in its own
+       parameter set
+   * - ``test``
+     - Every test of the build, ``model_prior`` among them, but the seven
+       declared with ``.ci := no``. ``make accuracy-prior`` does not run
+
 Mutants
 -------
 
@@ -1440,6 +2086,9 @@ changes also lists the unit's tests of that build, because a mutant on a line
 that only the 1024-QAM build elaborates can be caught only there.
 The QR unit's line does not list ``qr_q1024_zero``, which failed until a weak
 matrix took exponent 13, or the weak-matrix tests, which came later.
+The line of every unit that the a-priori input option changes lists the
+unit's tests of that option first (Rows of the a-priori input RTL below).
+Each row keeps the test list of its draw.
 
 Rows m34 to m56 were drawn on the lines added since the release commit
 (b2eab92), one draw per unit with the script's default seed, for example
@@ -1875,6 +2524,119 @@ system CPU time (7 minutes of wall-clock time). Each row stops at its first
 failing test, which is a default-build test for every row but m61. Spread over
 8 workers, this CPU time comes to about 25 s of the mutants step, and to under
 2 minutes on two cores, an estimate that was not measured in a CI run.
+
+Rows of the a-priori input RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows m71 to m78 were drawn in one draw over every unit, on the lines that the
+a-priori input option added or changed since commit 321d6be, with a seed that
+no earlier draw used::
+
+   python3 dv/mutants/mutants.py draw --since 321d6be --count 8 --seed 2028
+
+The script now writes each draw's options as a comment line above the header
+of ``dv/mutants/mutants.tsv``, and the line of the draw of m57 to m70 was added
+there by hand. Two changes to the draw came before it. The prior map
+(``anp_prior_map.sv``), which the option adds inside the rotation unit, became
+a unit of ``dv/mutants/units.tsv`` with the rotation unit's prior-build tests,
+and a generate condition whose block only stops elaboration is no longer a
+candidate, because it holds no logic and its fault stops every build, as m57
+did. Of the changed lines, 104 control and 114 datapath lines hold an
+operator of the list, and anp_top.sv and the package stay outside the draw as
+before. The rows were committed to the table before the first run.
+
+The unit lines of ``units.tsv`` list the unit's tests of the option before
+their other tests. These are the tests declared with ``PRIOR_INPUT=1``, the
+rank sort tests for the sorter and, for the register file, also the
+``regs_prior`` tests of the builds without the option. The rows of the option
+name both lists, because the draw takes changed lines, and the option moved
+some lines of the plain build into ``if (!PRIOR_INPUT)`` blocks, which only
+the tests without the option elaborate. Five of the eight rows fell on such
+lines (m72, m74, m75, m76 and m78).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 40 36
+
+   * - Row
+     - Unit
+     - Mutated logic
+     - Result
+   * - m71
+     - ``llr_gen``
+     - Reset of the valid flag of the extrinsic stage
+     - Killed by ``back_llr_gen_prior``
+   * - m72
+     - ``level_pe``
+     - Invalid flag of a child on a used layer, build without the option
+     - Killed by ``search_pe_l0``
+   * - m73
+     - ``qr``
+     - Up-shift field of the PED unit of a prior job
+     - Proved equivalent
+   * - m74
+     - ``llr_gen``
+     - Prior flag of the soft path, build without the option
+     - Proved equivalent
+   * - m75
+     - ``level_pe``
+     - Sign of the low part in the cross product of the squared error, build
+       without the option
+     - Killed by ``search_pe_l0``
+   * - m76
+     - ``matrix_store``
+     - Prior flag of the bank descriptor that the store passes on, build
+       without the option
+     - Killed by ``front_store``
+   * - m77
+     - ``prior_map``
+     - Layer select of the codes of a detection index
+     - Killed by ``front_rotate_prior``
+   * - m78
+     - ``level_pe``
+     - Unused-layer branch of the child, build without the option
+     - Killed by ``search_pe_l0``
+
+``python3 dv/mutants/mutants.py run --id m71 m72 m75 m76 m77 m78 --jobs 2``
+killed the 6 ``ci`` rows on two cores of the shared machine. The two
+survivors change no value that the unit passes on, so no test was added.
+
+m73 splits the PED unit into its up and down shifts with ``unit <= 0`` in
+place of ``unit < 0``. A unit of zero then takes the first arm, which also
+gives an up-shift of zero. ``dv/mutants/equiv/m73`` checks the mutated QR unit
+alone with SymbiYosys. Its up-shift field must equal the original's split of
+the same unit register, with the scaling stage, the column steps and the field
+queue left as black boxes, so the register takes every value. PDR proves it in
+the four builds with the option (alone, with 1024-QAM, 8-layer and 8-layer
+1024-QAM) in 4 s. The same check fails in all four builds on a copy whose
+split compares with ``<= 1``.
+
+m74 sets the prior flag of the soft path to one in a build without the option.
+There the flag is read only by the reduction that marks it unused, so nothing
+that the LLR generator registers or sends reads it. eqy proves the mutated
+generator equal to the original in the default, 1024-QAM, 8-layer and 8-layer
+1024-QAM builds, with the flag itself left unmatched
+(``dv/mutants/equiv/m74``). ``python3 dv/mutants/mutants.py equiv m74`` proved
+the four builds in 2,743 s on one core of the shared machine. On a copy of the mutant
+whose soft path also inverts the side band that it passes to the soft stage,
+the default-build check found 64 partitions of that side band not equivalent
+within its first 1,146, and the run was stopped there.
+
+Twelve earlier rows marked equivalent were proved again on the RTL of the
+option. ``python3 dv/mutants/mutants.py equiv m37 m43 m44 m45 m58 m59 m62 m63
+m68`` took 294 s on two workers, and ``python3 dv/mutants/mutants.py equiv
+m18 m54 m55`` took 31 minutes on three workers of the shared machine. m05,
+m12, m16 and m50, whose proofs take from three quarters of an hour to almost
+two hours, were not run again.
+
+``make mutants`` runs the 6 new ``ci`` rows, 55 rows in all, and killed all 55
+on this RTL. Seven earlier rows (m01, m34, m35, m42, m50, m61 and m67) keep
+their text at a new line number after the register file and the search lane
+of the option. Run on six workers of the shared machine, the target took 29
+minutes of wall-clock time and 1,007 s of user and 295 s of system CPU time.
+The three level element rows on lines of the build without the option (m72,
+m75 and m78) run the unit's 25 tests of the option before the default-build
+test that kills them.
 
 Netlist checks
 --------------
