@@ -557,6 +557,20 @@ module tb_top #(
     return -1;
   endfunction
 
+  function automatic int word_count(input string line);
+    int words;
+    bit in_word;
+    words   = 0;
+    in_word = 1'b0;
+    for (int position = 0; position < line.len(); position++) begin
+      bit blank;
+      blank = line[position] inside {" ", "\t", "\n", "\r"};
+      if (!blank && !in_word) words++;
+      in_word = !blank;
+    end
+    return words;
+  endfunction
+
   task automatic load_files();
     string path;
     string line;
@@ -713,9 +727,13 @@ module tb_top #(
         end
         // the fifth field, s_prior beats to wait for, is left out where it is zero
         "Y": begin
-          count = $sscanf(line, "Y %d %d %d %d %d", item.chan_at, item.samp_at, item.stall,
-                          item.irq_high, item.prior_at);
-          count = count == 4 || count == 5 ? 0 : -1;
+          if (word_count(line) == 6) begin
+            count = $sscanf(line, "Y %d %d %d %d %d", item.chan_at, item.samp_at, item.stall,
+                            item.irq_high, item.prior_at) - 5;
+          end else begin
+            count = $sscanf(line, "Y %d %d %d %d", item.chan_at, item.samp_at, item.stall,
+                            item.irq_high) - 4;
+          end
         end
         "E": count = $sscanf(line, "E %d %h", item.timeout, item.word) - 2;
         "L":
