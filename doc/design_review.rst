@@ -215,7 +215,7 @@ was built, with the findings below.
      - 4x4 16-QAM at about 10 dB, LLR_SCALE 16, priors equal to the sent bits at 127 (a converged decoder). With the fixed PED unit one natural unit is about 1,024 PED LSB, so each disagreeing bit's penalty saturates the PED. The final list is the sent vector followed by entries at 0xFFFF, and the extrinsic LLR comes out near 60 - 127 = -67, against both channel and prior
      - high
      - In a prior job the QR unit chooses each group's PED unit from the prior weight, so that one code is 4 to 8 PED LSB, and a counter-hypothesis at the saturated PED counts as missing (LLR_CLIP with the first entry's sign)
-     - ``top_prior_converged`` (every extrinsic sign and value against the model), ``model_prior`` (the same point without a saturated PED, and extrinsic LLRs against floating-point max-log over the same final list)
+     - ``top_prior_converged_4x4`` (the case itself) and ``top_prior_converged`` (4x8), every extrinsic sign and value against the model, ``model_prior`` (the same point without a saturated PED, and extrinsic LLRs against floating-point max-log over the same final list)
    * - 31
      - Reset in traffic after 100 of 336 prior beats of a job: the prior source sends the rest, the first job after reset takes them, and every later job of equal length is detected with its predecessor's priors, with no error. A slot change or a skipped job gives the same skew
      - high

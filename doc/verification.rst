@@ -1640,6 +1640,15 @@ default build, and the unit's bound checker runs in every one of them.
      - Long clean prior jobs with both streams offered in every cycle. One
        RE every 2 cycles, as ``front_rotate_rate`` requires, and the first
        vector 9 cycles after its sample, the figure of the default build
+   * - ``front_prior_map``, ``_q1024``, ``_l8``, ``_l8_q1024``, ``_llr4``
+     - The prior mapper alone, in the default, 1024-QAM, 8-layer, 8-layer
+       1024-QAM and 4-bit LLR builds. 400 jobs of 1 to 8 REs with random
+       layer counts, modulations, permutations, bit orders, LLR_CLIP and
+       prior weights (edge values among them), as prior jobs, jobs without
+       priors and pad REs, with codes over the full range, inside the clip,
+       at the edges or zero. One RE every 2 cycles with random gaps, and
+       random inputs in idle cycles. Signs and penalties in detection order
+       against the model's mapping of the clipped codes
    * - ``search_pe_l0_prior`` to ``search_pe_l7_prior``, ``search_pe_l2_prior_s2``
      - 300 vectors at each level of the default size, with signed PED units
        from -16 to 15, penalties up to 16,252, saturated parents and tables,
@@ -1746,6 +1755,12 @@ an error when it is not met:
      - Property asserted by the case writer
    * - ``prior_converged``
      - The model's hard bits of the first job are the sent bits
+   * - ``prior_converged_4x4``
+     - The model's hard bits of both jobs are the sent bits, and no final
+       list holds an entry at PED 0xFFFF
+   * - ``prior_frame_count``
+     - PRIOR_FRAME is clear after the beats that follow the cleared error
+       are dropped
    * - ``prior_zero_channel``
      - Every extrinsic LLR of the first three jobs, whose final lists hold
        every candidate, is 0
@@ -1777,6 +1792,11 @@ an error when it is not met:
        priors equal to the sent bits at the clip, then a mixed job at 12 dB
        with priors at the largest code. Every extrinsic sign and value
        against the model
+   * - ``top_prior_converged_4x4``
+     - Design review finding 30 as the review gave it. Two 4x4 16-QAM jobs at
+       K=16, 10 dB, LLR_SCALE 16 and LLR_CLIP 127, with priors of 127 equal
+       to the sent bits, one in each bit order. Every extrinsic sign and
+       value against the model
    * - ``top_prior_opposite``
      - Priors opposite to the sent bits at the clip at 10 and 20 dB, then a
        2x2 job at LLR_SCALE 255 whose codes lie at the ends of the code range
@@ -1809,6 +1829,12 @@ an error when it is not met:
        of the next slot), beats of slots 8 and 200 ahead of job 9, and a beat
        of slot 2 after three of slot 1. PRIOR_FRAME is read and cleared after
        each, and a clean prior job follows, checked bit for bit
+   * - ``top_prior_frame_count``
+     - A prior job that ends by its count with no ``tlast`` on either
+       stream. PRIOR_FRAME is read and cleared, and then two more beats of
+       the job's slot, the second with ``tlast``, come ahead of a clean
+       prior job. They must be dropped without setting PRIOR_FRAME again,
+       which the slot rule would set
    * - ``top_prior_frame_samp``, ``top_prior_frame_skip``
      - Prior jobs with an early ``tlast`` on ``s_samp``, a job ended by its
        count without ``tlast``, a slot change that closes a job with a pad
@@ -1851,7 +1877,7 @@ an error when it is not met:
        unit, ``+latency_limit=200``
    * - ``top_prior_basic_one_lane``, ``_llr_w4``, ``_no_qam256``
      - ``prior_basic`` with ``NUM_LANES=1``, ``LLR_W=4`` and ``QAM256=0``
-   * - ``top_prior_q1024_basic``, ``_random_mi09``, ``_mixed``
+   * - ``top_prior_q1024_basic``, ``_random_mi05``, ``_random_mi09``, ``_mixed``
      - The cases of the same names with 1024-QAM as the largest modulation
    * - ``top_prior_l8_basic``, ``top_prior_l8_random``, ``top_prior_l8_mixed``
      - ``prior_basic`` in the 8-layer build, an 8x8 job of each modulation

@@ -3351,6 +3351,23 @@ def case_prior_converged(sc):
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+# finding 30 as the review gave it: 4x4 16-QAM at 10 dB, LLR_SCALE 16 and priors of 127 equal to the sent bits
+def case_prior_converged_4x4(sc):
+    require_prior(sc)
+    sc.start()
+    high = code_limits(sc)[1]
+    for n in range(2):
+        cfg = pcfg(k=16, antennas=4, modulation=[1] * 4, group_size=4, subcarriers=8, symbols=3, llr_scale=16,
+                   llr_clip=llr_clip_max(sc), bit_order=n)
+        first = len(sc.run.block.out)
+        _, res = prior_job(sc, cfg, 1 + n, 10, 'sent', high)
+        sc.run.barrier('the check of the converged job')
+        require_hard(sc, first, res, 'prior_converged_4x4')
+        if any(beat['ped_sat'] for beat in job_outputs(sc, first)):
+            raise m.ScenarioError('prior_converged_4x4: the model keeps an entry at the saturated PED')
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 def case_prior_opposite(sc):
     require_prior(sc)
     sc.start()
@@ -3598,6 +3615,24 @@ def case_prior_frame_no_tlast(sc):
     send_res(sc, 3, res, samples=False, tlast_at=-1)
     send_res(sc, 3, extra, samples=False, count=2, tlast_at=-1)
     clean_prior_job(sc, 4)
+    prior_check(sc)
+
+
+# The job ends by its count with no tlast on either stream. Its later beats come after PRIOR_FRAME is
+# cleared and must be dropped up to their tlast without setting it again, which the slot rule would do.
+def case_prior_frame_count(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 1)
+    send_res(sc, 1, res, tlast_at=-1)
+    prior_check(sc)
+    extra = prior_res(sc, cfg, sc.job_channels(cfg), 20, 'random')
+    send_res(sc, 1, extra, samples=False, count=2, tlast_at=1)
+    clean_prior_job(sc, 2)
+    sc.run.barrier('the status of the drop')
+    if sc.run.block.irq_status & m.IRQ_PRIOR_FRAME:
+        raise m.ScenarioError('prior_frame_count: the model sets PRIOR_FRAME for the dropped beats')
     prior_check(sc)
 
 

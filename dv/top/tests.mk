@@ -1472,6 +1472,15 @@ top_prior_converged.params   := PRIOR_INPUT=1
 top_prior_converged.plusargs := +case=prior_converged +gap_pct=10 +ready_pct=90
 top_prior_converged.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_converged --build PRIOR_INPUT=1
 
+TESTS += top_prior_converged_4x4
+top_prior_converged_4x4.f        := dv/top/tb_top.f
+top_prior_converged_4x4.top      := tb_top
+top_prior_converged_4x4.seed     := 1153
+top_prior_converged_4x4.dut      := anp_top
+top_prior_converged_4x4.params   := PRIOR_INPUT=1
+top_prior_converged_4x4.plusargs := +case=prior_converged_4x4 +gap_pct=20 +ready_pct=70
+top_prior_converged_4x4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_converged_4x4 --build PRIOR_INPUT=1
+
 TESTS += top_prior_opposite
 top_prior_opposite.f        := dv/top/tb_top.f
 top_prior_opposite.top      := tb_top
@@ -1582,6 +1591,15 @@ top_prior_frame_no_tlast.dut      := anp_top
 top_prior_frame_no_tlast.params   := PRIOR_INPUT=1
 top_prior_frame_no_tlast.plusargs := +case=prior_frame_no_tlast +gap_pct=20 +ready_pct=70
 top_prior_frame_no_tlast.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_no_tlast --build PRIOR_INPUT=1
+
+TESTS += top_prior_frame_count
+top_prior_frame_count.f        := dv/top/tb_top.f
+top_prior_frame_count.top      := tb_top
+top_prior_frame_count.seed     := 1154
+top_prior_frame_count.dut      := anp_top
+top_prior_frame_count.params   := PRIOR_INPUT=1
+top_prior_frame_count.plusargs := +case=prior_frame_count +gap_pct=10 +prior_gap_pct=20 +ready_pct=80
+top_prior_frame_count.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_frame_count --build PRIOR_INPUT=1
 
 TESTS += top_prior_frame_old_slot
 top_prior_frame_old_slot.f        := dv/top/tb_top.f
@@ -1796,6 +1814,15 @@ top_prior_q1024_random_mi09.dut      := anp_top
 top_prior_q1024_random_mi09.params   := QAM1024=1 PRIOR_INPUT=1
 top_prior_q1024_random_mi09.plusargs := +case=prior_random_mi09 +gap_pct=10 +ready_pct=80
 top_prior_q1024_random_mi09.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_random_mi09 --build QAM1024=1 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_random_mi05
+top_prior_q1024_random_mi05.f        := dv/top/tb_top.f
+top_prior_q1024_random_mi05.top      := tb_top
+top_prior_q1024_random_mi05.seed     := 1155
+top_prior_q1024_random_mi05.dut      := anp_top
+top_prior_q1024_random_mi05.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_random_mi05.plusargs := +case=prior_random_mi05 +gap_pct=20 +prior_gap_pct=10 +ready_pct=70
+top_prior_q1024_random_mi05.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_random_mi05 --build QAM1024=1 --build PRIOR_INPUT=1
 
 TESTS += top_prior_q1024_mixed
 top_prior_q1024_mixed.f        := dv/top/tb_top.f
