@@ -105,7 +105,7 @@ adds a build or a run to ``.ci/run``.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - The tests of the default build run in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. These are the top-level tests without parameters (``dv/top/tb_top.f`` and ``dv/top/tb_top_macros.f``) and the unit tests that set no build option away from its default (``BUILD_DEFAULTS`` in ``dv/coverage/coverage.mk``). The tests of the 1024-QAM, 8-layer and other builds are not counted, and so the lines and branches that only those builds elaborate, among them the 8-layer arms, are not in the figure. ``make coverage-full`` counts every build, and its figure stands beside this one in ``README.rst``. A unit test that does not build or pass in Verilator is listed in the report and left out of the merge; unless it is one of the three simulation forms of the proofs, whose checkers Verilator refuses, or a test of ``dv/known_failing.txt``, it fails the target, so that a build lost to the machine's memory does not lower the figure unseen. A failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) run only in the simulator in ``make coverage-full`` too, because each would need a coverage build of the 8-layer top of its own, about 5 CPU minutes of compiling, for lines that other builds count. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Each coverage run is limited to 15 minutes of its own processor time, so that the load of the machine does not decide a verdict, and to an hour of wall-clock time. Lines and branches of the synthesizable RTL must reach 90% in both targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - The tests of the default build run in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. These are the top-level tests without parameters (``dv/top/tb_top.f`` and ``dv/top/tb_top_macros.f``) and the unit tests that set no build option away from its default (``BUILD_DEFAULTS`` in ``dv/coverage/coverage.mk``). The tests of the 1024-QAM, 8-layer and other builds are not counted, and so the lines and branches that only those builds elaborate, among them the 8-layer arms, are not in the figure. ``make coverage-full`` counts every build, and its figure stands beside this one in ``README.rst``. A unit test that does not build or pass in Verilator is listed in the report and left out of the merge; unless it is one of the three simulation forms of the proofs, whose checkers Verilator refuses, or a test of ``dv/known_failing.txt``, it fails the target, so that a build lost to the machine's memory does not lower the figure unseen. A failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) run only in the simulator in ``make coverage-full`` too, because each would need a coverage build of the 8-layer top of its own, about 5 CPU minutes of compiling, for lines that other builds count. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``top_prior_zero_equal`` runs only in the simulator too, because it is listed in ``dv/known_failing.txt`` and a failing top-level test fails the target. ``top_prior_zero`` counts the same kind of jobs. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Each coverage run is limited to 15 minutes of its own processor time, so that the load of the machine does not decide a verdict, and to an hour of wall-clock time. Lines and branches of the synthesizable RTL must reach 90% in both targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its rows were last proved in separate runs of ``python3 dv/mutants/mutants.py equiv`` on the loaded build machine, each row within two hours (Mutants below). ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
@@ -1446,8 +1446,8 @@ names where its expected values come from: the reference model with
 interface specification (A-priori input build) written in the test generator
 or testbench apart from the model. A generator that holds such an
 implementation also compares it with the model wherever the model gives the
-same value, and stops on a difference. No test of the build is listed in
-``dv/known_failing.txt``.
+same value, and stops on a difference. ``top_prior_zero_equal`` fails and is
+listed in ``dv/known_failing.txt`` (known issues).
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -1787,6 +1787,12 @@ an error when it is not met:
      - Three prior jobs with every code zero, then the same channels and
        samples in jobs without priors. Both halves against the model, and
        the case writer prints how many LLRs and hard bits differ
+   * - ``top_prior_zero_equal``
+     - Four prior jobs with every code zero, each followed by the same
+       channels and samples in a job without priors, at LLR_SCALE 16 and
+       100. The expected beats and statistics of each prior job are those
+       the model gives its twin without priors, so the test fails wherever
+       the two differ. It is a known failure (known issues)
    * - ``top_prior_converged``
      - Design review finding 30. 4x8 16-QAM at K=16, 10 dB, LLR_SCALE 16,
        priors equal to the sent bits at the clip, then a mixed job at 12 dB

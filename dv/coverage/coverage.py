@@ -47,6 +47,9 @@ SKIPPED = {
     'top_l8_basic_no_qam256': L8_OPTION_REASON,
     'top_l8_basic_llr_w4': L8_OPTION_REASON,
     'top_l8_basic_kmax4': L8_OPTION_REASON,
+    'top_prior_zero_equal':
+        'it is listed in dv/known_failing.txt, because its expected beats are those of the jobs '
+        'without priors. top_prior_zero runs the same kind of jobs against the model',
 }
 # unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;
 # any other unit test that does not pass in Verilator fails the target

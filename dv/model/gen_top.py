@@ -3336,6 +3336,44 @@ def case_prior_zero(sc):
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+# Zero priors as in prior_zero, with the expected beats and statistics of each prior job taken from
+# its twin without priors, so that the test fails wherever the two differ
+def case_prior_zero_equal(sc):
+    require_prior(sc)
+    sc.start()
+    plans = (dict(modulation=[1] * 4), dict(modulation=[2, 0, 3, 1], bit_order=1),
+             dict(layers=2, antennas=4, modulation=[3, 2, 0, 0]), dict(modulation=[0, 1, 1, 2], llr_scale=100))
+    pairs = []
+    for n, plan in enumerate(plans):
+        cfg = pcfg(**dict(dict(k=16, group_size=2, subcarriers=4, symbols=2, llr_scale=16), **plan))
+        first = len(sc.run.block.out)
+        channels, res = prior_job(sc, cfg, 1 + 2 * n, 20, 'zero')
+        plain = dict(cfg, prior_en=0)
+        sc.commit(plain)
+        sc.send_chan(plain, 2 + 2 * n, channels, noise_field(20))
+        start = len(sc.run.block.out)
+        send_res(sc, 2 + 2 * n, res, priors=False)
+        pairs.append((first, start, len(res)))
+    sc.run.do(('drain',))
+
+    block = sc.run.block
+    stats = {entry[0]: entry for entry in block.stats}
+    for n, (first, start, count) in enumerate(pairs):
+        differ = hard = 0
+        for offset in range(count):
+            with_prior, without = block.out[first + offset], block.out[start + offset]
+            differ += sum(a != b for a, b in zip(with_prior['llr'], without['llr']))
+            hard += sum(a != b for a, b in zip(with_prior['hard'], without['hard']))
+            for key in ('llr', 'hard', 'ped_sat', 'clipped'):
+                with_prior[key] = without[key]
+        job_id, twin_id = block.out[first]['job_id'], block.out[start]['job_id']
+        stats[job_id] = (job_id,) + stats[twin_id][1:]
+        print('prior_zero_equal job %d: %d LLRs and %d hard bits of the model differ from the job without priors'
+              % (n, differ, hard))
+    block.stats[:] = [stats[entry[0]] for entry in block.stats]
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 # finding 30: a converged decoder at 10 dB, and priors against the sent bits at the clip
 def case_prior_converged(sc):
     require_prior(sc)

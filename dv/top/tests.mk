@@ -1463,6 +1463,16 @@ top_prior_zero.params   := PRIOR_INPUT=1
 top_prior_zero.plusargs := +case=prior_zero +gap_pct=0 +ready_pct=100
 top_prior_zero.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero --build PRIOR_INPUT=1
 
+# zero priors against the expected beats of the same job without priors
+TESTS += top_prior_zero_equal
+top_prior_zero_equal.f        := dv/top/tb_top.f
+top_prior_zero_equal.top      := tb_top
+top_prior_zero_equal.seed     := 1152
+top_prior_zero_equal.dut      := anp_top
+top_prior_zero_equal.params   := PRIOR_INPUT=1
+top_prior_zero_equal.plusargs := +case=prior_zero_equal +gap_pct=10 +ready_pct=90
+top_prior_zero_equal.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero_equal --build PRIOR_INPUT=1
+
 TESTS += top_prior_converged
 top_prior_converged.f        := dv/top/tb_top.f
 top_prior_converged.top      := tb_top
