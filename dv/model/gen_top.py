@@ -3336,6 +3336,44 @@ def case_prior_zero(sc):
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+# Zero priors as in prior_zero, with the expected beats and statistics of each prior job taken from
+# its twin without priors, so that the test fails wherever the two differ
+def case_prior_zero_equal(sc):
+    require_prior(sc)
+    sc.start()
+    plans = (dict(modulation=[1] * 4), dict(modulation=[2, 0, 3, 1], bit_order=1),
+             dict(layers=2, antennas=4, modulation=[3, 2, 0, 0]), dict(modulation=[0, 1, 1, 2], llr_scale=100))
+    pairs = []
+    for n, plan in enumerate(plans):
+        cfg = pcfg(**dict(dict(k=16, group_size=2, subcarriers=4, symbols=2, llr_scale=16), **plan))
+        first = len(sc.run.block.out)
+        channels, res = prior_job(sc, cfg, 1 + 2 * n, 20, 'zero')
+        plain = dict(cfg, prior_en=0)
+        sc.commit(plain)
+        sc.send_chan(plain, 2 + 2 * n, channels, noise_field(20))
+        start = len(sc.run.block.out)
+        send_res(sc, 2 + 2 * n, res, priors=False)
+        pairs.append((first, start, len(res)))
+    sc.run.do(('drain',))
+
+    block = sc.run.block
+    stats = {entry[0]: entry for entry in block.stats}
+    for n, (first, start, count) in enumerate(pairs):
+        differ = hard = 0
+        for offset in range(count):
+            with_prior, without = block.out[first + offset], block.out[start + offset]
+            differ += sum(a != b for a, b in zip(with_prior['llr'], without['llr']))
+            hard += sum(a != b for a, b in zip(with_prior['hard'], without['hard']))
+            for key in ('llr', 'hard', 'ped_sat', 'clipped'):
+                with_prior[key] = without[key]
+        job_id, twin_id = block.out[first]['job_id'], block.out[start]['job_id']
+        stats[job_id] = (job_id,) + stats[twin_id][1:]
+        print('prior_zero_equal job %d: %d LLRs and %d hard bits of the model differ from the job without priors'
+              % (n, differ, hard))
+    block.stats[:] = [stats[entry[0]] for entry in block.stats]
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 # finding 30: a converged decoder at 10 dB, and priors against the sent bits at the clip
 def case_prior_converged(sc):
     require_prior(sc)
@@ -3348,6 +3386,23 @@ def case_prior_converged(sc):
     wide = pcfg(k=16, antennas=4, modulation=[2, 1, 2, 1], group_size=2, subcarriers=4, symbols=2,
                 llr_scale=40, llr_clip=clip, bit_order=1)
     prior_job(sc, wide, 2, 12, 'sent', code_limits(sc)[1])
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# finding 30 as the review gave it: 4x4 16-QAM at 10 dB, LLR_SCALE 16 and priors of 127 equal to the sent bits
+def case_prior_converged_4x4(sc):
+    require_prior(sc)
+    sc.start()
+    high = code_limits(sc)[1]
+    for n in range(2):
+        cfg = pcfg(k=16, antennas=4, modulation=[1] * 4, group_size=4, subcarriers=8, symbols=3, llr_scale=16,
+                   llr_clip=llr_clip_max(sc), bit_order=n)
+        first = len(sc.run.block.out)
+        _, res = prior_job(sc, cfg, 1 + n, 10, 'sent', high)
+        sc.run.barrier('the check of the converged job')
+        require_hard(sc, first, res, 'prior_converged_4x4')
+        if any(beat['ped_sat'] for beat in job_outputs(sc, first)):
+            raise m.ScenarioError('prior_converged_4x4: the model keeps an entry at the saturated PED')
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
@@ -3598,6 +3653,24 @@ def case_prior_frame_no_tlast(sc):
     send_res(sc, 3, res, samples=False, tlast_at=-1)
     send_res(sc, 3, extra, samples=False, count=2, tlast_at=-1)
     clean_prior_job(sc, 4)
+    prior_check(sc)
+
+
+# The job ends by its count with no tlast on either stream. Its later beats come after PRIOR_FRAME is
+# cleared and must be dropped up to their tlast without setting it again, which the slot rule would do.
+def case_prior_frame_count(sc):
+    require_prior(sc)
+    sc.start()
+    cfg = frame_cfg()
+    _, res = framed_job(sc, cfg, 1)
+    send_res(sc, 1, res, tlast_at=-1)
+    prior_check(sc)
+    extra = prior_res(sc, cfg, sc.job_channels(cfg), 20, 'random')
+    send_res(sc, 1, extra, samples=False, count=2, tlast_at=1)
+    clean_prior_job(sc, 2)
+    sc.run.barrier('the status of the drop')
+    if sc.run.block.irq_status & m.IRQ_PRIOR_FRAME:
+        raise m.ScenarioError('prior_frame_count: the model sets PRIOR_FRAME for the dropped beats')
     prior_check(sc)
 
 
