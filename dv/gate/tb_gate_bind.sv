@@ -5,6 +5,7 @@ bind tb_top tb_gate_x_chk #(
     .rst_n(rst_n),
     .s_chan_tready(s_chan_tready),
     .s_samp_tready(s_samp_tready),
+    .s_prior_tready(s_prior_tready),
     .m_out_tvalid(m_out_tvalid),
     .m_out_tlast(m_out_tlast),
     .m_out_tuser(m_out_tuser),

@@ -5,6 +5,7 @@ module tb_gate_x_chk #(
     input logic              rst_n,
     input logic              s_chan_tready,
     input logic              s_samp_tready,
+    input logic              s_prior_tready,
     input logic              m_out_tvalid,
     input logic              m_out_tlast,
     input logic [USER_W-1:0] m_out_tuser,
@@ -13,11 +14,12 @@ module tb_gate_x_chk #(
     input logic              irq
 );
 
-  localparam int NUM_CONTROLS = 8;
+  localparam int NUM_CONTROLS = 9;
 
   typedef enum int {
     CHAN_READY,
     SAMP_READY,
+    PRIOR_READY,
     OUT_VALID,
     OUT_LAST,
     OUT_USER,
@@ -33,14 +35,15 @@ module tb_gate_x_chk #(
   longint unsigned unknown_count[NUM_CONTROLS];
   longint unsigned first_unknown[NUM_CONTROLS];
 
-  assign unknown[CHAN_READY] = $isunknown(s_chan_tready);
-  assign unknown[SAMP_READY] = $isunknown(s_samp_tready);
-  assign unknown[OUT_VALID]  = $isunknown(m_out_tvalid);
-  assign unknown[OUT_LAST]   = $isunknown(m_out_tlast);
-  assign unknown[OUT_USER]   = $isunknown(m_out_tuser);
-  assign unknown[APB_READY]  = $isunknown(pready);
-  assign unknown[APB_ERROR]  = $isunknown(pslverr);
-  assign unknown[IRQ]        = $isunknown(irq);
+  assign unknown[CHAN_READY]  = $isunknown(s_chan_tready);
+  assign unknown[SAMP_READY]  = $isunknown(s_samp_tready);
+  assign unknown[PRIOR_READY] = $isunknown(s_prior_tready);
+  assign unknown[OUT_VALID]   = $isunknown(m_out_tvalid);
+  assign unknown[OUT_LAST]    = $isunknown(m_out_tlast);
+  assign unknown[OUT_USER]    = $isunknown(m_out_tuser);
+  assign unknown[APB_READY]   = $isunknown(pready);
+  assign unknown[APB_ERROR]   = $isunknown(pslverr);
+  assign unknown[IRQ]         = $isunknown(irq);
 
   // every cycle from the first one after reset is released
   a_controls_known :

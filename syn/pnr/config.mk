@@ -27,7 +27,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # unit boundaries kept from synthesis to the final netlist, so that the
 # routed top can be proved unit by unit
-ifneq ($(filter $(DESIGN_NICKNAME),top_small),)
+ifneq ($(filter $(DESIGN_NICKNAME),top_small top_small_prior),)
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 endif
@@ -67,7 +67,7 @@ endif
 # seen with the ports timed from the ideal clock. The other units keep none,
 # because the extra buffers of a margin congest the macro edges of the
 # dispatcher.
-ifneq ($(filter $(DESIGN_NICKNAME),top_small qr_step0),)
+ifneq ($(filter $(DESIGN_NICKNAME),top_small top_small_prior qr_step0),)
 export HOLD_SLACK_MARGIN = 20
 endif
 export HOLD_SLACK_MARGIN ?= 0
