@@ -110,23 +110,24 @@ equiv: $(DESIGN_LIST)
 	  printf '  %-18s %s\n' $$layout "$$(cat $(BUILD)/equiv/$$layout/result 2>/dev/null || echo 'exit=1 no result')"; \
 	done; exit $$status
 
-# gate-level test of a reduced top, synthesized like the layouts
-GATE_PARAMS ?= NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64
+# gate-level test of a reduced top, synthesized like the layout GATE_LAYOUT
+GATE_LAYOUT ?= top_small
+GATE_PARAMS ?= $(filter-out -,$(call equiv_field,$(GATE_LAYOUT),$$1 = $$2 = ""; print))
 GATE_CASE ?= k1
 GATE_SEED ?= 301
 GATE_PLUSARGS ?= +gap_pct=20 +ready_pct=70
-GATE_DIR := $(BUILD)/gate
+GATE_DIR := $(BUILD)/gate/$(GATE_LAYOUT)
 GATE_SYNTH_DIR := $(GATE_DIR)/synth
 GATE_CELL_MODELS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
   $(ASAP7_DIR)/verilog/stdcell/empty.v
 
-GATE_LAYOUT ?= top_small
 # the same modules as the layout keep their boundaries
 gate_kept := $(call equiv_kept,$(GATE_LAYOUT))
 gate_synth_hier := $(if $(gate_kept),$(foreach module,$(gate_kept),--keep $(module)) --in-place)
 
 .PHONY: gate-synth gate-equiv gate-test gate-test-rtl gate-test-routed
 gate-synth: $(DESIGN_LIST)
+	@[ -n "$(call equiv_field,$(GATE_LAYOUT),print)" ] || { echo "gate-synth: no layout $(GATE_LAYOUT) in $(EQUIV_LAYOUTS_FILE)"; exit 1; }
 	@rm -rf $(GATE_SYNTH_DIR)
 	@mkdir -p $(GATE_SYNTH_DIR)
 	@echo "synthesis of $(TOP) $(GATE_PARAMS)"
