@@ -48,8 +48,8 @@ not yet run, with its reason.
      - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. ``README.rst`` (Netlist checks) lists every part. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
      - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
-   * - The gate-level test runs a reduced build, one case and no delays
-     - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout with cell models that have no delays
+   * - The gate-level test runs reduced builds, one case each and no delays
+     - The default build, 1.8 million cells after ``make synth``, has not been tried in the simulator at gate level. ``make gate-test`` runs case ``k1`` on the reduced build of the ``top_small`` layout, and ``prior_basic`` and ``prior_k1`` on that of ``top_small_prior`` (``GATE_LAYOUT=top_small_prior``), with cell models that have no delays
    * - The simulation forms of the reorder and configuration proofs are not part of the coverage merge
      - ``formal_sim_reorder``, ``formal_sim_reorder_small`` and ``formal_sim_config`` pass in the simulator (``make test``), but Verilator refuses two constructs of their checkers (a property local variable across a variable delay, and ``$past`` with a clock argument), so the coverage run lists them as not built and leaves them out. The units they exercise are counted through their own unit tests and the top-level cases
    * - The fill-side configuration proof names internal registers of the ingest
@@ -90,5 +90,5 @@ not yet run, with its reason.
      - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
    * - The equivalent mutants are proved in the builds without the a-priori input option only
      - The rows marked equivalent were proved before the option was added, and the level element and LLR generator lines they mutate also run in the prior build, where the element has another square and sum stage. They were not proved again in the prior build
-   * - The gate-level test was not run on this RTL
-     - ``make gate-test`` and ``make gate-test-routed`` last passed on an earlier RTL. The gate-level shell now has the 8-layer and a-priori input parameters and the ``s_prior`` ports, but no netlist of the current RTL was simulated
+   * - No routed netlist of this RTL was simulated at gate level
+     - ``make gate-test`` passes on the synthesized netlists of ``top_small`` and ``top_small_prior`` of this RTL (README, Netlist checks). ``make gate-test-routed`` last passed on the release layout of ``top_small``, which was not laid out again for this RTL. The layout row ``top_small_prior`` has not been laid out, so ``make pnr`` lays it out and ``make equiv`` fails on it until then, and ``lint/unread_inputs.txt`` has no rows for its check

@@ -2664,29 +2664,36 @@ The result of each layout's check is given beside its layout in the README,
 with ``EQUIV_PNR_DIR`` set to the build folder of the layout run. Every
 layout was run and checked on the release RTL.
 
-``make gate-test`` synthesizes the top with ``NUM_LANES=1``, ``KMAX=4`` and
-``GROUPS_PER_BANK=64``, the build of the ``top_small`` layout, and runs the
-top-level case ``k1`` on the netlist in the simulator. The ASAP7 cell models
-run without delays or timing checks, and the RAM macros run on the models in
-``rtl/common/models``. Every register starts at X. A shell in ``dv/gate``
-gives the netlist the name of the top module, so ``tb_top`` runs unchanged.
-The checker ``tb_gate_x_chk``, bound into ``tb_top``, asserts in every cycle
-from the first one after reset is released that none of these outputs is X
-or Z: ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``, ``pready``,
-``pslverr``, ``irq``, ``m_out_tlast`` and ``m_out_tuser``. ``make
-gate-test-rtl`` runs the same case and check on the RTL.
+``make gate-test`` synthesizes the build of one layout row, ``top_small``
+(``NUM_LANES=1``, ``KMAX=4`` and ``GROUPS_PER_BANK=64``) unless
+``GATE_LAYOUT`` names another, and runs one top-level case on the netlist in
+the simulator, ``k1`` unless ``GATE_CASE`` names another. The a-priori input
+build is synthesized from the row ``top_small_prior``, the same parameters
+with ``PRIOR_INPUT=1``, and runs ``prior_basic`` and ``prior_k1``, whose
+priors the testbench drives on ``s_prior``. The ASAP7 cell models run without delays or timing
+checks, and the RAM macros run on the models in ``rtl/common/models``. Every
+register starts at X. A shell in ``dv/gate`` gives the netlist the name of
+the top module, so ``tb_top`` runs unchanged and compares every output beat,
+register read and statistics entry with the model's expected file. The
+checker ``tb_gate_x_chk``, bound into ``tb_top``, asserts in every cycle from
+the first one after reset is released that none of these outputs is X or Z:
+``s_chan_tready``, ``s_samp_tready``, ``s_prior_tready``, ``m_out_tvalid``,
+``pready``, ``pslverr``, ``irq``, ``m_out_tlast`` and ``m_out_tuser``. ``make
+gate-test-rtl`` runs the same case and check on the RTL. In one run of
+``prior_basic`` on the RTL outside make, with ``s_prior_tready`` forced to X
+for three cycles, the checker reported the three cycles and the simulator
+exited with 1, which fails the target.
 
-The case passes on the netlist, with every output beat, register read and
-statistics entry equal to the model's, and every checked output is known in
-each of the 1,657 checked cycles (``make gate-test``, synthesis 286 s and
-simulation 26 s on the loaded build machine). ``m_out_tlast`` and
-``m_out_tuser`` are held at zero while ``m_out_tvalid`` is low, which keeps
-them known before the first output beat, because the output data register of
-``anp_out_pack`` has no reset.
+The three cases pass on their netlists of the current RTL with every checked
+output known (README, Netlist checks). ``m_out_tlast`` and ``m_out_tuser``
+are held at zero while ``m_out_tvalid`` is low, which keeps them known before
+the first output beat, because the output data register of ``anp_out_pack``
+has no reset.
 
-``make gate-equiv`` checks the same netlist against the RTL. It gave no
-answer, once within 7 GB after 610 s and once after 2,037 s with 12 GB, so
-the netlist of the gate-level test is not proved equal to the RTL. The second
+``make gate-equiv`` checks the netlist of ``make gate-test`` against the
+RTL. On an earlier RTL it gave no answer, once within 7 GB after 610 s and
+once after 2,037 s with 12 GB, so the netlist of the gate-level test is not
+proved equal to the RTL. It was not run on the current RTL. The second
 run found no relation between the registers and asks for the reset to be
 named. The check of the routed ``top_small`` netlist, with the reset named,
 also gave no answer (2,683 s, 10.2 GB peak), so no netlist of the top is
@@ -2694,7 +2701,8 @@ proved. Most of its units are proved in the layouts above.
 
 The default build was not simulated at gate level. Its netlist has
 1,812,016 cells, and its synthesis alone peaks at 12.5 GB (``make synth``),
-more than the build machine could spare beside the other runs. No simulation with cell delays was
-run, and no routed netlist was simulated.
+more than the build machine could spare beside the other runs. No simulation
+with cell delays was run, and no routed netlist of the current RTL was
+simulated.
 
 Measured results are in the README, each with the target that measured it.
