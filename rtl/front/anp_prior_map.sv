@@ -120,7 +120,7 @@ module anp_prior_map
     end
   end
 
-  // the weight is taken with the first phase, the entry may change before the second product
+  // weight taken with the first phase
   always_ff @(posedge clk) begin
     if (rot_map_valid) begin
       gather_q <= gather;

@@ -144,6 +144,10 @@ module anp_qr
   /* verilator lint_on UNUSEDSIGNAL */
   qr_res_t [LAYERS_MAX-1:0] final_res;
   logic final_first;
+  // prior fifo head, read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_head_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   grp_entry_t entry_build;
   grp_entry_t entry;
 
@@ -290,8 +294,8 @@ module anp_qr
       end
     end
 
-    // Taken with the last beat and held until the next group's, which comes after the scaling
-    // has handed this group to the first column step.
+    // taken with the last beat, held until the next group's
+    // the scaling hands this group on before that beat
     logic [X_BITLEN_W-1:0] x_bitlen;
     closed_terms_t closed_q;
 
@@ -350,8 +354,8 @@ module anp_qr
       end
     end
 
-    // Wm = usat_12(X << h), or usat_12(rnd(X, -h)) taken as (X >> (-h - 1)) + 1 halved. h lies
-    // in -22 to 4 for every noise, LLR_SCALE, exponent, NOISE_EXP and layer count.
+    // wm = usat_12(x << h), or usat_12(rnd(x, -h)) as ((x >> (-h - 1)) + 1) halved
+    // h lies in -22 to 4 for every noise, LLR_SCALE, exponent, NOISE_EXP and layer count
     logic [2:0] left_shift;
     logic [SHIFT_W-1:0] right_shift;
     logic [X_W+4:0] shifted_left;
@@ -383,8 +387,8 @@ module anp_qr
     assign push_fields.ns_exp     = unit_q.ns_exp;
     assign push_fields.prior_wm   = weight;
 
-    // The fields wait for the group's entry, and groups leave in order. At full rate 7 groups
-    // sit between the two in the 8-layer build and 6 with 4 layers.
+    // fields wait for the group's entry, in group order
+    // at full rate 7 groups sit between the two in the 8-layer build, 6 with 4 layers
     /* verilator lint_off UNUSEDSIGNAL */
     logic prior_push_ready;
     logic prior_pop_valid;
@@ -407,6 +411,8 @@ module anp_qr
         .count     (prior_count)
     );
 
+    assign prior_head_valid = prior_pop_valid;
+
     always_comb begin
       entry = entry_build;
       if (prior_pop_valid && head.prior_en) begin
@@ -419,6 +425,7 @@ module anp_qr
     end
   end else begin : g_build
     assign entry = entry_build;
+    assign prior_head_valid = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

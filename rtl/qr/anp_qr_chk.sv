@@ -21,7 +21,8 @@ module anp_qr_chk
     input logic       [    GROUP_W-1:0] qr_store_group,
     input grp_entry_t                   qr_store_entry,
     input logic                         step_valid       [LAYERS_MAX+1],
-    input logic       [      ROW_W-1:0] step_row         [LAYERS_MAX+1]
+    input logic       [      ROW_W-1:0] step_row         [LAYERS_MAX+1],
+    input logic                         prior_head_valid
 );
 
   logic chk_rst_n;
@@ -346,6 +347,13 @@ module anp_qr_chk
       qr_store_valid && !(tag_match && oldest_prior) |->
       qr_store_entry.prior_wm == '0 && qr_store_entry.ped_down == '0);
 
+  // prior fields ready at the entry write
+  if (PRIOR_INPUT) begin : g_prior_fifo
+    a_prior_fields_ready :
+    assert property (@(posedge clk) disable iff (!chk_rst_n)
+        step_valid[LAYERS_MAX] && step_row[LAYERS_MAX] == '0 |-> prior_head_valid);
+  end
+
   // the noise floor n' = 1 gives RSQRT(1) = 65535 at s = 16
   a_prior_noise_floor :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
@@ -390,8 +398,8 @@ module anp_qr_chk
   cover property (@(posedge clk) disable iff (!chk_rst_n)
       qr_store_valid && tag_match && pending_weak_q[head_q]);
 
-  // The scaling hands a group to the first column step before the next group's last beat, so
-  // that terms taken with a group's last beat can be held in one register until the handoff.
+  // handoff before the next group's last beat
+  // terms taken with a group's last beat are held in one register until the handoff
   logic handoff;
   logic [7:0] ended_q;
   logic [7:0] handed_q;
