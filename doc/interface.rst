@@ -122,7 +122,8 @@ sent, and to the first beats of a new job, at most two, which wait until the
 next bank is FREE. The full stage then holds ``s_chan``. Beats that the
 framing rules drop leave the stage at one a cycle whatever the bank states.
 On ``s_samp`` a beat waits while the rotation unit starts a job, discards a
-bank or closes a job with a pad RE. The first sample of a job leaves the stage
+bank or closes a job with a pad RE, and in a prior job until its ``s_prior``
+beat is there. The first sample of a job leaves the stage
 at the earliest in the second cycle after the cycle in which it starts the
 job, because the rotation unit reads the job's first group entry in between.
 The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
@@ -397,9 +398,11 @@ and acts as an access made in that cycle.
      - Any write pops the head entry. A pop of an empty FIFO does nothing. Reads 0
 
 Shadow fields reset to zero. Bits not named in the table are not stored and
-read zero. CFG0 bit 3, CFG3 bits 4 to 7 and 12, and CFG4 are stored and decoded in
-every build. Release 1.0 did not store them, so a release 1.0 part reads them
-as zero. An address with ``paddr[1:0]`` not zero is unmapped. A write to
+read zero. CFG0 bit 3, CFG3 bits 4 to 7 and 12, CFG4, IRQ_ENABLE bit 7 and
+COMMIT_ERR bit 10 are stored and decoded in every build. Release 1.0 did not
+store them, so a release 1.0 part reads them as zero. In a build without
+PRIOR_INPUT, IRQ_STATUS bit 7 never sets, so IRQ_ENABLE bit 7 has no effect
+on ``irq``. An address with ``paddr[1:0]`` not zero is unmapped. A write to
 CTRL sets ENABLE from bit 0 in the same write that commits, so software keeps
 bit 0 at its intended value when it sets COMMIT. STAT_JOB, STAT_CLIP and STAT_SAT read zero while the statistics
 FIFO is empty, and a write to STAT_POP pops whatever its byte strobes. MODn is 0 for QPSK, 1 for 16-QAM, 2 for 64-QAM

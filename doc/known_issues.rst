@@ -77,7 +77,7 @@ not yet run, with its reason.
    * - The equivalent mutants are proved in four builds and at chosen levels
      - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45 and m50 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane
    * - Every build has the ``s_prior`` ports
-     - SystemVerilog has no optional ports, so the top carries ``s_prior_tdata``, ``s_prior_tuser``, ``s_prior_tlast``, ``s_prior_tvalid`` and ``s_prior_tready`` in every build. A build without ``PRIOR_INPUT`` never reads the inputs and holds ``s_prior_tready`` low (``top_prior_refused`` and ``top_prior_refused_q1024`` toggle ``s_prior_tvalid`` at random and fail on a high ``s_prior_tready``), and its integration ties ``s_prior_tvalid`` low. Every other port, register field, cycle count and result of the default build is that of the build before the option
+     - SystemVerilog has no optional ports, so the top carries ``s_prior_tdata``, ``s_prior_tuser``, ``s_prior_tlast``, ``s_prior_tvalid`` and ``s_prior_tready`` in every build. A build without ``PRIOR_INPUT`` never reads the inputs and holds ``s_prior_tready`` low (``top_prior_refused`` and ``top_prior_refused_q1024`` toggle ``s_prior_tvalid`` at random and fail on a high ``s_prior_tready``), and its integration ties ``s_prior_tvalid`` low. IRQ_ENABLE bit 7 (the PRIOR_FRAME enable) and COMMIT_ERR bit 10 are stored in every build, as the specification decodes them in every build, so writing all ones to IRQ_ENABLE reads back 0xFF where the build before the option read 0x7F. IRQ_STATUS bit 7 never sets in a build without the option, so ``irq`` is unchanged. Every other port, register field, cycle count and result of the default build is that of the build before the option
    * - A prior job with zero priors is not bit-exact to the same job without priors
      - The architecture's list of cases calls the two equal. Under the specification a prior job takes its PED unit from the prior weight (one code is 4 to 8 PED LSB), whatever its codes, and a counter-hypothesis at PED 0xFFFF gives the clip, so its LLRs differ from those of the job without priors by the PED quantization. ``top_prior_zero`` checks both jobs bit for bit against the model and prints the difference, 18, 0 and 4 LLRs in its three jobs of 8 REs and no hard bit. ``top_prior_zero_equal`` expects each prior job to give the beats of its twin without priors and fails, which ``dv/known_failing.txt`` lists: 29 LLRs in 17 of the 32 beats of its prior jobs are one code off, and no hard bit, flag or statistics read differs. Jobs with PRIOR_EN = 0 in the prior build are bit-exact to the default build (``top_prior_mixed_k32_same``, ``top_prior_back_to_back_same``)
    * - A small LLR_SCALE gives a prior job a coarse metric
