@@ -1200,12 +1200,15 @@ of the prior builds, which require that latency).
        the parent PED plus the child's table entry placed at bit
        ``17 + c + d - p``
    * - Sum
-     - ``sum_total``, ``sum_over``, ``sum_shift``
-     - Parts, bias and placed PED added
+     - ``sum_low``, ``sum_carry``, ``sum_high``, ``sum_over``,
+       ``sum_shift``
+     - Parts, bias and placed PED added in a low and a high half, the low
+       half's 2-bit carry kept apart
    * - Output
      - ``out_held``
-     - Sum shifted right by ``17 + c + d - p``, one clamp at ``PED_MAX``,
-       the narrow rule, child entries formed
+     - Carry added to the high half, sum shifted right by
+       ``17 + c + d - p``, one clamp at ``PED_MAX``, the narrow rule, child
+       entries formed
 
 The PED unit enters only through the shift, which lies in 2 to 33 (34 in the
 8-layer build). The error is squared in full, so no error range is flagged,
@@ -1215,7 +1218,10 @@ and the over flag is set only when the parent PED plus the table entry reaches
 ``min(0xFFFF, PED_parent + T[s] + (delta >> (17 + c + d - p)))``
 
 for every input. The sum is 51 bits (52 in the 8-layer builds), which holds
-every exact total.
+every exact total. Its low 25 bits (26 in the 8-layer builds) and its high
+26 bits are added apart in the sum stage, which halves the carry chain of
+that stage, and the output stage adds the carry of the low half to the high
+half. The sum is modular, so the result is that of one addition.
 
 The children keep the Schnorr-Euchner order of their ranks, so a parent's
 children need not come in PED order in a prior job. With ``narrow`` set, level

@@ -899,19 +899,28 @@ module anp_level_pe
   end else begin : g_prior_ped
     // PED = min(0xFFFF, PED_parent + T[s] + (delta >> (17 + c + d - p))) for every input. The
     // square stage places the parent PED plus the penalty at bit 17 + c + d - p, the sum stage
-    // adds the whole square and the bias to it, and the output stage takes 16 bits from that bit.
+    // adds the whole square and the bias to it in two halves, and the output stage adds the low
+    // half's carry and takes 16 bits from that bit.
     // A parent PED plus penalty of 0xFFFF or more saturates by itself and sets square_over
-    logic        [      SHIFT_W-1:0] select_shift;
-    logic        [         PU_W-1:0] square_unit;
-    logic        [         PD_W-1:0] square_down;
-    logic        [       BIAS_W-1:0] square_bias[2] [CHILDREN];
-    logic                            sum_valid  [2] [CHILDREN];
-    logic        [      POINT_W-1:0] sum_point  [2] [CHILDREN];
-    logic                            sum_over   [2] [CHILDREN];
-    logic        [PRIOR_TOTAL_W-1:0] sum_total  [2] [CHILDREN];
-    logic signed [   RESIDUAL_W-1:0] sum_u_im   [2];
-    logic                            sum_used;
-    logic        [      SHIFT_W-1:0] sum_shift;
+
+    // halves of the sum, whose four low parts add up to less than 4 * 2^PRIOR_SUM_LOW_W
+    localparam int PRIOR_SUM_LOW_W = PRIOR_TOTAL_W / 2;
+    localparam int PRIOR_SUM_HIGH_W = PRIOR_TOTAL_W - PRIOR_SUM_LOW_W;
+    localparam int PRIOR_CARRY_W = 2;
+
+    logic        [         SHIFT_W-1:0] select_shift;
+    logic        [            PU_W-1:0] square_unit;
+    logic        [            PD_W-1:0] square_down;
+    logic        [          BIAS_W-1:0] square_bias  [2] [CHILDREN];
+    logic                               sum_valid    [2] [CHILDREN];
+    logic        [         POINT_W-1:0] sum_point    [2] [CHILDREN];
+    logic                               sum_over     [2] [CHILDREN];
+    logic        [ PRIOR_SUM_LOW_W-1:0] sum_low      [2] [CHILDREN];
+    logic        [   PRIOR_CARRY_W-1:0] sum_carry    [2] [CHILDREN];
+    logic        [PRIOR_SUM_HIGH_W-1:0] sum_high     [2] [CHILDREN];
+    logic signed [      RESIDUAL_W-1:0] sum_u_im     [2];
+    logic                               sum_used;
+    logic        [         SHIFT_W-1:0] sum_shift;
 
     assign select_shift = SHIFT_W'(PED_SHIFT) + SHIFT_W'(select_coarse)
         + SHIFT_W'(g_prior.select_down) - SHIFT_W'(select_unit);
@@ -957,17 +966,34 @@ module anp_level_pe
       end
     end
 
-    // every exact total lies below 2^PRIOR_TOTAL_W, so the parts are added modulo that
+    // every exact total lies below 2^PRIOR_TOTAL_W, so the parts are added modulo that. The low
+    // and high halves are added apart and the output stage adds the low half's carry, which halves
+    // the carry chain of this stage
     always_ff @(posedge clk) begin
       if (stage_valid[SQUARE_STAGE]) begin
         for (int side = 0; side < 2; side++) begin
           for (int rank = 0; rank < CHILDREN; rank++) begin
+            logic [PRIOR_TOTAL_W-1:0] halves;
+            logic [PRIOR_TOTAL_W-1:0] middle;
+            logic [PRIOR_TOTAL_W-1:0] bias;
+            logic [PRIOR_TOTAL_W-1:0] base;
+            logic [PRIOR_SUM_LOW_W+PRIOR_CARRY_W-1:0] low;
+            halves = PRIOR_TOTAL_W'(square_halves[side][rank]);
+            middle = PRIOR_TOTAL_W'(square_cross[side][rank]) << (PRIOR_LOW_W + 1);
+            bias = PRIOR_TOTAL_W'(square_bias[side][rank]);
+            base = PRIOR_TOTAL_W'(square_base[side][rank]);
+            low = (PRIOR_SUM_LOW_W + PRIOR_CARRY_W)'(halves[PRIOR_SUM_LOW_W-1:0])
+                + (PRIOR_SUM_LOW_W + PRIOR_CARRY_W)'(middle[PRIOR_SUM_LOW_W-1:0])
+                + (PRIOR_SUM_LOW_W + PRIOR_CARRY_W)'(bias[PRIOR_SUM_LOW_W-1:0])
+                + (PRIOR_SUM_LOW_W + PRIOR_CARRY_W)'(base[PRIOR_SUM_LOW_W-1:0]);
             sum_valid[side][rank] <= square_valid[side][rank];
             sum_point[side][rank] <= square_point[side][rank];
             sum_over[side][rank]  <= square_over[side][rank];
-            sum_total[side][rank] <= PRIOR_TOTAL_W'(square_halves[side][rank])
-                + (PRIOR_TOTAL_W'(square_cross[side][rank]) << (PRIOR_LOW_W + 1))
-                + PRIOR_TOTAL_W'(square_bias[side][rank]) + PRIOR_TOTAL_W'(square_base[side][rank]);
+            sum_low[side][rank]   <= low[PRIOR_SUM_LOW_W-1:0];
+            sum_carry[side][rank] <= low[PRIOR_SUM_LOW_W+:PRIOR_CARRY_W];
+            sum_high[side][rank]  <= halves[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W]
+                + middle[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W] + bias[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W]
+                + base[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W];
           end
           sum_u_im[side] <= square_u_im[side];
         end
@@ -1011,9 +1037,13 @@ module anp_level_pe
       assign slot   = {stage_pair[SUM_STAGE], 1'(side)};
 
       for (genvar rank = 0; rank < CHILDREN; rank++) begin : g_metric
+        logic [PRIOR_TOTAL_W-1:0] total;
         logic [PRIOR_TOTAL_W-1:0] shifted;
 
-        assign shifted = sum_total[side][rank] >> sum_shift;
+        assign total = {
+          sum_high[side][rank] + PRIOR_SUM_HIGH_W'(sum_carry[side][rank]), sum_low[side][rank]
+        };
+        assign shifted = total >> sum_shift;
         assign ped[rank] = (sum_over[side][rank] || (|shifted[PRIOR_TOTAL_W-1:PED_W])) ? PED_MAX
             : shifted[PED_W-1:0];
       end
