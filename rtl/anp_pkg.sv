@@ -231,17 +231,11 @@ package anp_pkg;
     logic [PEN_W-1:0] pen;
   } bprior_t;
   // priors of one axis, label bit n at index n
-  typedef struct packed {
-    bprior_t [AXIS_BITS_MAX-1:0] bits;
-  } aprior_t;
+  typedef struct packed {bprior_t [AXIS_BITS_MAX-1:0] bits;} aprior_t;
   // priors of one re, detection index j, axis 0 real and 1 imaginary
-  typedef struct packed {
-    aprior_t [NUM_LAYERS_MAX-1:0][1:0] axis;
-  } dprior_t;
+  typedef struct packed {aprior_t [NUM_LAYERS_MAX-1:0][1:0] axis;} dprior_t;
   // clipped prior codes of one re in m_out slot order, sign-extended
-  typedef struct packed {
-    logic [NUM_BITS_MAX-1:0][LLR_W_MAX-1:0] code;
-  } pcode_t;
+  typedef struct packed {logic [NUM_BITS_MAX-1:0][LLR_W_MAX-1:0] code;} pcode_t;
   // rotated observation of one RE
   typedef struct packed {
     cplxz_t [NUM_LAYERS_MAX-1:0] z;
@@ -361,13 +355,11 @@ package anp_pkg;
 
   // group entry bits a build stores: its layers, ped_unit with 1024-QAM or priors, the prior
   // fields only with priors
-  function automatic int unsigned grp_entry_width(input bit qam1024, input int unsigned layers_max = 4,
-                                                  input bit prior = 1'b0);
-    return layers_max * NUM_ANT * CPLX_W + layers_max * R_W
-        + offdiag_count(layers_max) * CPLX_W
-        + layers_max * (perm_width(layers_max) + BETA_W + RHO_W)
-        + NSM_W + NSE_W + EXP_W + ((qam1024 || prior) ? PU_W : 0)
-        + (prior ? PD_W + WM_W : 0);
+  function automatic int unsigned grp_entry_width(
+      input bit qam1024, input int unsigned layers_max = 4, input bit prior = 1'b0);
+    return layers_max * NUM_ANT * CPLX_W + layers_max * R_W + offdiag_count(layers_max) * CPLX_W +
+        layers_max * (perm_width(layers_max) + BETA_W + RHO_W) + NSM_W + NSE_W + EXP_W +
+        ((qam1024 || prior) ? PU_W : 0) + (prior ? PD_W + WM_W : 0);
   endfunction
 
   // label bits of a build, per layer and per re
@@ -413,19 +405,20 @@ package anp_pkg;
   localparam int unsigned RESULT_W = $bits(result_t);
 
   // result bits a build keeps, hard bits above out_bits and the clip count's top bit dropped
-  function automatic int unsigned result_width(input bit qam1024, input int unsigned layers_max = 4);
-    return RESULT_W - NUM_BITS_MAX + out_bits(qam1024, layers_max)
-        - CLIP_COUNT_W + clip_count_width(layers_max);
+  function automatic int unsigned result_width(input bit qam1024,
+                                               input int unsigned layers_max = 4);
+    return RESULT_W - NUM_BITS_MAX + out_bits(qam1024, layers_max) - CLIP_COUNT_W +
+        clip_count_width(layers_max);
   endfunction
 
   // slots a build fills, a build without 256-QAM leaves 8l+6 and 8l+7 at zero
   localparam int unsigned LAYER_SLOTS_NO256 = BITS_PER_LAYER - 2;
 
   function automatic logic [NUM_BITS_MAX-1:0] slot_mask(input bit qam256, input bit qam1024 = 1'b0,
-                                                         input int unsigned layers_max = 4);
+                                                        input int unsigned layers_max = 4);
     for (int slot = 0; slot < NUM_BITS_MAX; slot++) begin
-      slot_mask[slot] = (slot < out_bits(qam1024, layers_max))
-          && (qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256));
+      slot_mask[slot] = (slot < out_bits(qam1024, layers_max)) &&
+          (qam256 || ((slot % BITS_PER_LAYER) < LAYER_SLOTS_NO256));
     end
   endfunction
 

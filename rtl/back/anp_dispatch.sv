@@ -111,10 +111,10 @@ module anp_dispatch
     end
   end
 
-  assign disp_rot_ready = |lane_open;
-  assign lane_dispatch = {NUM_LANES{rot_disp_valid}} & lane_select;
+  assign disp_rot_ready  = |lane_open;
+  assign lane_dispatch   = {NUM_LANES{rot_disp_valid}} & lane_select;
   assign disp_lane_valid = lane_dispatch;
-  assign disp_lane_vec = rot_disp_vec;
+  assign disp_lane_vec   = rot_disp_vec;
 
   // priors go to the lane beside their vector
   if (PRIOR_INPUT) begin : g_lane_prior

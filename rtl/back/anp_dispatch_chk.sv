@@ -1,15 +1,15 @@
 module anp_dispatch_chk
   import anp_pkg::*;
 #(
-    parameter  int unsigned NUM_LANES = NUM_LANES_DEF,
-    parameter  bit          QAM1024   = QAM1024_DEF,
-    parameter  int unsigned LLR_W     = LLR_W_DEF,
-    parameter  int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
-    parameter  bit          QAM256    = QAM256_DEF,
-    parameter  bit          PRIOR_INPUT = PRIOR_INPUT_DEF,
+    parameter  int unsigned NUM_LANES         = NUM_LANES_DEF,
+    parameter  bit          QAM1024           = QAM1024_DEF,
+    parameter  int unsigned LLR_W             = LLR_W_DEF,
+    parameter  int unsigned LAYERS_MAX        = LAYERS_MAX_DEF,
+    parameter  bit          QAM256            = QAM256_DEF,
+    parameter  bit          PRIOR_INPUT       = PRIOR_INPUT_DEF,
     parameter  int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
-    localparam int unsigned CREDIT_W  = $clog2(RESULT_FIFO_DEPTH + 1),
-    localparam int unsigned OUT_BITS  = out_bits(QAM1024, LAYERS_MAX)
+    localparam int unsigned CREDIT_W          = $clog2(RESULT_FIFO_DEPTH + 1),
+    localparam int unsigned OUT_BITS          = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -222,8 +222,8 @@ module anp_dispatch_chk
   endfunction
 
   if (PRIOR_INPUT) begin : g_prior
-    pcode_t      code_queue       [NUM_LANES][$];
-    int unsigned code_count       [NUM_LANES];
+    pcode_t                      code_queue       [NUM_LANES] [$];
+    int unsigned                 code_count       [NUM_LANES];
     logic        [NUM_LANES-1:0] code_check_q;
     logic        [NUM_LANES-1:0] code_underflow_q;
     pcode_t      [NUM_LANES-1:0] code_expected_q;

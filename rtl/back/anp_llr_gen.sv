@@ -142,25 +142,25 @@ module anp_llr_gen
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                               pair_first;
-  label_t                             ml_entry_label;
-  logic   [           1:0]            entry_valid;
-  label_t                             ml_label;
-  logic                               pair_sat;
-  logic                               vector_sat;
-  side_t                              pair_side;
-  lctx_t                              ctx_held_q;
-  label_t                             ml_label_q;
-  logic                               vector_sat_q;
-  lctx_t                              vector_ctx;
-  mod_e   [    LAYERS-1:0]            vector_modulation;
+  logic                                 pair_first;
+  label_t                               ml_entry_label;
+  logic   [           1:0]              entry_valid;
+  label_t                               ml_label;
+  logic                                 pair_sat;
+  logic                                 vector_sat;
+  side_t                                pair_side;
+  lctx_t                                ctx_held_q;
+  label_t                               ml_label_q;
+  logic                                 vector_sat_q;
+  lctx_t                                vector_ctx;
+  mod_e   [    LAYERS-1:0]              vector_modulation;
 
-  logic                               done_valid;
-  side_t                              done_side;
-  logic   [LABEL_BITS-1:0]            done_clipped;
+  logic                                 done_valid;
+  side_t                                done_side;
+  logic   [LABEL_BITS-1:0]              done_clipped;
   logic   [LABEL_BITS-1:0][VALUE_W-1:0] done_mag;
-  logic                               done_prior_en;
-  logic   [     MAG_W-1:0]            done_clip;
+  logic                                 done_prior_en;
+  logic   [     MAG_W-1:0]              done_clip;
 
   assign pair_first = lane_llr_valid && lane_llr_first;
   assign vector_ctx = lane_llr_first ? lane_llr_ctx : ctx_held_q;
@@ -213,15 +213,15 @@ module anp_llr_gen
   end
 
   if (SOFT_OUTPUT) begin : g_soft
-    label_t                               second_label;
-    logic   [  PED_W-1:0]                 ml_ped;
-    logic   [  PED_W-1:0]                 ml_ped_q;
-    logic   [        1:0][LABEL_BITS-1:0] entry_differ;
-    logic   [        1:0][     PED_W-1:0] entry_delta;
-    logic   [SCALE_W-1:0]                 vector_scale;
-    logic   [        1:0]                 entry_force;
-    logic   [SOFT_SIDE_W-1:0]             soft_side;
-    logic   [SOFT_SIDE_W-1:0]             soft_done_side;
+    label_t                                   second_label;
+    logic   [      PED_W-1:0]                 ml_ped;
+    logic   [      PED_W-1:0]                 ml_ped_q;
+    logic   [            1:0][LABEL_BITS-1:0] entry_differ;
+    logic   [            1:0][     PED_W-1:0] entry_delta;
+    logic   [    SCALE_W-1:0]                 vector_scale;
+    logic   [            1:0]                 entry_force;
+    logic   [SOFT_SIDE_W-1:0]                 soft_side;
+    logic   [SOFT_SIDE_W-1:0]                 soft_done_side;
 
     assign second_label = vector_label(lane_llr_entry[1].x, vector_modulation);
     assign ml_ped = lane_llr_first ? lane_llr_entry[0].ped : ml_ped_q;
@@ -259,21 +259,21 @@ module anp_llr_gen
       assign unused_prior_en = vector_ctx.prior_en;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign entry_force   = '0;
-      assign soft_side     = pair_side;
-      assign done_prior_en = 1'b0;
-      assign done_clip     = '0;
+      assign entry_force     = '0;
+      assign soft_side       = pair_side;
+      assign done_prior_en   = 1'b0;
+      assign done_clip       = '0;
     end
 
     assign done_side = soft_done_side[SIDE_W-1:0];
 
     anp_llr_soft #(
         .PRIOR_INPUT(PRIOR_INPUT),
-        .MAG_W     (MAG_W),
-        .VALUE_W   (VALUE_W),
-        .SCALE_W   (SCALE_W),
-        .SIDE_W    (SOFT_SIDE_W),
-        .LABEL_BITS(LABEL_BITS)
+        .MAG_W      (MAG_W),
+        .VALUE_W    (VALUE_W),
+        .SCALE_W    (SCALE_W),
+        .SIDE_W     (SOFT_SIDE_W),
+        .LABEL_BITS (LABEL_BITS)
     ) u_soft (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -327,20 +327,20 @@ module anp_llr_gen
   end
 
   // slot mapping
-  logic    [            LAYERS-1:0][     LAYERS-1:0]            layer_select;
-  logic    [            LAYERS-1:0]                             layer_used;
-  logic    [            LAYERS-1:0][   MOD_BITS-1:0]            layer_modulation;
-  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_hard;
-  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            layer_clipped;
+  logic    [            LAYERS-1:0][     LAYERS-1:0]              layer_select;
+  logic    [            LAYERS-1:0]                               layer_used;
+  logic    [            LAYERS-1:0][   MOD_BITS-1:0]              layer_modulation;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]              layer_hard;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]              layer_clipped;
   logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][VALUE_W-1:0] layer_mag;
-  logic    [          OUT_BITS-1:0]                             slot_used;
-  logic    [          OUT_BITS-1:0]                             slot_hard;
-  logic    [          OUT_BITS-1:0]                             slot_clipped;
-  logic    [          OUT_BITS-1:0][    VALUE_W-1:0]            slot_mag;
-  logic    [$clog2(OUT_BITS+1)-1:0]                             slot_clip_count;
-  result_t                                                      done_res;
-  logic    [          OUT_BITS-1:0][      LLR_W-1:0]            done_llr;
-  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]            index_clipped;
+  logic    [          OUT_BITS-1:0]                               slot_used;
+  logic    [          OUT_BITS-1:0]                               slot_hard;
+  logic    [          OUT_BITS-1:0]                               slot_clipped;
+  logic    [          OUT_BITS-1:0][    VALUE_W-1:0]              slot_mag;
+  logic    [$clog2(OUT_BITS+1)-1:0]                               slot_clip_count;
+  result_t                                                        done_res;
+  logic    [          OUT_BITS-1:0][      LLR_W-1:0]              done_llr;
+  logic    [            LAYERS-1:0][LAYER_SLOTS-1:0]              index_clipped;
   logic    [            LAYERS-1:0][LAYER_SLOTS-1:0][VALUE_W-1:0] index_mag;
 
   assign index_clipped = done_clipped;
@@ -426,8 +426,8 @@ module anp_llr_gen
     end
   end
 
-  logic                           result_valid;
-  result_t                        result_next;
+  logic                              result_valid;
+  result_t                           result_next;
   logic    [OUT_BITS-1:0][LLR_W-1:0] llr_next;
 
   if (PRIOR_INPUT) begin : g_extrinsic
@@ -435,15 +435,15 @@ module anp_llr_gen
     localparam int unsigned DIFF_W = EXTR_W + 2;
     localparam int unsigned FULL_W = DIFF_W - 4;
 
-    logic                                    stage_valid_q;
-    result_t                                 stage_res_q;
-    logic                                    stage_prior_en_q;
-    logic    [   MAG_W-1:0]                  stage_clip_q;
-    logic    [OUT_BITS-1:0]                  stage_active_q;
-    logic    [OUT_BITS-1:0]                  stage_missing_q;
-    logic    [OUT_BITS-1:0][EXTR_W-1:0]      stage_value_q;
-    logic    [OUT_BITS-1:0]                  extr_clipped;
-    logic    [$clog2(OUT_BITS+1)-1:0]        extr_clip_count;
+    logic                                         stage_valid_q;
+    result_t                                      stage_res_q;
+    logic                                         stage_prior_en_q;
+    logic    [             MAG_W-1:0]             stage_clip_q;
+    logic    [          OUT_BITS-1:0]             stage_active_q;
+    logic    [          OUT_BITS-1:0]             stage_missing_q;
+    logic    [          OUT_BITS-1:0][EXTR_W-1:0] stage_value_q;
+    logic    [          OUT_BITS-1:0]             extr_clipped;
+    logic    [$clog2(OUT_BITS+1)-1:0]             extr_clip_count;
 
     // the vector's prior codes are read as its list ends and arrive with the stage below
     assign llr_disp_code_pop = done_valid;
@@ -469,13 +469,13 @@ module anp_llr_gen
 
     // prior taken off before rounding and clipping
     always_comb begin
-      logic signed [ TERM_W-1:0] term;
-      logic signed [ DIFF_W-1:0] difference;
-      logic        [ DIFF_W-1:0] magnitude;
-      logic        [ FULL_W-1:0] rounded;
-      logic                      clipped;
-      logic        [  MAG_W-1:0] llr_mag;
-      logic                      negative;
+      logic signed [TERM_W-1:0] term;
+      logic signed [DIFF_W-1:0] difference;
+      logic        [DIFF_W-1:0] magnitude;
+      logic        [FULL_W-1:0] rounded;
+      logic                     clipped;
+      logic        [ MAG_W-1:0] llr_mag;
+      logic                     negative;
       llr_next     = '0;
       extr_clipped = '0;
       for (int slot = 0; slot < OUT_BITS; slot++) begin
@@ -490,7 +490,7 @@ module anp_llr_gen
         llr_mag    = clipped ? stage_clip_q : rounded[MAG_W-1:0];
         negative   = difference[DIFF_W-1] && !stage_missing_q[slot];
         if (stage_active_q[slot]) begin
-          llr_next[slot]     = (stage_res_q.hard[slot] ^ negative) ? -LLR_W'(llr_mag) : LLR_W'(llr_mag);
+          llr_next[slot] = (stage_res_q.hard[slot] ^ negative) ? -LLR_W'(llr_mag) : LLR_W'(llr_mag);
           extr_clipped[slot] = clipped;
         end
       end
@@ -519,7 +519,7 @@ module anp_llr_gen
     // codes are read only in a prior build
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_code;
-    assign unused_code = ^{disp_llr_code, done_prior_en, done_clip};
+    assign unused_code       = ^{disp_llr_code, done_prior_en, done_clip};
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign llr_disp_code_pop = 1'b0;

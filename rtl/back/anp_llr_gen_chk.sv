@@ -145,7 +145,9 @@ module anp_llr_gen_chk
       assert property (@(posedge clk) disable iff (!chk_rst_n)
           lane_llr_valid && lane_llr_first && !lane_llr_ctx.pad
           && LAYERS_W'(index) < lane_llr_ctx.layers
-          |-> lane_llr_ctx.perm[index][PERM_W-1:perm_width(LAYERS_MAX)] == '0);
+          |-> lane_llr_ctx.perm[index][PERM_W-1:perm_width(
+          LAYERS_MAX
+      )] == '0);
     end
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_entry
@@ -218,8 +220,9 @@ module anp_llr_gen_chk
         llr_disp_code_pop |-> ##2 llr_disp_valid);
 
     a_result_after_pop :
-    assert property (@(posedge clk) disable iff (!chk_rst_n)
-        llr_disp_valid |-> $past(llr_disp_code_pop, 2));
+    assert property (@(posedge clk) disable iff (!chk_rst_n) llr_disp_valid |-> $past(
+        llr_disp_code_pop, 2
+    ));
   end else begin : g_no_prior
     a_no_code_pop :
     assert property (@(posedge clk) disable iff (!chk_rst_n) !llr_disp_code_pop);

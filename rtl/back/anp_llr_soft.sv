@@ -187,11 +187,11 @@ module anp_llr_soft
   end
 
   // first differing entry per bit
-  logic [LABEL_BITS-1:0]            found_base;
-  logic [LABEL_BITS-1:0]            clipped_base;
+  logic [LABEL_BITS-1:0]              found_base;
+  logic [LABEL_BITS-1:0]              clipped_base;
   logic [LABEL_BITS-1:0][VALUE_W-1:0] mag_base;
-  logic [LABEL_BITS-1:0]            found_next;
-  logic [LABEL_BITS-1:0]            clipped_next;
+  logic [LABEL_BITS-1:0]              found_next;
+  logic [LABEL_BITS-1:0]              clipped_next;
   logic [LABEL_BITS-1:0][VALUE_W-1:0] mag_next;
 
   // a bit without a counter-hypothesis reads as clipped at the clip value

@@ -11,18 +11,18 @@ module anp_prior_map
     localparam int PERM_WIDTH   = perm_width(LAYERS_MAX),
     localparam int LAYERS_WIDTH = $clog2(LAYERS_MAX + 1)
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic                                                         rot_map_valid,
-    input  logic                                                         rot_map_phase,
-    input  logic        [     SLOTS-1:0][    LLR_W-1:0]                  rot_map_code,
-    input  logic        [LAYERS_WIDTH-1:0]                               rot_map_layers,
-    input  logic        [LAYERS_MAX-1:0][PERM_WIDTH-1:0]                 rot_map_perm,
-    input  mod_e        [LAYERS_MAX-1:0]                                 rot_map_modulation,
-    input  logic                                                         rot_map_bit_order,
-    input  logic        [      WM_W-1:0]                                 rot_map_wm,
-    output logic                                                         map_rot_valid,
-    output bprior_t     [LAYERS_MAX-1:0][          1:0][AXIS_BITS-1:0]   map_rot_prior
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      rot_map_valid,
+    input  logic                                                      rot_map_phase,
+    input  logic    [       SLOTS-1:0][     LLR_W-1:0]                rot_map_code,
+    input  logic    [LAYERS_WIDTH-1:0]                                rot_map_layers,
+    input  logic    [  LAYERS_MAX-1:0][PERM_WIDTH-1:0]                rot_map_perm,
+    input  mod_e    [  LAYERS_MAX-1:0]                                rot_map_modulation,
+    input  logic                                                      rot_map_bit_order,
+    input  logic    [        WM_W-1:0]                                rot_map_wm,
+    output logic                                                      map_rot_valid,
+    output bprior_t [  LAYERS_MAX-1:0][           1:0][AXIS_BITS-1:0] map_rot_prior
 );
 
   if (LAYERS_MAX != 4 && LAYERS_MAX != 8) begin : g_build_check

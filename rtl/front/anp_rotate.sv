@@ -7,43 +7,43 @@ module anp_rotate
     parameter  int LLR_W        = LLR_W_DEF,
     localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic        [SAMP_DATA_W-1:0]               s_samp_tdata,
-    input  logic        [SAMP_USER_W-1:0]               s_samp_tuser,
-    input  logic                                        s_samp_tlast,
-    input  logic                                        s_samp_tvalid,
-    output logic                                        s_samp_tready,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic        [ SAMP_DATA_W-1:0]               s_samp_tdata,
+    input  logic        [ SAMP_USER_W-1:0]               s_samp_tuser,
+    input  logic                                         s_samp_tlast,
+    input  logic                                         s_samp_tvalid,
+    output logic                                         s_samp_tready,
     // a build without priors leaves the prior stream unread
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [PRIOR_DATA_W-1:0]              s_prior_tdata,
-    input  logic        [SAMP_USER_W-1:0]               s_prior_tuser,
-    input  logic                                        s_prior_tlast,
-    input  logic                                        s_prior_tvalid,
+    input  logic        [PRIOR_DATA_W-1:0]               s_prior_tdata,
+    input  logic        [ SAMP_USER_W-1:0]               s_prior_tuser,
+    input  logic                                         s_prior_tlast,
+    input  logic                                         s_prior_tvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                        s_prior_tready,
-    input  logic                                        regs_rot_enable,
-    output logic                                        rot_samp_enable,
-    output logic                                        rot_prior_enable,
-    output logic                                        rot_regs_frame_err,
-    output logic                                        rot_regs_job_skip,
-    output logic                                        rot_regs_prior_err,
-    input  bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
-    input  desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
-    input  logic        [  NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
-    output logic                                        rot_store_start,
-    output logic                                        rot_store_start_bank,
-    output logic                                        rot_store_free,
-    output logic                                        rot_store_free_bank,
-    output logic                                        rot_store_rd_valid,
-    output logic                                        rot_store_rd_bank,
-    output logic        [    GROUP_W-1:0]               rot_store_rd_group,
-    input  grp_entry_t                                  store_rot_rd_entry,
-    output logic                                        rot_disp_valid,
-    input  logic                                        disp_rot_ready,
-    output vec_t                                        rot_disp_vec,
-    output dprior_t                                     rot_disp_prior,
-    output pcode_t                                      rot_disp_code
+    output logic                                         s_prior_tready,
+    input  logic                                         regs_rot_enable,
+    output logic                                         rot_samp_enable,
+    output logic                                         rot_prior_enable,
+    output logic                                         rot_regs_frame_err,
+    output logic                                         rot_regs_job_skip,
+    output logic                                         rot_regs_prior_err,
+    input  bank_state_e [   NUM_BANKS-1:0]               store_bank_state,
+    input  desc_t       [   NUM_BANKS-1:0]               store_bank_desc,
+    input  logic        [   NUM_BANKS-1:0][GCOUNT_W-1:0] store_bank_count,
+    output logic                                         rot_store_start,
+    output logic                                         rot_store_start_bank,
+    output logic                                         rot_store_free,
+    output logic                                         rot_store_free_bank,
+    output logic                                         rot_store_rd_valid,
+    output logic                                         rot_store_rd_bank,
+    output logic        [     GROUP_W-1:0]               rot_store_rd_group,
+    input  grp_entry_t                                   store_rot_rd_entry,
+    output logic                                         rot_disp_valid,
+    input  logic                                         disp_rot_ready,
+    output vec_t                                         rot_disp_vec,
+    output dprior_t                                      rot_disp_prior,
+    output pcode_t                                       rot_disp_code
 );
 
   localparam int FIFO_DEPTH = 6;
@@ -572,7 +572,7 @@ module anp_rotate
     rot_disp_vec.ctx = build_ctx(ctx_pop.ctx);
     rot_disp_vec.ctx.prior_en = pop_prior_en;
     rot_disp_vec.ctx.ped_down = pop_ped_down;
-    rot_disp_vec.z   = '0;
+    rot_disp_vec.z = '0;
     for (int index = 0; index < LAYERS_MAX; index++) begin
       z_index = STEP_W'(ctx_pop.ctx.layers - LAYERS_WIDTH'(index + 1));
       if (LAYERS_WIDTH'(index) < ctx_pop.ctx.layers) begin
@@ -723,11 +723,7 @@ module anp_rotate
       end
     end
 
-    assign code_push = '{
-            prior_en: prior_s1,
-            ped_down: entry_s1.ped_down,
-            code: code_s1
-        };
+    assign code_push = '{prior_en: prior_s1, ped_down: entry_s1.ped_down, code: code_s1};
 
     anp_fifo #(
         .WIDTH($bits(code_entry_t)),

@@ -253,10 +253,10 @@ module anp_qr
 
     always_ff @(posedge clk) begin
       if (group_start) begin
-        group_prior_q     <= group_desc.cfg.prior_en;
-        group_noise_q     <= ingest_qr_noise;
-        group_rm_q        <= group_desc.cfg.prior_rm;
-        group_rf_q        <= group_desc.cfg.prior_rf;
+        group_prior_q <= group_desc.cfg.prior_en;
+        group_noise_q <= ingest_qr_noise;
+        group_rm_q <= group_desc.cfg.prior_rm;
+        group_rf_q <= group_desc.cfg.prior_rf;
         group_noise_exp_q <= QAM1024 ? group_desc.cfg.noise_exp : '0;
         group_coarse_q    <= (LAYERS_MAX > NUM_LAYERS) && (group_desc.cfg.layers > LAYERS_W'(NUM_LAYERS));
       end
@@ -284,9 +284,9 @@ module anp_qr
 
     always_ff @(posedge clk) begin
       if (terms_valid_q) begin
-        terms_q.prior_en   <= group_prior_q;
+        terms_q.prior_en <= group_prior_q;
         terms_q.noise_zero <= (group_noise_q == '0);
-        terms_q.x          <= X_W'(floor_noise * group_rm_q);
+        terms_q.x <= X_W'(floor_noise * group_rm_q);
         terms_q.weight_exp <= TERM_W'(group_noise_exp_q) + TERM_W'(group_coarse_q)
             + TERM_W'(group_rf_q) + TERM_W'(10);
         terms_q.exp_base   <= TERM_W'(41) - (rsqrt_shift <<< 1) - TERM_W'(group_noise_exp_q)

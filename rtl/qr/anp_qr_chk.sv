@@ -20,8 +20,8 @@ module anp_qr_chk
     input logic                         qr_store_bank,
     input logic       [    GROUP_W-1:0] qr_store_group,
     input grp_entry_t                   qr_store_entry,
-    input logic                         step_valid       [LAYERS_MAX+1],
-    input logic       [      ROW_W-1:0] step_row         [LAYERS_MAX+1],
+    input logic                         step_valid      [LAYERS_MAX+1],
+    input logic       [      ROW_W-1:0] step_row        [LAYERS_MAX+1],
     input logic                         prior_head_valid
 );
 

@@ -173,79 +173,79 @@ module anp_regs
     end
   endfunction
 
-  logic                             reset_done_q;
-  logic                             apb_access;
-  logic                             apb_write;
-  logic                             apb_read;
-  logic                             addr_mapped;
-  logic        [    APB_DATA_W-1:0] strobe_mask;
-  logic        [    APB_DATA_W-1:0] read_word;
+  logic                              reset_done_q;
+  logic                              apb_access;
+  logic                              apb_write;
+  logic                              apb_read;
+  logic                              addr_mapped;
+  logic         [    APB_DATA_W-1:0] strobe_mask;
+  logic         [    APB_DATA_W-1:0] read_word;
 
-  logic                             ctrl_write;
-  logic                             irq_status_write;
-  logic                             irq_enable_write;
-  logic                             cfg0_write;
-  logic                             cfg1_write;
-  logic                             cfg2_write;
-  logic                             cfg3_write;
-  logic                             cfg4_write;
-  logic                             stat_pop_write;
+  logic                              ctrl_write;
+  logic                              irq_status_write;
+  logic                              irq_enable_write;
+  logic                              cfg0_write;
+  logic                              cfg1_write;
+  logic                              cfg2_write;
+  logic                              cfg3_write;
+  logic                              cfg4_write;
+  logic                              stat_pop_write;
 
-  logic                             enable_q;
-  logic                             enable_en;
-  logic                             configured_q;
-  logic                             armed_q;
-  logic                             armed_en;
+  logic                              enable_q;
+  logic                              enable_en;
+  logic                              configured_q;
+  logic                              armed_q;
+  logic                              armed_en;
 
-  logic        [    APB_DATA_W-1:0] cfg0_word;
-  logic        [    APB_DATA_W-1:0] cfg1_word;
-  logic        [    APB_DATA_W-1:0] cfg2_word;
-  logic        [    APB_DATA_W-1:0] cfg3_word;
-  logic        [    APB_DATA_W-1:0] cfg4_word;
+  logic         [    APB_DATA_W-1:0] cfg0_word;
+  logic         [    APB_DATA_W-1:0] cfg1_word;
+  logic         [    APB_DATA_W-1:0] cfg2_word;
+  logic         [    APB_DATA_W-1:0] cfg3_word;
+  logic         [    APB_DATA_W-1:0] cfg4_word;
   // reserved bits of the merged words are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    APB_DATA_W-1:0] cfg0_next;
-  logic        [    APB_DATA_W-1:0] cfg1_next;
-  logic        [    APB_DATA_W-1:0] cfg2_next;
-  logic        [    APB_DATA_W-1:0] cfg3_next;
-  logic        [    APB_DATA_W-1:0] cfg4_next;
+  logic         [    APB_DATA_W-1:0] cfg0_next;
+  logic         [    APB_DATA_W-1:0] cfg1_next;
+  logic         [    APB_DATA_W-1:0] cfg2_next;
+  logic         [    APB_DATA_W-1:0] cfg3_next;
+  logic         [    APB_DATA_W-1:0] cfg4_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  shadow_t                          shadow_q;
-  shadow_t                          shadow_d;
-  logic                             shadow_en;
-  cfg_t                             shadow_cfg;
-  prior_scale_t                     prior_scale;
-  cfg_t                             pending_q;
-  cfg_t                             active_q;
+  shadow_t                           shadow_q;
+  shadow_t                           shadow_d;
+  logic                              shadow_en;
+  cfg_t                              shadow_cfg;
+  prior_scale_t                      prior_scale;
+  cfg_t                              pending_q;
+  cfg_t                              active_q;
 
-  commit_err_t                      commit_check;
-  commit_err_t                      commit_err_q;
-  logic        [    CAPACITY_W-1:0] group_capacity;
-  logic                             llr_clip_high;
-  logic        [NUM_LAYERS_MAX-1:0] layer_used;
-  logic                             commit_request;
-  logic                             commit_accept;
-  logic                             commit_refuse;
-  logic                             take_pending;
+  commit_err_t                       commit_check;
+  commit_err_t                       commit_err_q;
+  logic         [    CAPACITY_W-1:0] group_capacity;
+  logic                              llr_clip_high;
+  logic         [NUM_LAYERS_MAX-1:0] layer_used;
+  logic                              commit_request;
+  logic                              commit_accept;
+  logic                              commit_refuse;
+  logic                              take_pending;
 
-  logic        [      JOB_ID_W-1:0] next_job_id_q;
-  logic        [      JOB_ID_W-1:0] last_job_id_q;
-  logic                             job_started_q;
-  logic        [        SLOT_W-1:0] last_slot_q;
+  logic         [      JOB_ID_W-1:0] next_job_id_q;
+  logic         [      JOB_ID_W-1:0] last_job_id_q;
+  logic                              job_started_q;
+  logic         [        SLOT_W-1:0] last_slot_q;
 
-  irq_bits_t                        irq_set;
-  irq_bits_t                        irq_clear;
-  irq_bits_t                        irq_status_q;
-  irq_bits_t                        irq_status_d;
-  logic                             irq_status_en;
-  irq_bits_t                        irq_enable_q;
-  irq_bits_t                        irq_enable_d;
+  irq_bits_t                         irq_set;
+  irq_bits_t                         irq_clear;
+  irq_bits_t                         irq_status_q;
+  irq_bits_t                         irq_status_d;
+  logic                              irq_status_en;
+  irq_bits_t                         irq_enable_q;
+  irq_bits_t                         irq_enable_d;
 
-  logic                             stats_apb_valid;
-  logic        [      JOB_ID_W-1:0] stats_apb_job_id;
-  logic        [    CLIP_CNT_W-1:0] stats_apb_clip;
-  logic        [    STAT_CNT_W-1:0] stats_apb_sat;
-  logic                             stats_irq_overflow;
+  logic                              stats_apb_valid;
+  logic         [      JOB_ID_W-1:0] stats_apb_job_id;
+  logic         [    CLIP_CNT_W-1:0] stats_apb_clip;
+  logic         [    STAT_CNT_W-1:0] stats_apb_sat;
+  logic                              stats_irq_overflow;
 
   if ((LAYERS_MAX != 4) && (LAYERS_MAX != 8)) begin : g_layers_check
     $error("LAYERS_MAX must be 4 or 8");

@@ -251,9 +251,8 @@ module anp_level_pe
   endfunction
 
   // penalty of grid point p, the saturated sum of the penalties of the disagreeing label bits
-  function automatic logic [PED_W-1:0] point_penalty(input aprior_t prior,
-                                                     input logic [MODULATION_W-1:0] modulation,
-                                                     input int point);
+  function automatic logic [PED_W-1:0] point_penalty(
+      input aprior_t prior, input logic [MODULATION_W-1:0] modulation, input int point);
     logic [AXIS_BITS_MAX-1:0] label;
     logic [AXIS_BITS_MAX-1:0] counted;
     logic [PED_W:0] sum;
@@ -606,18 +605,18 @@ module anp_level_pe
       aprior_t         prior;
     } prior_params_t;
 
-    prior_params_t               stage_prior [AXIS_STAGE+1];
-    prior_params_t               mul_prior;
-    prior_params_t               grid_prior;
-    logic          [PED_W-1:0]   select_table[POINTS];
-    logic          [ PD_W-1:0]   select_down;
+    prior_params_t             stage_prior [AXIS_STAGE+1];
+    prior_params_t             mul_prior;
+    prior_params_t             grid_prior;
+    logic          [PED_W-1:0] select_table[      POINTS];
+    logic          [ PD_W-1:0] select_down;
 
     always_ff @(posedge clk) begin
       if (lane_pe_valid && lane_pe_first) begin
         stage_prior[0] <= '{
             prior_en: lane_pe_ctx.prior_en,
             down: lane_pe_ctx.ped_down,
-            prior: lane_pe_ctx.prior[REAL_AXIS ? 0 : 1]
+            prior: lane_pe_ctx.prior[REAL_AXIS?0 : 1]
         };
       end
     end
@@ -930,15 +929,15 @@ module anp_level_pe
       if (stage_valid[SELECT_STAGE]) begin
         for (int side = 0; side < 2; side++) begin
           for (int rank = 0; rank < CHILDREN; rank++) begin
-            logic        [        POINT_W-1:0] point;
-            logic        [        POINT_W-2:0] magnitude;
-            logic signed [            E_W-1:0] error;
-            logic signed [   PRIOR_HIGH_W-1:0] high;
-            logic        [    PRIOR_LOW_W-1:0] low;
-            logic        [ 2*PRIOR_HIGH_W-2:0] high_square;
-            logic        [  2*PRIOR_LOW_W-1:0] low_square;
-            logic signed [  PRIOR_CROSS_W-1:0] product;
-            logic        [            PED_W:0] charged;
+            logic        [       POINT_W-1:0] point;
+            logic        [       POINT_W-2:0] magnitude;
+            logic signed [           E_W-1:0] error;
+            logic signed [  PRIOR_HIGH_W-1:0] high;
+            logic        [   PRIOR_LOW_W-1:0] low;
+            logic        [2*PRIOR_HIGH_W-2:0] high_square;
+            logic        [ 2*PRIOR_LOW_W-1:0] low_square;
+            logic signed [ PRIOR_CROSS_W-1:0] product;
+            logic        [           PED_W:0] charged;
             point = select_point[side][rank];
             magnitude = point[POINT_W-1] ? point[POINT_W-2:0] : ~point[POINT_W-2:0];
             error = select_error[side][rank];
@@ -949,11 +948,11 @@ module anp_level_pe
             product = high * $signed({1'b0, low});
             charged = {1'b0, stage_parent[SELECT_STAGE][side].ped}
                 + {1'b0, g_prior.select_table[point]};
-            square_over[side][rank] <= charged >= {1'b0, PED_MAX};
+            square_over[side][rank]   <= charged >= {1'b0, PED_MAX};
             square_halves[side][rank] <= {high_square, low_square};
-            square_cross[side][rank] <= product;
-            square_base[side][rank] <= PLACED_W'(charged[PED_W-1:0]) << select_shift;
-            square_bias[side][rank] <= select_bias[magnitude];
+            square_cross[side][rank]  <= product;
+            square_base[side][rank]   <= PLACED_W'(charged[PED_W-1:0]) << select_shift;
+            square_bias[side][rank]   <= select_bias[magnitude];
           end
         end
       end
@@ -988,8 +987,8 @@ module anp_level_pe
                 + (PRIOR_SUM_LOW_W + PRIOR_CARRY_W)'(base[PRIOR_SUM_LOW_W-1:0]);
             sum_valid[side][rank] <= square_valid[side][rank];
             sum_point[side][rank] <= square_point[side][rank];
-            sum_over[side][rank]  <= square_over[side][rank];
-            sum_low[side][rank]   <= low[PRIOR_SUM_LOW_W-1:0];
+            sum_over[side][rank] <= square_over[side][rank];
+            sum_low[side][rank] <= low[PRIOR_SUM_LOW_W-1:0];
             sum_carry[side][rank] <= low[PRIOR_SUM_LOW_W+:PRIOR_CARRY_W];
             sum_high[side][rank]  <= halves[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W]
                 + middle[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W] + bias[PRIOR_TOTAL_W-1:PRIOR_SUM_LOW_W]
@@ -1002,7 +1001,7 @@ module anp_level_pe
 
     always_ff @(posedge clk) begin
       if (stage_valid[SQUARE_STAGE] && stage_first[SQUARE_STAGE]) begin
-        sum_used  <= square_used;
+        sum_used <= square_used;
         sum_shift <= SHIFT_W'(PED_SHIFT) + SHIFT_W'(square_coarse) + SHIFT_W'(square_down)
             - SHIFT_W'(square_unit);
       end

@@ -148,8 +148,9 @@ module anp_level_pe_chk
         assert property (@(posedge clk) disable iff (!chk_rst_n)
             lane_pe_valid && lane_pe_first
             |-> lane_pe_ctx.prior[axis].bits[n].pen <= PEN_W'(PEN_LIMIT)
-            && (lane_pe_ctx.used && axis_points(lane_pe_ctx.modulation) > 6'(1 << n)
-                || lane_pe_ctx.prior[axis].bits[n] == '0))
+            && (lane_pe_ctx.used && axis_points(
+            lane_pe_ctx.modulation
+        ) > 6'(1 << n) || lane_pe_ctx.prior[axis].bits[n] == '0))
         else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end
@@ -165,7 +166,9 @@ module anp_level_pe_chk
 
         a_narrow_kept :
         assert property (@(posedge clk) disable iff (!chk_rst_n)
-            pe_sort_valid && beat_cut[LATENCY] |-> $countones(kept) <= CAP_NARROW)
+            pe_sort_valid && beat_cut[LATENCY] |-> $countones(
+            kept
+        ) <= CAP_NARROW)
         else anp_search_chk_pkg::assertion_failed($sformatf("%m"));
       end
     end

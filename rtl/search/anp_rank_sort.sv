@@ -1,16 +1,16 @@
 module anp_rank_sort #(
     parameter int ENTRIES = 2 * anp_pkg::CAP_LOW,
-    parameter int KEY_W = anp_pkg::SKEY_W,
+    parameter int KEY_W   = anp_pkg::SKEY_W,
     parameter int ENTRY_W = anp_pkg::SURV_W,
-    parameter int SIDE_W = 1
+    parameter int SIDE_W  = 1
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             pe_rank_valid,
-    input  logic [ SIDE_W-1:0]               pe_rank_side,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            pe_rank_valid,
+    input  logic [ SIDE_W-1:0]              pe_rank_side,
     input  logic [ENTRIES-1:0][ENTRY_W-1:0] pe_rank_block,
-    output logic                             rank_sort_valid,
-    output logic [ SIDE_W-1:0]               rank_sort_side,
+    output logic                            rank_sort_valid,
+    output logic [ SIDE_W-1:0]              rank_sort_side,
     output logic [ENTRIES-1:0][ENTRY_W-1:0] rank_sort_block
 );
 

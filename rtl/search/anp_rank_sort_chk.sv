@@ -1,16 +1,16 @@
 module anp_rank_sort_chk #(
     parameter int ENTRIES = 2 * anp_pkg::CAP_LOW,
-    parameter int KEY_W = anp_pkg::SKEY_W,
+    parameter int KEY_W   = anp_pkg::SKEY_W,
     parameter int ENTRY_W = anp_pkg::SURV_W,
-    parameter int RANK_W = 1
+    parameter int RANK_W  = 1
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             pe_rank_valid,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            pe_rank_valid,
     input logic [ENTRIES-1:0][ENTRY_W-1:0] pe_rank_block,
-    input logic                             rank_valid,
+    input logic                            rank_valid,
     input logic [ENTRIES-1:0][ RANK_W-1:0] rank_position,
-    input logic                             rank_sort_valid,
+    input logic                            rank_sort_valid,
     input logic [ENTRIES-1:0][ENTRY_W-1:0] rank_sort_block
 );
 
@@ -69,7 +69,7 @@ module anp_rank_sort_chk #(
       in_input  = 0;
       for (int other = 0; other < ENTRIES; other++) begin
         in_output += int'(rank_sort_block[other] == rank_sort_block[position]);
-        in_input  += int'(input_aligned[other] == rank_sort_block[position]);
+        in_input += int'(input_aligned[other] == rank_sort_block[position]);
       end
       output_permutation &= in_output == in_input;
     end

@@ -1,27 +1,27 @@
 module anp_search_lane
   import anp_pkg::*;
 #(
-    parameter int KMAX       = KMAX_DEF,
-    parameter bit QAM256     = QAM256_DEF,
-    parameter bit QAM1024    = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter int KMAX        = KMAX_DEF,
+    parameter bit QAM256      = QAM256_DEF,
+    parameter bit QAM1024     = QAM1024_DEF,
+    parameter int LAYERS_MAX  = LAYERS_MAX_DEF,
     parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         disp_lane_valid,
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          disp_lane_valid,
     // fields beyond the build's layers and widths are not read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vec_t         disp_lane_vec,
-    input  dprior_t      disp_lane_prior,
+    input  vec_t          disp_lane_vec,
+    input  dprior_t       disp_lane_prior,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         lane_disp_ready,
-    output logic         lane_disp_empty,
-    output logic         lane_llr_valid,
-    output logic         lane_llr_first,
-    output logic         lane_llr_last,
-    output final_t [1:0] lane_llr_entry,
-    output lctx_t        lane_llr_ctx
+    output logic          lane_disp_ready,
+    output logic          lane_disp_empty,
+    output logic          lane_llr_valid,
+    output logic          lane_llr_first,
+    output logic          lane_llr_last,
+    output final_t  [1:0] lane_llr_entry,
+    output lctx_t         lane_llr_ctx
 );
 
   // build check
@@ -469,7 +469,7 @@ module anp_search_lane
       prior_tail_t prior_tail;
       axis_prior_t [1:0] layer_prior;
 
-      assign prior_tail = level_record[level][RECORD_W-1-:PRIOR_TAIL_W];
+      assign prior_tail  = level_record[level][RECORD_W-1-:PRIOR_TAIL_W];
       assign layer_prior = level_record[level][prior_offset(LAYER)+:LAYER_PRIOR_W];
 
       always_comb begin

@@ -1,29 +1,29 @@
 module anp_search_lane_chk
   import anp_pkg::*;
 #(
-    parameter  int KMAX       = KMAX_DEF,
-    parameter  bit QAM1024    = QAM1024_DEF,
-    parameter  int LAYERS_MAX = LAYERS_MAX_DEF,
+    parameter  int KMAX        = KMAX_DEF,
+    parameter  bit QAM1024     = QAM1024_DEF,
+    parameter  int LAYERS_MAX  = LAYERS_MAX_DEF,
     parameter  bit PRIOR_INPUT = PRIOR_INPUT_DEF,
-    localparam int LEVELS     = levels(LAYERS_MAX)
+    localparam int LEVELS      = levels(LAYERS_MAX)
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             disp_lane_valid,
-    input logic  [ K_W-1:0] disp_lane_k,
-    input vec_t             disp_lane_vec,
-    input dprior_t          disp_lane_prior,
-    input logic             lane_disp_ready,
-    input logic             lane_disp_empty,
-    input logic             lane_llr_valid,
-    input logic             lane_llr_first,
-    input logic             lane_llr_last,
-    input logic             level_valid       [LEVELS+1],
-    input logic             level_first       [LEVELS+1],
-    input logic             level_last        [LEVELS+1],
-    input surv_t [     1:0] level_parent      [LEVELS+1],
-    input logic  [LEVELS:1] boundary_overflow,
-    input logic  [LEVELS:1] boundary_underflow
+    input logic               clk,
+    input logic               rst_n,
+    input logic               disp_lane_valid,
+    input logic    [ K_W-1:0] disp_lane_k,
+    input vec_t               disp_lane_vec,
+    input dprior_t            disp_lane_prior,
+    input logic               lane_disp_ready,
+    input logic               lane_disp_empty,
+    input logic               lane_llr_valid,
+    input logic               lane_llr_first,
+    input logic               lane_llr_last,
+    input logic               level_valid       [LEVELS+1],
+    input logic               level_first       [LEVELS+1],
+    input logic               level_last        [LEVELS+1],
+    input surv_t   [     1:0] level_parent      [LEVELS+1],
+    input logic    [LEVELS:1] boundary_overflow,
+    input logic    [LEVELS:1] boundary_underflow
 );
 
   logic chk_rst_n;
