@@ -14,8 +14,10 @@ equiv: runs the proofs of every row marked equivalent against its mutated copy
 under build/mutants_equiv/: an eqy run for each <id>*.eqy in
 dv/mutants/equiv/<id> (one a build), and a SymbiYosys miter (<id>.sby, one
 task a build and level) that reads the mutated file with its module renamed to
-<module>_mutant. A proof that fails, is undecided or cannot run fails the
-command.
+<module>_mutant. --build limits the runs to the eqy files and sby tasks whose
+build name (the file name or task after the row id) matches a pattern, and
+--timeout stops a run that is still open after its budget and reports the row
+undecided. A proof that fails, is undecided or cannot run fails the command.
 """
 
 import argparse
@@ -24,6 +26,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -355,12 +358,69 @@ def write_renamed(row, folder):
     return True
 
 
-def prove_one(row):
+def sby_tasks(config):
+    tasks = []
+    section = None
+    for text in config.read_text().splitlines():
+        heading = re.match(r"^\[(\w+)\]", text)
+        if heading:
+            section = heading.group(1)
+        elif section == "tasks" and text.strip() and not text.lstrip().startswith("#"):
+            tasks.append(text.split()[0])
+    return tasks
+
+
+def build_name(stem, row_id):
+    return stem[len(row_id) + 1:] if stem.startswith(row_id + "_") else "default"
+
+
+def descendants(pid):
+    children = {}
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def stop_tree(pid):
+    # the provers start their engines in process groups of their own, so every
+    # descendant is signalled by its id
+    targets = [pid, *descendants(pid)]
+    for signal_number in (signal.SIGTERM, signal.SIGKILL):
+        for target in targets:
+            try:
+                os.kill(target, signal_number)
+            except ProcessLookupError:
+                pass
+        time.sleep(5)
+
+
+def prove_one(row, build=None, timeout=None):
     base = ROOT / "dv/mutants/equiv" / row["id"]
     eqy_configs = sorted(base.glob(f"{row['id']}*.eqy"))
     sby_config = base / f"{row['id']}.sby"
     if not eqy_configs and not sby_config.exists():
         return row, "no proof", f"{base.relative_to(ROOT)}/{row['id']}.eqy or .sby missing", 0.0
+    tasks = sby_tasks(sby_config) if sby_config.exists() else []
+    if build:
+        eqy_configs = [
+            config for config in eqy_configs
+            if re.search(build, build_name(config.stem, row["id"]))
+        ]
+        tasks = [task for task in tasks if re.search(build, task)]
+        if not tasks:
+            sby_config = base / "none"
+        if not eqy_configs and not tasks:
+            return row, "no proof", f"no build matches {build}", 0.0
     folder = ROOT / "build/mutants_equiv" / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     copy_tree(folder / "tree")
@@ -384,16 +444,26 @@ def prove_one(row):
             return row, "no proof", "module of the mutated file not found", 0.0
         command = ["sby", "-f", "--prefix", str((folder / "work").relative_to(ROOT)),
                    str(sby_config.relative_to(ROOT))]
+        if build:
+            command += tasks
         runs.append((command, folder / "sby.log", None))
 
     def prove(command, log_path):
         with open(log_path, "w") as log:
             try:
-                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-                return result.returncode
+                process = subprocess.Popen(
+                    command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+                )
             except FileNotFoundError:
                 print(f"{command[0]} not found", file=log)
                 return None
+            try:
+                return process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                stop_tree(process.pid)
+                process.wait()
+                print(f"stopped after the budget of {timeout} s", file=log)
+                return "budget"
 
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs)) as pool:
@@ -411,6 +481,8 @@ def prove_one(row):
             failed.append(str(log_path.relative_to(ROOT)))
     if not failed:
         return row, "proved", "", seconds
+    if "budget" in codes:
+        return row, "undecided", "budget spent, see " + ", ".join(failed), seconds
     return row, "not proved", "see " + ", ".join(failed), seconds
 
 
@@ -420,7 +492,7 @@ def equiv(args):
         rows = [row for row in rows if row["id"] in args.id]
     proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(prove_one, row) for row in rows]
+        jobs = [pool.submit(prove_one, row, args.build, args.timeout) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, outcome, why, seconds = job.result()
             print(f"{row['id']}  {row['unit']:<13} {outcome:<10} {seconds:6.0f} s  {why}".rstrip(), flush=True)
@@ -448,6 +520,8 @@ def main():
     equiv_parser = commands.add_parser("equiv")
     equiv_parser.add_argument("id", nargs="*")
     equiv_parser.add_argument("--jobs", type=int, default=2)
+    equiv_parser.add_argument("--build", help="run only the builds whose name matches this pattern")
+    equiv_parser.add_argument("--timeout", type=int, help="wall-clock budget of each run in seconds")
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "equiv":

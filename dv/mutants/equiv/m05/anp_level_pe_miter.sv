@@ -3,16 +3,17 @@ module anp_level_pe_miter
 #(
     parameter int LEVEL = 2,
     parameter bit QAM1024 = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               lane_pe_valid,
-    input logic               lane_pe_first,
-    input logic               lane_pe_last,
-    input logic     [K_W-1:0] lane_pe_k,
-    input lvl_ctx_t           lane_pe_ctx,
-    input lvl_parent_t [1:0] lane_pe_parent
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  lane_pe_valid,
+    input logic                  lane_pe_first,
+    input logic                  lane_pe_last,
+    input logic        [K_W-1:0] lane_pe_k,
+    input lvl_ctx_t              lane_pe_ctx,
+    input lvl_parent_t [    1:0] lane_pe_parent
 );
 
   localparam int CHILDREN = CAP_LOW;
@@ -57,10 +58,11 @@ module anp_level_pe_miter
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -78,10 +80,11 @@ module anp_level_pe_miter
   );
 
   anp_level_pe_mutant #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -19,6 +19,26 @@ level8_l8_q1024
 level10_l8_q1024
 level12_l8_q1024
 level14_l8_q1024
+level2_prior
+level4_prior
+level6_prior
+level2_prior_q1024
+level4_prior_q1024
+level6_prior_q1024
+level2_prior_l8
+level4_prior_l8
+level6_prior_l8
+level8_prior_l8
+level10_prior_l8
+level12_prior_l8
+level14_prior_l8
+level2_prior_l8_q1024
+level4_prior_l8_q1024
+level6_prior_l8_q1024
+level8_prior_l8_q1024
+level10_prior_l8_q1024
+level12_prior_l8_q1024
+level14_prior_l8_q1024
 
 [options]
 mode prove
@@ -47,6 +67,26 @@ level8_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=8 -G QAM
 level10_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=10 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
 level12_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=12 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
 level14_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=14 -G QAM1024=1 -G LAYERS_MAX=8 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level2_prior: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=2 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level4_prior: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=4 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level6_prior: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=6 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level2_prior_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=2 -G QAM1024=1 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level4_prior_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=4 -G QAM1024=1 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level6_prior_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=6 -G QAM1024=1 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level2_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=2 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level4_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=4 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level6_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=6 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level8_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=8 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level10_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=10 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level12_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=12 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level14_prior_l8: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=14 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level2_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=2 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level4_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=4 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level6_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=6 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level8_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=8 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level10_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=10 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level12_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=12 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
+level14_prior_l8_q1024: read_slang -D FORMAL --top anp_level_pe_miter -G LEVEL=14 -G QAM1024=1 -G LAYERS_MAX=8 -G PRIOR_INPUT=1 anp_pkg.sv anp_level_cancel.sv anp_level_pe.sv anp_level_pe_mutant.sv anp_level_pe_miter.sv
 prep -top anp_level_pe_miter
 
 [files]

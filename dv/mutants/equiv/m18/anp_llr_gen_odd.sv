@@ -6,6 +6,7 @@ module anp_llr_gen_odd
     parameter  bit          QAM1024     = QAM1024_DEF,
     parameter  int unsigned LLR_W       = LLR_W_DEF,
     parameter  int unsigned LAYERS_MAX  = LAYERS_MAX_DEF,
+    parameter  bit          PRIOR_INPUT = PRIOR_INPUT_DEF,
     localparam int unsigned OUT_BITS    = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                              clk,
@@ -17,7 +18,9 @@ module anp_llr_gen_odd
     input  lctx_t                             lane_llr_ctx,
     output logic                              llr_disp_valid,
     output result_t                           llr_disp_res,
-    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr
+    output logic    [OUT_BITS-1:0][LLR_W-1:0] llr_disp_llr,
+    output logic                              llr_disp_code_pop,
+    input  pcode_t                            disp_llr_code
 );
 
   // symbols lie on the odd-integer grid
@@ -38,18 +41,21 @@ module anp_llr_gen_odd
       .QAM256     (QAM256),
       .QAM1024    (QAM1024),
       .LLR_W      (LLR_W),
-      .LAYERS_MAX (LAYERS_MAX)
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gen (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lane_llr_valid(lane_llr_valid),
-      .lane_llr_first(lane_llr_first),
-      .lane_llr_last (lane_llr_last),
-      .lane_llr_entry(entry_odd),
-      .lane_llr_ctx  (lane_llr_ctx),
-      .llr_disp_valid(llr_disp_valid),
-      .llr_disp_res  (llr_disp_res),
-      .llr_disp_llr  (llr_disp_llr)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lane_llr_valid   (lane_llr_valid),
+      .lane_llr_first   (lane_llr_first),
+      .lane_llr_last    (lane_llr_last),
+      .lane_llr_entry   (entry_odd),
+      .lane_llr_ctx     (lane_llr_ctx),
+      .llr_disp_valid   (llr_disp_valid),
+      .llr_disp_res     (llr_disp_res),
+      .llr_disp_llr     (llr_disp_llr),
+      .llr_disp_code_pop(llr_disp_code_pop),
+      .disp_llr_code    (disp_llr_code)
   );
 
 endmodule

@@ -2,7 +2,9 @@ module anp_level_pe_unit_miter
   import anp_pkg::*;
 #(
     parameter int LEVEL = 2,
-    parameter int LAYERS_MAX = 4
+    parameter bit QAM1024 = 1'b1,
+    parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -60,11 +62,12 @@ module anp_level_pe_unit_miter
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM256    (1'b1),
-      .QAM1024   (1'b1),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM256     (1'b1),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -82,11 +85,12 @@ module anp_level_pe_unit_miter
   );
 
   anp_level_pe_mutant #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM256    (1'b1),
-      .QAM1024   (1'b1),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM256     (1'b1),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -2,7 +2,8 @@ module anp_level_pe_coarse_miter
   import anp_pkg::*;
 #(
     parameter int LEVEL = 2,
-    parameter bit QAM1024 = 1'b0
+    parameter bit QAM1024 = 1'b0,
+    parameter bit PRIOR_INPUT = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -62,10 +63,11 @@ module anp_level_pe_coarse_miter
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .QAM256    (1'b1),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .QAM256     (1'b1),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -83,10 +85,11 @@ module anp_level_pe_coarse_miter
   );
 
   anp_level_pe_mutant #(
-      .LEVEL     (LEVEL),
-      .QAM256    (1'b1),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .QAM256     (1'b1),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),

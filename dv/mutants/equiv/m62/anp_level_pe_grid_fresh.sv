@@ -3,7 +3,8 @@ module anp_level_pe_grid_fresh
 #(
     parameter int LEVEL = 2,
     parameter bit QAM1024 = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter int LAYERS_MAX = 4,
+    parameter bit PRIOR_INPUT = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -41,10 +42,11 @@ module anp_level_pe_grid_fresh
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_level_pe_mutant #(
-      .LEVEL     (LEVEL),
-      .QAM256    (1'b1),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .QAM256     (1'b1),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk           (clk),
       .rst_n         (rst_n),
