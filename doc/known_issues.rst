@@ -74,8 +74,8 @@ not yet run, with its reason.
      - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
    * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
      - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
-   * - The equivalent mutants are proved in four builds and at chosen levels
-     - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45 and m50 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane
+   * - The equivalent mutants are proved in chosen builds and at chosen levels
+     - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, the rows of the LLR generator and the level element also in those of the four builds with ``PRIOR_INPUT=1`` that hold their lines, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45, m50, m58, m59 and m62 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane
    * - Every build has the ``s_prior`` ports
      - SystemVerilog has no optional ports, so the top carries ``s_prior_tdata``, ``s_prior_tuser``, ``s_prior_tlast``, ``s_prior_tvalid`` and ``s_prior_tready`` in every build. A build without ``PRIOR_INPUT`` never reads the inputs and holds ``s_prior_tready`` low (``top_prior_refused`` and ``top_prior_refused_q1024`` toggle ``s_prior_tvalid`` at random and fail on a high ``s_prior_tready``), and its integration ties ``s_prior_tvalid`` low. Every other port, register field, cycle count and result of the default build is that of the build before the option
    * - A prior job with zero priors is not bit-exact to the same job without priors
@@ -87,8 +87,8 @@ not yet run, with its reason.
    * - A prior job whose group lies beyond the bank's written count returns minus its priors
      - Such an RE is rotated with the zero entry (no error, as in every build), whose prior weight and noise scale are 0, so every PED is 0 and each extrinsic LLR with a counter-hypothesis is the negated prior code. Found in the model by reasoning, not tested at the top level
    * - The rank sort with 4 children a parent is not proved
-     - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
-   * - The equivalent mutants are proved in the builds without the a-priori input option only
-     - The rows marked equivalent were proved before the option was added, and the level element and LLR generator lines they mutate also run in the prior build, where the element has another square and sum stage. They were not proved again in the prior build
+     - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. A second run of ``make formal-slow``, stopped by its budget of 2 hours, passed steps 0 to 14 of the base case and was checking step 15 (the last). The run was held to one core, which it shared with other runs for most of the time, so the prover took one job at a time and the induction, queued behind the base case, did not start. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
+   * - m50 and m63 are not proved in the a-priori input build
+     - Their lines in the search lane and the rotation unit run in the prior build, which keeps the prior fields in the lane's level records and adds the prior map to the rotation unit, and their harnesses do not take the option. The rows of the LLR generator and the level element are proved in the prior builds that hold their lines, and the QR scaling stage of m16, m37 and m68 has no parameter of the option (``doc/verification.rst``, Mutants)
    * - The gate-level test was not run on this RTL
      - ``make gate-test`` and ``make gate-test-routed`` last passed on an earlier RTL. The gate-level shell now has the 8-layer and a-priori input parameters and the ``s_prior`` ports, but no netlist of the current RTL was simulated

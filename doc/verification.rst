@@ -1924,7 +1924,10 @@ those of the ``sorter`` proof (KMAX 4, 4-bit key).
      - ``make formal-slow``
      - Not proved. Run for 4 children a parent, it passed the induction
        step, and its base case had reached step 10 of 16 after 35 minutes
-       when the run was stopped
+       when the run was stopped. A second run, held to one core and stopped
+       by its budget of 2 hours, passed steps 0 to 14 of the base case and
+       was checking step 15. The prover took one job at a time on that
+       core, so its induction step did not start
 
 The proved properties run as concurrent SVA in the checkers of the survivor
 sorter and of the rank sort in every sorter and lane test of the build.
@@ -2637,6 +2640,110 @@ minutes of wall-clock time and 1,007 s of user and 295 s of system CPU time.
 The three level element rows on lines of the build without the option (m72,
 m75 and m78) run the unit's 25 tests of the option before the default-build
 test that kills them.
+
+Equivalent rows in the a-priori input build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ten rows marked equivalent mutate lines of the LLR generator (four rows) and
+the level element (six rows) that the build with ``PRIOR_INPUT=1`` also
+elaborates. Its LLR generator carries 12-bit values through the soft stage and adds the extrinsic
+stage, and its level element holds the PED unit registers in every build and
+has another square and sum stage. Each of these rows is proved in the prior
+builds that hold its line, with its own harness, which now takes the option as
+a parameter. The eqy files of these builds are named ``<id>_prior*.eqy`` and
+the SymbiYosys tasks ``level<n>_prior*``, so ``python3 dv/mutants/mutants.py
+equiv --build prior`` runs them alone. ``--build`` takes a pattern that the
+build name of an eqy file or sby task must match, and ``--timeout`` gives each
+run a wall-clock budget, after which the run is stopped and the row is
+reported undecided, which fails the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 44 26 20
+
+   * - Row
+     - Builds and levels proved
+     - Proof
+     - Time
+   * - m12
+     - prior, prior 1024-QAM, prior 8-layer, prior 8-layer 1024-QAM
+     - eqy on the soft stage, 563, 687, 1,068 and 1,316 partitions
+     - 38, 45, 14 and 16 minutes
+   * - m18
+     - prior, prior 1024-QAM, prior 8-layer, prior 8-layer 1024-QAM
+     - eqy on the odd symbol grid, 4,130, 5,121, 7,136 and 8,383 partitions
+     - 35, 49, 43 and 49 minutes
+   * - m54
+     - prior 1024-QAM, prior 8-layer 1024-QAM
+     - eqy on the odd symbol grid, 5,121 and 8,383 partitions
+     - 49 and 58 minutes
+   * - m55
+     - prior 1024-QAM, prior 8-layer 1024-QAM
+     - eqy, 3,473 and 6,415 partitions
+     - 40 and 61 minutes
+   * - m05
+     - prior and prior 1024-QAM at levels 2, 4 and 6, prior 8-layer and
+       prior 8-layer 1024-QAM at levels 2 to 14
+     - miter of the stage parameters
+     - 50 minutes
+   * - m44, m45
+     - prior and prior 1024-QAM at levels 2 and 3, prior 8-layer and prior
+       8-layer 1024-QAM at levels 2, 3, 8 and 9
+     - miter of the PED unit registers
+     - 4 minutes
+   * - m58, m59
+     - prior 8-layer at levels 0, 2, 3 and 14, prior 8-layer 1024-QAM at
+       level 14
+     - miter of the coarsening flags
+     - 2 minutes
+   * - m62
+     - prior at levels 2 and 3, prior 1024-QAM at level 2, prior 8-layer at
+       levels 0 and 14, prior 8-layer 1024-QAM at level 14
+     - check of the grid bias reads
+     - 1 minute
+
+The times are wall-clock times of each eqy run, in the order of the builds,
+and of each SymbiYosys run. The runs shared one or two cores of the build
+machine with each other and with other jobs. The six eqy runs in the prior and
+prior 1024-QAM builds ran together on one core, the 8-layer runs together on
+one or two, and the SymbiYosys tasks of a row ran one after another. A first
+8-layer run of m12, which shared one core with five others, was stopped with
+160 of 1,068 and 84 of 1,316 partitions proved, and the times above are those
+of a second run on two cores. Every proof ran on the RTL of commit 79efcc2.
+
+m44 and m45 were proved before in the 1024-QAM builds only, the builds that
+had the PED unit registers. The prior build holds them without 1024-QAM
+too, and it reads ``select_unit`` in the placement shift of the select stage
+and in ``square_unit``, both on a valid select beat, and ``grid_unit`` only in
+the load of ``select_unit``. These reads lie inside those that the miter
+asserts, whose 1024-QAM setting is now a parameter. In the prior build
+``select_coarse`` is read on every valid select beat and ``square_coarse`` on
+a first beat of the square stage, inside the reads that the miter of m58 and
+m59 asserts. The prior build loads the select bias from the grid bias on a
+first beat of the grid stage, as the other builds without 1024-QAM do, which
+is the read that the check of m62 covers. A copy of the element whose grid
+stage loads ``select_unit`` from ``mul_unit`` fails the miter of m45 at level
+2 of the prior build and level 8 of the prior 8-layer build.
+
+The odd-grid wrapper of m18 and m54 now passes the option and the prior code
+ports of the generator, which a build without the option does not read. With
+the new wrapper, ``m18.eqy`` (default build) and ``m54.eqy`` (1024-QAM build)
+passed again in 5 minutes each on two cores. The other files of m18 and m54
+without the option were not run again. The default-build tasks of m44, m58
+and m62, whose miters now take the option as a parameter, passed again in
+under half a minute each.
+
+The other rows marked equivalent were not run in the prior build. The lines
+of m43 (the scaled select bias) and m74 (the prior flag of the soft path) lie
+in blocks that the prior build does not elaborate. m16, m37 and m68 mutate the
+QR scaling stage, which has no parameter of the option and is instantiated
+with the same parameters in the prior build, so the module that their proofs
+read is the one that the prior build elaborates. m73 was proved in the prior
+builds when it was drawn. m50 mutates the level records of the search lane
+and m63 the output slots of the rotation unit. Both lines run in the prior
+build, which keeps the prior fields in the level records and adds the prior
+map to the rotation unit, and neither harness takes the option, so these two
+rows are not proved there.
 
 Netlist checks
 --------------
