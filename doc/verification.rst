@@ -1696,11 +1696,13 @@ default build, and the unit's bound checker runs in every one of them.
        slot is clipped
    * - ``back_dispatch_prior``, ``_one_lane``, ``_no_qam256_w4``, ``_qam1024``, ``_l8``
      - Behavioural lanes that stop for 1,000 cycles, so that the per-lane
-       prior FIFO fills to its depth. Each lane must take the priors of its
-       own vector, and every prior FIFO read must return the codes written
-       with that lane's vector, in order and in the slots the build keeps.
-       The test fails unless a FIFO was full, read in consecutive cycles and
-       read beside a write
+       prior FIFO fills to its depth. The output is held ready during the
+       stop, so that the result FIFOs drain and every credit goes to a
+       stopped lane. Each lane must take the priors of its own vector, and
+       every prior FIFO read must return the codes written with that lane's
+       vector, in order and in the slots the build keeps. The test fails
+       unless the prior FIFO of every lane was full and the FIFOs were read
+       in consecutive cycles and beside a write
    * - ``back_dispatch_prior_macros``, ``_l8_qam1024_macros``
      - The same on the RAM macro models, 1,500 and 2,000 vectors
 

@@ -409,6 +409,10 @@ module tb_dispatch #(
       phase <= 0;
     end else if (fill_stop_q) begin
       pack_disp_ready <= 1'b0;
+    end else if (lane_stop_q) begin
+      // ready while the lanes are stopped, or results held in the result fifos keep credits that
+      // the prior fifos need to fill
+      pack_disp_ready <= 1'b1;
     end else begin
       if ($urandom_range(0, PHASE_CYCLES - 1) == 0) begin
         phase <= $urandom_range(0, 3);
@@ -541,10 +545,15 @@ module tb_dispatch #(
                  lane_vectors[lane]);
           errors++;
         end
+        if (most_codes[lane] != DEPTH) begin
+          $error("lane %0d prior fifo held %0d at most, not its %0d", lane, most_codes[lane],
+                 DEPTH);
+          errors++;
+        end
       end
       $display("%0d reads in consecutive cycles, %0d beside a write", code_runs, code_meets);
-      if (most_codes[0] != DEPTH || code_runs == 0 || code_meets == 0) begin
-        $error("prior fifo not filled, or reads not back to back or beside a write");
+      if (code_runs == 0 || code_meets == 0) begin
+        $error("prior fifo reads not back to back or beside a write");
         errors++;
       end
     end
