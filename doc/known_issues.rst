@@ -79,7 +79,7 @@ not yet run, with its reason.
    * - Every build has the ``s_prior`` ports
      - SystemVerilog has no optional ports, so the top carries ``s_prior_tdata``, ``s_prior_tuser``, ``s_prior_tlast``, ``s_prior_tvalid`` and ``s_prior_tready`` in every build. A build without ``PRIOR_INPUT`` never reads the inputs and holds ``s_prior_tready`` low (``top_prior_refused`` and ``top_prior_refused_q1024`` toggle ``s_prior_tvalid`` at random and fail on a high ``s_prior_tready``), and its integration ties ``s_prior_tvalid`` low. Every other port, register field, cycle count and result of the default build is that of the build before the option
    * - A prior job with zero priors is not bit-exact to the same job without priors
-     - The architecture's list of cases calls the two equal. Under the specification a prior job takes its PED unit from the prior weight (one code is 4 to 8 PED LSB), whatever its codes, and a counter-hypothesis at PED 0xFFFF gives the clip, so its LLRs differ from those of the job without priors by the PED quantization. ``top_prior_zero`` checks both jobs bit for bit against the model and prints the difference, 18, 0 and 4 LLRs in its three jobs of 8 REs and no hard bit. ``top_prior_zero_equal`` expects each prior job to give the beats of its twin without priors and fails, which ``dv/known_failing.txt`` lists: 29 LLRs in 17 of the 32 beats of its prior jobs are one code off, and no hard bit, flag or statistics read differs. Jobs with PRIOR_EN = 0 in the prior build are bit-exact to the default build (``top_prior_mixed_k32_same``, ``top_prior_back_to_back_same``)
+     - The architecture's list of cases calls the two equal. Under the specification a prior job takes its PED unit from the prior weight (one code is 4 to 8 PED LSB), whatever its codes, and a counter-hypothesis at PED 0xFFFF gives the clip, so its LLRs differ from those of the job without priors by the PED quantization. ``top_prior_zero`` checks both jobs bit for bit against the model and prints the difference, 18, 0 and 4 LLRs in its three jobs of 8 REs and no hard bit. ``top_prior_zero_equal`` expects each prior job to give the beats of its twin without priors and fails, which ``dv/known_failing.txt`` lists: 29 LLRs in 17 of the 32 beats of its prior jobs are one code off, and no hard bit, flag or statistics read differs. Jobs with PRIOR_EN = 0 in the prior build are bit-exact to the build without the option, at the default size (``top_prior_mixed_k32_same``, ``top_prior_back_to_back_same``) and with 1024-QAM or 8 layers (``top_prior_q1024_same``, ``top_prior_l8_same``)
    * - A small LLR_SCALE gives a prior job a coarse metric
      - One code is worth 4 to 8 PED LSB, so a natural unit is LLR_SCALE/4 to LLR_SCALE/2 PED LSB, which is coarser than 4 PED LSB for LLR_SCALE below 16. ``make accuracy-prior`` measured LLR_SCALE 16 only. At LLR_SCALE 16 the gap in extrinsic mutual information to floating point reaches 0.0107 bit at 12 dB below the BER-1e-3 point (16-QAM, I_A 0.9), and a diagnosis run at LLR_SCALE 64 gave 0.0021 bit
    * - The zero-channel case gives extrinsic LLRs near 0 only where the list holds a counter-hypothesis

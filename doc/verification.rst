@@ -1873,6 +1873,17 @@ an error when it is not met:
        priors, in the prior build. ``gen_case.py --same-as PRIOR_INPUT=0``
        stops unless the model of the build without the option gives the same
        stimulus and expected files
+   * - ``top_prior_q1024_same``
+     - The ``same_jobs_q1024`` case in the 1024-QAM prior build, checked in
+       the same way against the 1024-QAM build without the option. Seven
+       overlapping jobs without priors of 1 to 4 layers at K of 1, 4, 8, 16
+       and 32 and two drawn at random, LLR_SCALE from 1 to 200 and both bit
+       orders. Six of them have a 1024-QAM layer beside QPSK to 256-QAM
+       layers
+   * - ``top_prior_l8_same``
+     - The ``same_jobs_l8`` case in the 8-layer prior build, checked against
+       the 8-layer build without the option. Seven such jobs of 5 to 8
+       layers of QPSK to 256-QAM
    * - ``top_prior_throughput``
      - 768 REs of 4x8 256-QAM at K=16 with Gaussian priors, both streams
        offered in every cycle, ``+measure +latency_limit=200

@@ -1720,6 +1720,24 @@ top_prior_back_to_back_same.params   := PRIOR_INPUT=1
 top_prior_back_to_back_same.plusargs := +case=back_to_back +gap_pct=20 +ready_pct=70
 top_prior_back_to_back_same.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case back_to_back --build PRIOR_INPUT=1 --same-as PRIOR_INPUT=0
 
+TESTS += top_prior_q1024_same
+top_prior_q1024_same.f        := dv/top/tb_top.f
+top_prior_q1024_same.top      := tb_top
+top_prior_q1024_same.seed     := 1156
+top_prior_q1024_same.dut      := anp_top
+top_prior_q1024_same.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_same.plusargs := +case=same_jobs_q1024 +gap_pct=10 +ready_pct=80
+top_prior_q1024_same.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs_q1024 --build QAM1024=1 --build PRIOR_INPUT=1 --same-as PRIOR_INPUT=0
+
+TESTS += top_prior_l8_same
+top_prior_l8_same.f        := dv/top/tb_top.f
+top_prior_l8_same.top      := tb_top
+top_prior_l8_same.seed     := 1157
+top_prior_l8_same.dut      := anp_top
+top_prior_l8_same.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_same.plusargs := +case=same_jobs_l8 +gap_pct=20 +ready_pct=70
+top_prior_l8_same.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case same_jobs_l8 --build LAYERS_MAX=8 --build PRIOR_INPUT=1 --same-as PRIOR_INPUT=0
+
 # issue rate and latency of prior jobs
 TESTS += top_prior_throughput
 top_prior_throughput.f        := dv/top/tb_top.f
