@@ -30,7 +30,8 @@ $(eval $(call unread_rule,lint-unread,))
 $(eval $(call unread_rule,lint-unread-full,--full))
 lint: lint-unread
 
-# the 8-layer builds stay out of lint, they need three times the processor time of its three builds
+# the 8-layer builds stay out of lint, they need three times the processor time of its default,
+# 1024-QAM and top_small builds
 $(eval $(call unread_rule,lint-unread-l8,--build l8 --build q1024_l8))
 $(eval $(call unread_rule,lint-unread-l8-full,--full --build l8 --build q1024_l8))
 

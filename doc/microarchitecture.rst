@@ -886,16 +886,25 @@ package. Every such bit is listed with its reason in
    * - ``anp_matrix_store``
      - ``qr_store_entry``
      - ``ped_unit`` (3:0)
-     - Stored only in a build with 1024-QAM
+     - Stored only in a build with 1024-QAM or the a-priori input
    * - ``anp_matrix_store``
      - ``ingest_store_desc``
      - ``noise_exp`` (19:16)
      - Kept only in a build with 1024-QAM
+   * - ``anp_matrix_store``
+     - ``ingest_store_desc``
+     - ``prior_en``, ``prior_rm`` and ``prior_rf`` (111:98)
+     - Kept only in the a-priori input build
+   * - ``anp_matrix_store``
+     - ``ingest_store_desc``
+     - Modulation of layers 4 to 7 (89:78)
+     - Kept only in the 8-layer build
 
 ``make lint`` runs ``lint/unread_inputs.py``, which elaborates the top in the
-default build, with ``QAM1024=1`` (build ``q1024`` of the list) and with the
-parameters of ``top_small``, keeps the units of the layout as modules, removes
-logic that drives nothing, and fails on an input bit of a kept unit that no
+default build, with ``QAM1024=1`` (build ``q1024`` of the list), with
+``PRIOR_INPUT=1`` (build ``prior``) and with the parameters of
+``top_small``, keeps the units of the layout as modules, removes logic that
+drives nothing, and fails on an input bit of a kept unit that no
 logic of the unit reads and that has no row in the list, and on a row that no
 longer matches such a bit. ``make lint-unread-full`` also runs the optimizer
 on each unit, which finds bits that only constant or never-selected logic

@@ -99,7 +99,7 @@ adds a build or a run to ``.ci/run``.
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``), the three 8-layer builds (``LAYERS_MAX=8``, with ``QAM1024=1``, and with one lane, hard output, no 256-QAM and ``KMAX=8``), and the three a-priori input builds (``PRIOR_INPUT=1``, with ``QAM1024=1`` and with ``LAYERS_MAX=8``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
+     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``), the a-priori input build (``PRIOR_INPUT=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
    * - ``elab``
      - The synthesis front end reads each of the thirteen builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``, on ``LAYERS_MAX=6`` with ``LAYERS_MAX must be 4 or 8`` and on ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` with ``PRIOR_INPUT needs SOFT_OUTPUT``
    * - ``formal``
@@ -1386,9 +1386,10 @@ build (``LAYERS_MAX=8``, build ``l8`` of ``lint/unread_inputs.txt``) and the
 8-layer 1024-QAM build (``LAYERS_MAX=8 QAM1024=1``, build ``q1024_l8``), both
 with two lanes and the units of ``top_small`` kept. It is not part of the
 per-landing run because its two elaborations take three times the processor
-time of the three builds of ``lint-unread``, which would add about 11 minutes
-of one core to every landing. ``make lint-unread-l8-full`` adds the
-optimizer pass, as ``lint-unread-full`` does for the other builds.
+time of the default, 1024-QAM and ``top_small`` builds of ``lint-unread``,
+which would add about 11 minutes of one core to every landing. ``make
+lint-unread-l8-full`` adds the optimizer pass, as ``lint-unread-full`` does
+for the other builds.
 
 In the 8-layer build the unread bits are those that only 1024-QAM sets or
 needs: the PED unit, the top bit of each modulation code, the sign bits of
@@ -1406,6 +1407,16 @@ descriptor that the matrix store receives in the 8-layer build, and the norms
 and bias terms of the context that column step 0 receives in both builds.
 Their rows were added after that run and checked against its saved results,
 and the second run, with these rows on commit 86985f2, was clean.
+
+The optimizer pass on the RTL of commit 81a01a1, run build by build with
+``lint/unread_inputs.py --full --build``, failed in the default, 1024-QAM
+and ``top_small`` builds on two groups of ``ingest_store_desc`` that the
+store gives as zero: ``prior_en``, ``prior_rm`` and ``prior_rf`` without the
+a-priori input option, and the modulation of layers 4 to 7 without the
+8-layer option. Build ``prior`` showed the second group, ``noise_exp`` and the
+norms and bias terms of column step 0. The rows for them were added and
+checked against the saved results of these runs, and ``make
+lint-unread-full`` was not run again as a whole.
 
 .. list-table::
    :header-rows: 1
@@ -1432,6 +1443,12 @@ and the second run, with these rows on commit 86985f2, was clean.
    * - ``make lint-unread``
      - clean on commit 437b4cf
      - 6.5 minutes, 239 s of processor time, 1.8 GB at most
+   * - ``make lint-unread``
+     - clean with build ``prior`` added, on the RTL of commit 81a01a1
+     - 4.5 minutes, 346 s of processor time, 1.4 GB at most, on cores 2 and 3 at a load average of 28
+   * - ``lint/unread_inputs.py --full``, one build at a time
+     - failed on the RTL and list of commit 81a01a1, on the groups above
+     - default 274 s, ``prior`` 402 s, 1024-QAM and ``top_small`` together 477 s of processor time, 0.9 GB at most, on cores 2 and 3
 
 A-priori input build
 --------------------
@@ -2100,9 +2117,16 @@ The per-landing run covers the build as follows.
      - For the a-priori input build
    * - ``lint``
      - Verilator and slang lint ``PRIOR_INPUT=1`` alone, with ``QAM1024=1``
-       and with ``LAYERS_MAX=8``. ``lint-unread`` does not run on these
-       builds. In the builds it checks, its list names the ``s_prior`` and
-       prior inputs that a build without the option never reads
+       and with ``LAYERS_MAX=8``. ``lint-unread`` checks ``PRIOR_INPUT=1``
+       at the default size (build ``prior`` of its list), in about 105 s of
+       processor time, but not the prior builds with 1024-QAM or 8 layers.
+       In the builds without the option its list names the ``s_prior`` and
+       prior inputs that they never read. In build ``prior`` it names the
+       bits that the default build leaves unread for 1024-QAM and the
+       8-layer option, and beside them the prior codes of slots 32 to 79,
+       the priors of the fifth label bit of each axis and of layers 4 to 7,
+       and in each level element the priors of the axis that the level does
+       not detect
    * - ``elab``
      - The synthesis front end reads the same three builds, and
        ``elab-refuse`` requires ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` to stop with

@@ -17,7 +17,7 @@ import sys
 import tempfile
 
 # builds checked beside the layout, with their parameter overrides
-BUILDS = {"default": [], "q1024": ["QAM1024=1"]}
+BUILDS = {"default": [], "q1024": ["QAM1024=1"], "prior": ["PRIOR_INPUT=1"]}
 
 # builds checked only when named, because each takes several minutes more
 NAMED_BUILDS = {"l8": ["LAYERS_MAX=8"], "q1024_l8": ["LAYERS_MAX=8", "QAM1024=1"]}
@@ -153,7 +153,8 @@ def main():
     parser.add_argument("--waivers", default="lint/unread_inputs.txt")
     parser.add_argument("--out", required=True, help="work folder")
     parser.add_argument("--build", action="append",
-                        help="default, q1024, the layout, l8 or q1024_l8, the first three if not given")
+                        help="default, q1024, prior, the layout, l8 or q1024_l8, "
+                             "the first four if not given")
     parser.add_argument("--full", action="store_true", help="run the optimizer, about 20 minutes")
     args = parser.parse_args()
 
