@@ -73,7 +73,7 @@ not yet run, with its reason.
    * - The rotation unit synthesized alone misses 2.5 ns by 5 ps
      - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
    * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
-     - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``). On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
+     - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``), and the a-priori input lane 1 ps (``SYNTH_BUILD=PRIOR_INPUT=1``), on the grid-bias product of level 7 that the default build shares. On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
    * - The equivalent mutants are proved in chosen builds and at chosen levels
      - ``make mutants-equiv`` proves every row marked equivalent on the current RTL in the default, 1024-QAM, ``LAYERS_MAX=8`` and 8-layer 1024-QAM builds that hold its line, the rows of the LLR generator and the level element also in those of the four builds with ``PRIOR_INPUT=1`` that hold their lines, and m50 also in the three builds without 256-QAM. The builds with 4-bit LLRs or hard output only, and those without 256-QAM for the other rows, were not run. m05, m43 to m45, m50, m58, m59 and m62 are proved at the levels that ``doc/verification.rst`` (Mutants) lists, not at every level of the lane
    * - Every build has the ``s_prior`` ports
@@ -92,3 +92,5 @@ not yet run, with its reason.
      - Their lines in the search lane and the rotation unit run in the prior build, which keeps the prior fields in the lane's level records and adds the prior map to the rotation unit, and their harnesses do not take the option. The rows of the LLR generator and the level element are proved in the prior builds that hold their lines, and the QR scaling stage of m16, m37 and m68 has no parameter of the option (``doc/verification.rst``, Mutants)
    * - No routed netlist of this RTL was simulated at gate level
      - ``make gate-test`` passes on the synthesized netlists of ``top_small`` and ``top_small_prior`` of this RTL (README, Netlist checks). ``make gate-test-routed`` last passed on the release layout of ``top_small``, which was not laid out again for this RTL. The layout row ``top_small_prior`` has not been laid out, so ``make pnr`` lays it out and ``make equiv`` fails on it until then, and ``lint/unread_inputs.txt`` has no rows for its check
+   * - ``make coverage-full`` and ``make lint-unread-full`` were not run whole on the final commit
+     - ``make coverage-full`` ran on commit 81a01a1 (lines 98.8%, branches 98.6%) and failed on ``back_dispatch_prior_qam1024``, a testbench fill goal that the dispatch testbench now reaches for every seed. The later commits split the prior PED sum of the level element, add a QR checker assertion, format the RTL and add tests; that test, the new tests and two prior element tests pass in the coverage build on commit 0877602, but the whole target was not run again. ``make lint-unread-full`` failed on the earlier RTL for store descriptor bits of the prior and 8-layer fields, which now have rows in ``lint/unread_inputs.txt``, checked build by build against saved results and not run again as a whole

@@ -67,14 +67,11 @@ every landing that changes the RTL.
    * - ``make coverage-full``
      - Every declared test in Verilator but the six listed under ``coverage`` below, with the counts of every build merged, in ``build/coverage_full``
 
-The timed runs of ``.ci/run`` on a clean clone with an empty ``HOME``. Both
-passed (385 tests passed, 1 known failing). The machine was not idle: an
-equivalence check ran beside the 8-core run, and synthesis, simulation and
-proof jobs held the other six cores during the two-core run. The commits
-between a94d8f5 and df205a3 limit each coverage run by processor time, fail
-the coverage step on a unit test left out without a reason, and change
-documents, mutant proof harnesses and the unread-input rows, none of which
-adds a build or a run to ``.ci/run``.
+The timed runs of ``.ci/run`` on a clean clone with an empty ``HOME``, on
+commit 0877602 for 8 cores, which passed (536 tests passed, 2 known failing,
+55 mutants killed) with the machine to itself. The two-core run
+(``taskset -c 0,1``) is of an earlier commit of the option, while
+syntheses and layouts held the other cores.
 
 .. list-table::
    :header-rows: 1
@@ -84,11 +81,16 @@ adds a build or a run to ``.ci/run``.
      - Minutes
      - Commit
    * - 8
-     - 24 (coverage step 10.1)
-     - df205a3
+     - 19
+     - 0877602
    * - 2 (``taskset -c 0,1``)
-     - 50 (coverage step 23.4)
-     - a94d8f5
+     - 77, coverage step stopped on a testbench build error
+     - fb1ecca
+
+An earlier 8-core run on commit 79efcc2 took 32 minutes with the machine
+loaded by layouts, syntheses and proofs (one-minute load up to 65), and
+stopped at its coverage step on a testbench reader that Verilator took
+otherwise than the simulator, mended since.
 
 .. list-table::
    :header-rows: 1
@@ -2779,6 +2781,12 @@ one or two, and the SymbiYosys tasks of a row ran one after another. A first
 8-layer run of m12, which shared one core with five others, was stopped with
 160 of 1,068 and 84 of 1,316 partitions proved, and the times above are those
 of a second run on two cores. Every proof ran on the RTL of commit 79efcc2.
+The level element rows (m05, m44, m45, m58, m59 and m62) were proved again
+in the same prior builds and levels on commit 0877602, whose element adds
+the prior PED sum in two halves, with ``python3 dv/mutants/mutants.py equiv
+--build prior`` on six cores beside the two-core timed run of ``.ci/run``: m05 in 162 s and
+the others in 4 to 18 s each. The LLR generator changed after 79efcc2 only in
+formatting, and its rows were not proved again.
 
 m44 and m45 were proved before in the 1024-QAM builds only, the builds that
 had the PED unit registers. The prior build holds them without 1024-QAM
