@@ -68,10 +68,9 @@ every landing that changes the RTL.
      - Every declared test in Verilator but the six listed under ``coverage`` below, with the counts of every build merged, in ``build/coverage_full``
 
 The timed runs of ``.ci/run`` on a clean clone with an empty ``HOME``, on
-commit 0877602 for 8 cores, which passed (536 tests passed, 2 known failing,
-55 mutants killed) with the machine to itself. The two-core run
-(``taskset -c 0,1``) is of an earlier commit of the option, while
-syntheses and layouts held the other cores.
+commit 0877602. Both passed (536 tests passed, 2 known failing, 55 mutants
+killed). The 8-core run had the machine to itself. During the two-core run
+(``taskset -c 0,1``) equivalence proofs and coverage runs held other cores.
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +83,8 @@ syntheses and layouts held the other cores.
      - 19
      - 0877602
    * - 2 (``taskset -c 0,1``)
-     - 77, coverage step stopped on a testbench build error
-     - fb1ecca
+     - 66
+     - 0877602
 
 An earlier 8-core run on commit 79efcc2 took 32 minutes with the machine
 loaded by layouts, syntheses and proofs (one-minute load up to 65), and
