@@ -3108,6 +3108,15 @@ def case_same_jobs(sc):
 SAME_SCALES = (1, 200, 3, 60, 16, 2, 100)
 
 
+# seven overlapping jobs at K of 1 to 32, each made by job(n, k) as its configuration and SNR
+def same_jobs_run(sc, gap, job):
+    rng = sc.rng
+    ks = (1, 4, 8, 16, 32, int(rng.integers(2, 32)), int(rng.integers(1, 33)))
+    cfgs, snrs = zip(*(job(n, k) for n, k in enumerate(ks)))
+    overlapped_jobs(sc, list(cfgs), gap, list(snrs))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
 # Jobs without priors that the builds with and without the a-priori input must run alike, for
 # gen_case.py --same-as PRIOR_INPUT=0. Each job but the last has a 1024-qam layer beside layers of
 # the other modulations, and K runs from 1 to 32.
@@ -3116,21 +3125,20 @@ def case_same_jobs_q1024(sc):
         raise m.ScenarioError('a case of the build with QAM1024')
     sc.start()
     rng = sc.rng
-    cfgs = []
-    snrs = []
-    for n, k in enumerate((1, 4, 8, 16, 32, int(rng.integers(2, 32)), int(rng.integers(1, 33)))):
+
+    def job(n, k):
         layers = 1 + n % 4
         modulation = [(n + layer) % 4 for layer in range(layers)]
         if n < 6:
             modulation[int(rng.integers(0, layers))] = Q
-        cfgs.append(cfg_of(layers=layers, antennas=int(rng.integers(layers, 9)),
-                           modulation=modulation + [0] * (4 - layers), k=k, group_size=int(rng.integers(1, 13)),
-                           subcarriers=int(rng.integers(1, 13)), symbols=int(rng.integers(1, 3)),
-                           llr_scale=SAME_SCALES[n], llr_clip=llr_clip_max(sc) - n % 2,
-                           bit_order=n % 2, noise_exp=noise_exp_of(modulation)))
-        snrs.append(int(rng.integers(30, 41)))
-    overlapped_jobs(sc, cfgs, 180, snrs)
-    sc.check(irq_enable=m.IRQ_JOB_DONE)
+        cfg = cfg_of(layers=layers, antennas=int(rng.integers(layers, 9)),
+                     modulation=modulation + [0] * (4 - layers), k=k, group_size=int(rng.integers(1, 13)),
+                     subcarriers=int(rng.integers(1, 13)), symbols=int(rng.integers(1, 3)),
+                     llr_scale=SAME_SCALES[n], llr_clip=llr_clip_max(sc) - n % 2,
+                     bit_order=n % 2, noise_exp=noise_exp_of(modulation))
+        return cfg, int(rng.integers(30, 41))
+
+    same_jobs_run(sc, 180, job)
 
 
 # the same for jobs of 5 to 8 layers in the 8-layer build
@@ -3139,19 +3147,17 @@ def case_same_jobs_l8(sc):
     sc.start()
     rng = sc.rng
     mods = top_modulations(sc)
-    cfgs = []
-    snrs = []
-    for n, k in enumerate((1, 4, 8, 16, 32, int(rng.integers(2, 32)), int(rng.integers(1, 33)))):
+
+    def job(n, k):
         layers = 5 + n % 4
         modulation = [int(rng.choice(mods)) for _ in range(layers)]
         cfg = l8_cfg(modulation, antennas=int(rng.integers(layers, 9)), k=k, group_size=int(rng.integers(1, 9)),
                      subcarriers=int(rng.integers(1, 9)), symbols=int(rng.integers(1, 3)),
                      llr_scale=SAME_SCALES[n], llr_clip=llr_clip_max(sc) - n % 2,
                      bit_order=n % 2)
-        cfgs.append(cfg)
-        snrs.append(l8_snr(cfg) + int(rng.integers(-4, 3)))
-    overlapped_jobs(sc, cfgs, 190, snrs)
-    sc.check(irq_enable=m.IRQ_JOB_DONE)
+        return cfg, l8_snr(cfg) + int(rng.integers(-4, 3))
+
+    same_jobs_run(sc, 190, job)
 
 
 def l8_throughput_cfg(sc, layers=8, symbols=8):
