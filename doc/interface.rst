@@ -609,7 +609,7 @@ the stream realigns without software action.
    * - ``s_samp`` beat whose slot number differs from the open job's
      - ``SAMP_FRAME``. The job ends with one pad RE, which carries tlast, the job id, the pad flag and zero data. The beat is then handled as a beat with no job open
    * - Group beyond the bank's written count
-     - No error. The RE is rotated with the zero entry (all fields zero, permutation k to k)
+     - No error. The RE is rotated with the zero entry (all fields zero, permutation k to k). In a prior job the RE is detected as an RE without priors (see A-priori input build)
    * - Zero or rank-deficient channel, zero noise
      - No error. Zero rows of R give equal PEDs and the sort key decides ties
    * - PED saturation
@@ -1156,6 +1156,16 @@ those of Search, so a parent's children need not come in PED order. With
 of each parent in Schnorr-Euchner order, keeps the 2 first in key order and
 marks the others invalid. A child outside the cap is never formed, whatever
 its prior.
+
+Groups beyond the written count. An RE of a prior job whose group lies
+beyond its bank's written count (a job closed early on ``s_chan``) has no
+channel information. It takes its ``s_prior`` beat as any other RE, but its
+codes are not used: it is detected as an RE without priors, with zero signs
+and penalties, the zero entry's PED unit and noise scale, LLRs by the rule of
+LLR generation and no extrinsic subtraction. Its hard bits, LLRs, flags and
+statistics are those of the same RE in the same job with PRIOR_EN = 0: an LLR
+is 0 wherever the list holds a counter-hypothesis and ``sg * LLR_CLIP``
+otherwise. A pad RE keeps the rule of pad REs.
 
 Extrinsic LLRs. The hard bits are those of the first entry. For each bit with
 ML bit value ``a`` (``sg = +1`` for ``a = 0``, else ``-1``) and prior ``L``,

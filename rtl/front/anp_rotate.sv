@@ -695,7 +695,7 @@ module anp_rotate
 
     assign rot_regs_prior_err = err_q;
 
-    // codes of the job's slots, clipped to LLR_CLIP
+    // codes of the job's slots, clipped to LLR_CLIP, none on a zero entry
     always_comb begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic signed [LLR_W_MAX:0] value;
@@ -712,14 +712,14 @@ module anp_rotate
         end else if (value < -limit) begin
           value = -limit;
         end
-        code_in[slot] = (prior_take && slot_read[slot]) ? LLR_W'(value) : '0;
+        code_in[slot] = (prior_take && slot_read[slot] && !zero_group) ? LLR_W'(value) : '0;
       end
     end
 
     always_ff @(posedge clk) begin
       if (issue) begin
         code_s1  <= code_in;
-        prior_s1 <= job_desc_q.cfg.prior_en;
+        prior_s1 <= job_desc_q.cfg.prior_en && !zero_group;
       end
     end
 
