@@ -719,7 +719,7 @@ module anp_rotate
     always_ff @(posedge clk) begin
       if (issue) begin
         code_s1  <= code_in;
-        prior_s1 <= job_desc_q.cfg.prior_en && !zero_group;
+        prior_s1 <= job_desc_q.cfg.prior_en && (pad_issue || !zero_group);
       end
     end
 
