@@ -570,17 +570,17 @@ def build(rng, scenario, job_total, qam1024, layers_max, source=None):
     return jobs, beats
 
 
-def vector(job, entry, y, last, pad, data=None):
+def vector(job, entry, y, last, pad, data=None, written=True):
     cfg = job['cfg']
     qam1024 = cfg.get('qam1024', 0)
-    prior_en = cfg.get('prior_en', 0)
+    prior_en = cfg.get('prior_en', 0) if written else 0
     z = model.rotate(entry, y, cfg)
     z_det = [z[cfg['layers'] - 1 - j] for j in range(cfg['layers'])]
     ctx = model.context(entry, cfg, job['job_id'], last, pad)
     ctx['prior_en'] = prior_en
     ctx['ped_down'] = entry.get('ped_down', 0) if prior_en else 0
     ctx['ped_unit'] = entry.get('ped_unit', 0) if qam1024 or prior_en else 0
-    codes = [0] * NUM_BITS_MAX if data is None else prior_codes(cfg, data, qam1024)
+    codes = [0] * NUM_BITS_MAX if data is None or not prior_en else prior_codes(cfg, data, qam1024)
     prior = prior_map(cfg, entry, codes, qam1024)
     return '%s %s %s' % (pack_vec(z_det, ctx), pack_prior(prior), pack_codes(codes))
 
@@ -605,16 +605,15 @@ def expect(jobs, beats, layers_max, framing):
                     job = None
                     continue
                 group = subcarrier // cfg['group_size']
-                if group < job['count']:
-                    entry = job['entries'][group]
-                else:
-                    entry = model.zero_entry(layers_max)
+                written = group < job['count']
+                entry = job['entries'][group] if written else model.zero_entry(layers_max)
                 by_count = subcarrier == cfg['subcarriers'] - 1 and symbol == cfg['symbols'] - 1
                 last = by_count or tlast
                 if tlast != by_count:
                     frame_errors += 1
                 data = framing.take(job['slot'], last) if live else None
-                vectors.append(vector(job, entry, y, int(last), 0, data))
+                # the prior beat of an unwritten group is taken and its codes are not used
+                vectors.append(vector(job, entry, y, int(last), 0, data, written))
                 subcarrier += 1
                 if subcarrier == cfg['subcarriers']:
                     subcarrier = 0

@@ -1140,13 +1140,18 @@ class Block:
         index = job['count']
         job['count'] = index + 1
         group = (index % cfg['subcarriers']) // cfg['group_size']
-        entry = bank['entries'][group] if group < bank['count'] else zero_entry(self.build['layers_max'])
+        written = group < bank['count']
+        entry = bank['entries'][group] if written else zero_entry(self.build['layers_max'])
         by_count = job['count'] == job['total']
         end = last or by_count
         if last != by_count:
             self.irq_status |= IRQ_SAMP_FRAME
 
+        # an unwritten group of a prior job takes its prior beat and is detected without priors
         pcode = self.prior_for_re(end)
+        if not written:
+            cfg = dict(cfg, prior_en=0)
+            pcode = clip_codes([], cfg)
         ctx = context(entry, cfg, job['job_id'], end, 0)
         z_det = det_order(rotate(entry, y, cfg), cfg['layers'])
         if ctx['prior_en']:

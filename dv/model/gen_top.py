@@ -4021,6 +4021,188 @@ def case_prior_l8_mixed(sc):
     sc.check(irq_enable=m.IRQ_JOB_DONE)
 
 
+# Prior jobs closed early on s_chan by the last-group flag. The REs of the unwritten groups take their
+# prior beats and are detected without priors, so each job is run again without priors on the same
+# samples, channel and early close, and their beats must be the same in both jobs.
+
+# codes on every slot, none zero, of both signs, about a third at the ends of the range or at the clip
+def nonzero_codes(sc, cfg, count):
+    low, high = code_limits(sc)
+    clip = cfg['llr_clip']
+    strong = (low, high, low + 1, -clip, clip)
+    codes = []
+    for _ in range(count):
+        if sc.rng.random() < 0.35:
+            codes.append(strong[int(sc.rng.integers(len(strong)))])
+        else:
+            codes.append(int(sc.rng.integers(1, high + 1)) * (1 if sc.rng.random() < 0.5 else -1))
+    return codes
+
+
+def nonzero_res(sc, cfg, channels, snr_db):
+    res = []
+    for r in range(cfg['subcarriers'] * cfg['symbols']):
+        group = (r % cfg['subcarriers']) // cfg['group_size']
+        x, bits = sent_symbols(sc, cfg)
+        res.append((received(sc, channels[group], x, cfg, snr_db), nonzero_codes(sc, cfg, len(bits)), bits))
+    return res
+
+
+def early_closed_chan(sc, cfg, slot, channels, written, snr_db):
+    sc.commit(cfg)
+    sc.send_chan(cfg, slot, channels, noise_field(snr_db, cfg['noise_exp']), groups=written,
+                 last_flag_at=written - 1)
+
+
+def unwritten_res(cfg, written, count=None):
+    total = cfg['subcarriers'] * cfg['symbols'] if count is None else count
+    return [r for r in range(total) if (r % cfg['subcarriers']) // cfg['group_size'] >= written]
+
+
+# the beats of the unwritten groups against the twin without priors, which follows the job, and the LLR
+# rule of the zero entry. A job ended by a slot change has count REs and then its pad RE.
+def compare_twins(sc, name, cfg, first, res, unwritten, count=None):
+    sc.run.barrier('the comparison with the job without priors')
+    out = sc.run.block.out
+    twin = next(n for n in range(first, len(out)) if out[n]['job_id'] != out[first]['job_id'])
+    clip = cfg['llr_clip']
+    count = len(res) if count is None else count
+    if not unwritten or len(unwritten) == count:
+        raise m.ScenarioError('%s: the job needs REs in written and in unwritten groups' % name)
+    if count < len(res) and not (out[first + count]['pad'] and out[first + count] == dict(
+            out[twin + count], job_id=out[first + count]['job_id'])):
+        raise m.ScenarioError('%s: the pad RE differs from the one of the job without priors' % name)
+    for r in unwritten:
+        with_prior, without = out[first + r], out[twin + r]
+        for key in ('llr', 'hard', 'ped_sat', 'clipped', 'clip_count', 'pad', 'last'):
+            if with_prior[key] != without[key]:
+                raise m.ScenarioError('%s: RE %d of an unwritten group differs from the job without priors in %s'
+                                      % (name, r, key))
+        for slot, bit in enumerate(res[r][2]):
+            if bit is None:
+                continue
+            sign = -1 if with_prior['hard'][slot] else 1
+            if with_prior['llr'][slot] not in (0, sign * clip):
+                raise m.ScenarioError('%s: RE %d slot %d of an unwritten group has the LLR %d'
+                                      % (name, r, slot, with_prior['llr'][slot]))
+    return sum(out[first + r]['llr'] != out[twin + r]['llr'] for r in range(count) if r not in unwritten)
+
+
+def zero_entry_plans(sc):
+    top = top_modulation(sc)
+    clip = llr_clip_max(sc)
+    plans = [(dict(k=min(16, kmax_of(sc)), modulation=[top, 2, 1, 0], group_size=2, subcarriers=8, symbols=2,
+                   llr_scale=16, llr_clip=clip, noise_exp=noise_exp_of([top])), 1),
+             (dict(k=8, layers=2, antennas=4, modulation=[1, top, 0, 0], group_size=3, subcarriers=9, symbols=2,
+                   llr_scale=40, llr_clip=clip // 2, bit_order=1, noise_exp=noise_exp_of([top])), 2),
+             (dict(k=8, layers=2, antennas=2, modulation=[0, 0, 0, 0], group_size=2, subcarriers=6, symbols=2,
+                   llr_scale=100, llr_clip=clip - 1), 1)]
+    if sc.width == 8:
+        plans += [(dict(k=16, layers=8, antennas=8, modulation=[top, 0, 1, 2, 3, 2, 1, 0], group_size=2, subcarriers=6,
+                        symbols=2, llr_scale=24, llr_clip=clip, noise_exp=noise_exp_of([top])), 1),
+                  (dict(k=16, layers=5, antennas=6, modulation=[1, 2, 0, top, 1], group_size=1, subcarriers=4,
+                        symbols=2, llr_scale=60, llr_clip=clip - 3, bit_order=1, noise_exp=noise_exp_of([top])), 2)]
+    return [(pcfg(**fields), written) for fields, written in plans]
+
+
+def zero_entry_snr(cfg):
+    mods = cfg['modulation'][:cfg['layers']]
+    return l8_snr(cfg) if cfg['layers'] > 4 else PRIOR_SNR[max(mods)]
+
+
+def case_prior_zero_entry(sc):
+    require_prior(sc)
+    sc.start()
+    for n, (cfg, written) in enumerate(zero_entry_plans(sc)):
+        slot = 1 + 2 * n
+        snr_db = zero_entry_snr(cfg)
+        channels = sc.job_channels(cfg)
+        early_closed_chan(sc, cfg, slot, channels, written, snr_db)
+        res = nonzero_res(sc, cfg, channels, snr_db)
+        first = len(sc.run.block.out)
+        send_res(sc, slot, res)
+        sc.run.barrier('the prior job')
+        if sc.run.block.prior_stage is not None or sc.run.block.irq_status & m.IRQ_PRIOR_FRAME:
+            raise m.ScenarioError('prior_zero_entry: job %d leaves a prior beat or a framing error' % n)
+
+        plain = dict(cfg, prior_en=0)
+        early_closed_chan(sc, plain, slot + 1, channels, written, snr_db)
+        send_res(sc, slot + 1, res, priors=False)
+        unwritten = unwritten_res(cfg, written)
+        moved = compare_twins(sc, 'prior_zero_entry', cfg, first, res, unwritten)
+        print('prior_zero_entry job %d: %d REs of unwritten groups as without priors, %d of %d others moved by priors'
+              % (n, len(unwritten), moved, len(res) - len(unwritten)))
+        prior_check(sc)
+
+
+# A prior job after an early close, with the channel of its twin without priors. The REs sent, the prior
+# beats sent and the RE whose prior beat carries tlast (-1 for none) set its framing.
+def framed_twins(sc, cfg, slot, written, samp_count, prior_count, prior_tlast):
+    snr_db = PRIOR_SNR[max(cfg['modulation'][:cfg['layers']])]
+    channels = sc.job_channels(cfg)
+    early_closed_chan(sc, cfg, slot, channels, written, snr_db)
+    res = nonzero_res(sc, cfg, channels, snr_db)
+    first = len(sc.run.block.out)
+    send_res(sc, slot, res, samples=False, count=prior_count, tlast_at=prior_tlast)
+    send_res(sc, slot, res, count=samp_count, priors=False)
+    early_closed_chan(sc, dict(cfg, prior_en=0), slot + 1, channels, written, snr_db)
+    return res, first, snr_db
+
+
+def zero_entry_check(sc, name, cfg, written, first, res, count=None):
+    unwritten = unwritten_res(cfg, written, count)
+    moved = compare_twins(sc, name, cfg, first, res, unwritten, count)
+    print('%s: %d REs of unwritten groups as without priors, %d others moved by priors' % (name, len(unwritten), moved))
+
+
+def case_prior_q1024_zero_entry(sc):
+    require_prior(sc)
+    if not sc.run.block.build['qam1024']:
+        raise m.ScenarioError('prior_q1024_zero_entry is a case of the build with QAM1024')
+    sc.start()
+    clip = llr_clip_max(sc)
+    sigma = prior_sigma(0.9)
+
+    # tlast on the prior beat of an unwritten group's RE cuts the priors of the written groups after it
+    cfg = pcfg(k=16, modulation=[Q, 2, Q, 1], group_size=2, subcarriers=6, symbols=2, llr_scale=16, llr_clip=clip,
+               noise_exp=noise_exp_of([Q]))
+    res, first, snr_db = framed_twins(sc, cfg, 1, 1, 12, 4, 3)
+    send_res(sc, 2, res, priors=False)
+    zero_entry_check(sc, 'prior_q1024_zero_entry cut', cfg, 1, first, res)
+    if not sc.run.block.irq_status & m.IRQ_PRIOR_FRAME:
+        raise m.ScenarioError('prior_q1024_zero_entry: the cut sets no PRIOR_FRAME')
+    prior_job(sc, cfg, 3, snr_db, 'gauss', sigma)
+    prior_check(sc)
+
+    # the last RE, in an unwritten group, without a beat that carries tlast, and the drop after it
+    cfg = pcfg(k=8, layers=2, antennas=4, modulation=[Q, Q, 0, 0], group_size=3, subcarriers=9, symbols=1,
+               llr_scale=48, llr_clip=clip - 7, bit_order=1, noise_exp=noise_exp_of([Q]))
+    res, first, snr_db = framed_twins(sc, cfg, 4, 1, 9, 9, -1)
+    send_res(sc, 5, res, priors=False)
+    zero_entry_check(sc, 'prior_q1024_zero_entry unended', cfg, 1, first, res)
+    if sc.run.block.prior_drop != 4:
+        raise m.ScenarioError('prior_q1024_zero_entry: the job ends without the drop of its later beats')
+    # the dropped beats wait in the stage until the next prior job opens, so they follow its commit
+    sc.commit(cfg)
+    stale = nonzero_res(sc, cfg, sc.job_channels(cfg), snr_db)
+    send_res(sc, 4, stale, samples=False, count=2, tlast_at=1)
+    prior_job(sc, cfg, 6, snr_db, 'gauss', sigma, commit=False)
+    prior_check(sc)
+
+    # a slot change after REs of unwritten groups ends the job with a pad RE, and its later beats are dropped
+    cfg = pcfg(k=16, layers=3, antennas=6, modulation=[1, Q, 3, 0], group_size=2, subcarriers=8, symbols=2,
+               llr_scale=90, llr_clip=clip, noise_exp=noise_exp_of([Q]))
+    res, first, snr_db = framed_twins(sc, cfg, 7, 2, 7, 7, -1)
+    send_res(sc, 8, res, count=7, priors=False)
+    if sc.run.block.prior_drop != 7 or not sc.run.block.out[first + 7]['pad']:
+        raise m.ScenarioError('prior_q1024_zero_entry: the slot change leaves no pad RE and drop')
+    sc.commit(cfg)
+    send_res(sc, 7, res, start=7, samples=False)
+    prior_job(sc, cfg, 9, snr_db, 'gauss', sigma, commit=False)
+    zero_entry_check(sc, 'prior_q1024_zero_entry pad', cfg, 2, first, res, 7)
+    prior_check(sc)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

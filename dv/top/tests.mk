@@ -1937,6 +1937,34 @@ top_prior_l8_q1024_mixed.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
 top_prior_l8_q1024_mixed.plusargs := +case=prior_l8_mixed +gap_pct=10 +ready_pct=90
 top_prior_l8_q1024_mixed.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_mixed --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
 
+# prior jobs closed early on s_chan, whose unwritten groups must leave as in the same jobs without priors
+TESTS += top_prior_zero_entry
+top_prior_zero_entry.f        := dv/top/tb_top.f
+top_prior_zero_entry.top      := tb_top
+top_prior_zero_entry.seed     := 1158
+top_prior_zero_entry.dut      := anp_top
+top_prior_zero_entry.params   := PRIOR_INPUT=1
+top_prior_zero_entry.plusargs := +case=prior_zero_entry +gap_pct=20 +prior_gap_pct=10 +ready_pct=70
+top_prior_zero_entry.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero_entry --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_zero_entry
+top_prior_l8_zero_entry.f        := dv/top/tb_top.f
+top_prior_l8_zero_entry.top      := tb_top
+top_prior_l8_zero_entry.seed     := 1159
+top_prior_l8_zero_entry.dut      := anp_top
+top_prior_l8_zero_entry.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_zero_entry.plusargs := +case=prior_zero_entry +gap_pct=10 +ready_pct=80
+top_prior_l8_zero_entry.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_zero_entry --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_q1024_zero_entry
+top_prior_q1024_zero_entry.f        := dv/top/tb_top.f
+top_prior_q1024_zero_entry.top      := tb_top
+top_prior_q1024_zero_entry.seed     := 1160
+top_prior_q1024_zero_entry.dut      := anp_top
+top_prior_q1024_zero_entry.params   := QAM1024=1 PRIOR_INPUT=1
+top_prior_q1024_zero_entry.plusargs := +case=prior_q1024_zero_entry +gap_pct=20 +prior_gap_pct=20 +ready_pct=70
+top_prior_q1024_zero_entry.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_q1024_zero_entry --build QAM1024=1 --build PRIOR_INPUT=1
+
 # PRIOR_EN refused in builds without the option, with s_prior_tvalid toggling at random
 TESTS += top_prior_refused
 top_prior_refused.f        := dv/top/tb_top.f
