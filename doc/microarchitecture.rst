@@ -1088,6 +1088,14 @@ a queue of 6 entries, together with PRIOR_EN of the job and ``ped_down`` of
 the group's entry. This queue, the mapper's queue of 6 entries and the context
 and result queues pop together.
 
+An RE of a prior job whose group lies beyond the bank's written count still
+takes its ``s_prior`` beat, but its codes are set to zero and its PRIOR_EN is
+cleared at issue. The search lane, the dispatcher's prior FIFO and the LLR
+generator therefore treat the vector as one without priors. A pad RE at such a
+position keeps the PRIOR_EN of its job. The checker follows each RE from issue
+to the output to hold both rules (``a_zero_group_no_prior``,
+``a_written_group_prior``, ``a_pad_prior_flag``).
+
 Prior mapper
 ~~~~~~~~~~~~
 

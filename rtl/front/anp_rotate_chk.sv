@@ -42,6 +42,7 @@ module anp_rotate_chk
     input dprior_t                                      rot_disp_prior,
     input pcode_t                                       rot_disp_code,
     input logic                                         job_open_q,
+    input desc_t                                        job_desc_q,
     input logic                                         job_slot_match,
     input logic                                         issued_q,
     input logic                                         fetch_q,
@@ -50,6 +51,7 @@ module anp_rotate_chk
     input logic                                         issue_re,
     input logic                                         pad_issue,
     input logic                                         re_last,
+    input logic                                         zero_group,
     input logic                                         pop,
     input logic                                         prior_live,
     input logic                                         prior_take,
@@ -64,6 +66,14 @@ module anp_rotate_chk
 );
 
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
+  localparam int TRACK_DEPTH = 8;
+  localparam int TRACK_PTR_W = $clog2(TRACK_DEPTH);
+
+  typedef struct packed {
+    logic prior_job;
+    logic zero_group;
+    logic pad;
+  } track_t;
 
   logic chk_rst_n;
 
@@ -195,6 +205,54 @@ module anp_rotate_chk
   a_start_other_bank :
   assert property (rot_store_start && rot_store_free |-> rot_store_start_bank != rot_store_free_bank);
 
+  // issue facts of the vectors in the queues, oldest first
+  logic track_push;
+  track_t track_in;
+  track_t track_head;
+  track_t [TRACK_DEPTH-1:0] track_q;
+  logic [TRACK_PTR_W-1:0] track_head_q;
+  logic [TRACK_PTR_W-1:0] track_tail_q;
+  logic [TRACK_PTR_W:0] track_count_q;
+
+  assign track_push = issue_re || pad_issue;
+  assign track_in   = '{prior_job: job_desc_q.cfg.prior_en, zero_group: zero_group, pad: pad_issue};
+  assign track_head = track_q[track_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_head_q  <= '0;
+      track_tail_q  <= '0;
+      track_count_q <= '0;
+    end else begin
+      if (track_push) begin
+        track_tail_q <= track_tail_q + TRACK_PTR_W'(1);
+      end
+      if (pop) begin
+        track_head_q <= track_head_q + TRACK_PTR_W'(1);
+      end
+      if (track_push != pop) begin
+        track_count_q <= track_push ? track_count_q + 1'b1 : track_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_push) begin
+      track_q[track_tail_q] <= track_in;
+    end
+  end
+
+  a_track_room :
+  assert property (track_push |-> track_count_q < (TRACK_PTR_W + 1)'(TRACK_DEPTH));
+
+  a_track_vec_issued :
+  assert property (rot_disp_valid |-> track_count_q != '0 && track_head.pad == rot_disp_vec.ctx.pad);
+
+  // an RE whose group lies beyond the written count leaves as one without priors
+  a_zero_group_no_prior :
+  assert property (rot_disp_valid && track_head.zero_group && !track_head.pad |->
+      !rot_disp_vec.ctx.prior_en && rot_disp_code == '0 && rot_disp_prior == '0);
+
   // prior stream
   a_prior_controls_known :
   assert property (!$isunknown({s_prior_tready, rot_prior_enable, rot_regs_prior_err}));
@@ -299,6 +357,21 @@ module anp_rotate_chk
   if (PRIOR_INPUT) begin : g_prior
     a_prior_queue_with_vec :
     assert property (pop |-> prior_pop_valid);
+
+    a_written_group_prior :
+    assert property (rot_disp_valid && track_head.prior_job && !track_head.zero_group &&
+        !track_head.pad |-> rot_disp_vec.ctx.prior_en);
+
+    // a pad RE keeps its job's flag, also past the written count
+    a_pad_prior_flag :
+    assert property (rot_disp_valid && track_head.pad |->
+        rot_disp_vec.ctx.prior_en == track_head.prior_job);
+
+    c_zero_group_prior_job :
+    cover property (pop && track_head.prior_job && track_head.zero_group && !track_head.pad);
+
+    c_zero_group_pad :
+    cover property (pop && track_head.prior_job && track_head.zero_group && track_head.pad);
   end else begin : g_no_prior
     a_prior_tied_off :
     assert property (!s_prior_tready && !rot_prior_enable && !rot_regs_prior_err &&
