@@ -84,8 +84,6 @@ not yet run, with its reason.
      - One code is worth 4 to 8 PED LSB, so a natural unit is LLR_SCALE/4 to LLR_SCALE/2 PED LSB, which is coarser than 4 PED LSB for LLR_SCALE below 16. ``make accuracy-prior`` measured LLR_SCALE 16 only. At LLR_SCALE 16 the gap in extrinsic mutual information to floating point reaches 0.0107 bit at 12 dB below the BER-1e-3 point (16-QAM, I_A 0.9), and a diagnosis run at LLR_SCALE 64 gave 0.0021 bit
    * - The zero-channel case gives extrinsic LLRs near 0 only where the list holds a counter-hypothesis
      - With a zero channel the metric is the priors alone, and a bit whose flip is not in the final list has no counter-hypothesis and gets LLR_CLIP, as the specification says. ``top_prior_zero_channel`` requires LLRs within one code of 0 only in jobs whose list holds every candidate
-   * - A prior job whose group lies beyond the bank's written count returns minus its priors
-     - Such an RE is rotated with the zero entry (no error, as in every build), whose prior weight and noise scale are 0, so every PED is 0 and each extrinsic LLR with a counter-hypothesis is the negated prior code. Found in the model by reasoning, not tested at the top level
    * - The rank sort with 4 children a parent is not proved
      - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. A second run of ``make formal-slow``, stopped by its budget of 2 hours, passed steps 0 to 14 of the base case and was checking step 15 (the last). The run was held to one core, which it shared with other runs for most of the time, so the prover took one job at a time and the induction, queued behind the base case, did not start. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
    * - m50 and m63 are not proved in the a-priori input build

@@ -1813,6 +1813,21 @@ an error when it is not met:
        100. The expected beats and statistics of each prior job are those
        the model gives its twin without priors, so the test fails wherever
        the two differ. It is a known failure (known issues)
+   * - ``top_prior_zero_entry``, ``top_prior_l8_zero_entry``
+     - Prior jobs closed early on ``s_chan`` by the last-group flag, so that
+       part of each job reads the zero entry, with random and strong codes of
+       both signs on every RE (the 8-layer build adds jobs of 8 and 5 layers).
+       Each job is run again with PRIOR_EN = 0 on the same channel, samples
+       and early close. Every beat against the model, and the case writer
+       fails unless the model gives every RE of an unwritten group the beat of
+       its twin without priors, with LLRs of 0 or ``sg * LLR_CLIP``
+   * - ``top_prior_q1024_zero_entry``
+     - 1024-QAM build. Prior jobs closed early on ``s_chan`` with prior framing
+       events among the unwritten groups: priors cut by an ``s_prior`` tlast
+       on an RE of an unwritten group, a last RE of an unwritten group taken
+       without a beat carrying tlast (``PRIOR_FRAME`` and the drop), and a job
+       ended by a slot change on ``s_samp`` with its pad RE in an unwritten
+       group. Each job again with PRIOR_EN = 0, as above
    * - ``top_prior_converged``
      - Design review finding 30. 4x8 16-QAM at K=16, 10 dB, LLR_SCALE 16,
        priors equal to the sent bits at the clip, then a mixed job at 12 dB
