@@ -30,6 +30,12 @@ $(eval $(call unread_rule,lint-unread,))
 $(eval $(call unread_rule,lint-unread-full,--full))
 lint: lint-unread
 
+# the reduced top of the a-priori input build, laid out beside top_small
+$(eval $(call unread_rule,lint-unread-top-prior,--layout top_small_prior --build top_small_prior))
+$(eval $(call unread_rule,lint-unread-top-prior-full,--full --layout top_small_prior --build top_small_prior))
+lint: lint-unread-top-prior
+lint-unread-full: lint-unread-top-prior-full
+
 # the 8-layer builds stay out of lint, they need three times the processor time of its default,
 # 1024-QAM and top_small builds
 $(eval $(call unread_rule,lint-unread-l8,--build l8 --build q1024_l8))
