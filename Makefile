@@ -127,11 +127,13 @@ clean:
 	rm -rf $(BUILD)/test $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/anp.f $(BUILD)/anp_chk.f
 
 # proofs, one make target per task so that they run in parallel
-FORMAL_TASKS := sorter.prove sorter.prove_c4 sorter.prove_prior reorder.prove config.prove config.prove_read config.prove_fill config.bmc
-# the rank sort with 4 children a parent stays out of the per-landing checks, its base case passed step 10 of 16
-# after 35 minutes
-FORMAL_SLOW_TASKS := sorter.prove_prior_c4
-FORMAL_COVER_TASKS := sorter.cover reorder.cover config.cover
+FORMAL_TASKS := sorter.prove sorter.prove_c4 sorter.prove_prior rank.prove reorder.prove config.prove config.prove_read \
+  config.prove_fill config.bmc
+# the sorter with 4 children a parent stays out of the per-landing checks, its base case reached step 15 of 16
+# in 2 hours, and so does the rank sort's proof with the checker's count of each output entry, which takes
+# about 23 minutes; rank.prove proves the rank sort of 4 children a parent alone
+FORMAL_SLOW_TASKS := sorter.prove_prior_c4 rank.prove_each
+FORMAL_COVER_TASKS := sorter.cover rank.cover reorder.cover config.cover
 
 define formal_rules
 .PHONY: formal-$(1)
