@@ -30,6 +30,12 @@ export GDS_ALLOW_EMPTY = fake.*
 ifneq ($(filter $(DESIGN_NICKNAME),top_small top_small_prior),)
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
+# The tie fanout repair of the floorplan lost the buffers from a module's tie
+# cell to its constant output ports, which left those ports of the matrix
+# store and the search lane without a driver while the next unit reads them.
+# The synthesized netlist keeps one tie cell a module, and the repair of
+# the design buffers its fanout.
+export SKIP_REPAIR_TIE_FANOUT = 1
 endif
 
 # The port delays are counted from the tree in post_cts.tcl, which the flow
