@@ -44,8 +44,8 @@ not yet run, with its reason.
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
    * - The QR unit and the top are laid out at a reduced size
      - The full QR unit (219,591 cells, ``make synth TOP=anp_qr``) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 726,540 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
-   * - The routed netlist of the reduced top is proved only in parts
-     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. ``README.rst`` (Netlist checks) lists every part. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
+   * - The routed netlists of the reduced tops are proved only in parts
+     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL, ``make equiv-top_small_prior`` proves 27 of its 37 parts, among them every unit outside the search lane, the rotation multiplier, the QR scaling stage and column steps 0 to 2, and every sorter; column step 3 and the eight level elements gave no answer in 1,200 s or 3.5 GB, and the top's own logic is refused for the floating nets of the row "The reduced tops' routed netlists leave constant store and lane outputs without a driver". The check of the new ``top_small`` layout was stopped with 16 parts proved. ``README.rst`` (Netlist checks) lists every part. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
      - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
    * - The gate-level test runs reduced builds, one case each and no delays
@@ -84,11 +84,9 @@ not yet run, with its reason.
      - One code is worth 4 to 8 PED LSB, so a natural unit is LLR_SCALE/4 to LLR_SCALE/2 PED LSB, which is coarser than 4 PED LSB for LLR_SCALE below 16. ``make accuracy-prior`` measured LLR_SCALE 16 only. At LLR_SCALE 16 the gap in extrinsic mutual information to floating point reaches 0.0107 bit at 12 dB below the BER-1e-3 point (16-QAM, I_A 0.9), and a diagnosis run at LLR_SCALE 64 gave 0.0021 bit
    * - The zero-channel case gives extrinsic LLRs near 0 only where the list holds a counter-hypothesis
      - With a zero channel the metric is the priors alone, and a bit whose flip is not in the final list has no counter-hypothesis and gets LLR_CLIP, as the specification says. ``top_prior_zero_channel`` requires LLRs within one code of 0 only in jobs whose list holds every candidate
-   * - The rank sort with 4 children a parent is not proved
-     - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``. ``sorter.prove_prior_c4`` (``make formal-slow``, outside ``.ci/run``) had passed induction and reached step 10 of the 16-step base case after 35 minutes when it was stopped. A second run of ``make formal-slow``, stopped by its budget of 2 hours, passed steps 0 to 14 of the base case and was checking step 15 (the last). The run was held to one core, which it shared with other runs for most of the time, so the prover took one job at a time and the induction, queued behind the base case, did not start. The rank sort's checker assertions (sorted output, a permutation of the input, unique ranks) run in every sorter and lane test
+   * - The sorter of the a-priori input build with 4 children a parent is proved in parts
+     - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``, and ``rank.prove`` proves the rank sort alone at the 8 entries of 4 children a parent over every input (``make formal``, 58 s; ``doc/verification.rst``, Proof of the rank sort). The whole sorter at 4 children a parent, ``sorter.prove_prior_c4`` (``make formal-slow``), has not finished: a run stopped by its budget of 2 hours had passed steps 0 to 14 of its 16-step base case, on one core shared with other runs, and its induction step did not start. The merge of the ranked block with the fed-back list is proved at 2 children a parent only, and the rank sort's checker assertions run in every sorter and lane test
    * - m50 and m63 are not proved in the a-priori input build
      - Their lines in the search lane and the rotation unit run in the prior build, which keeps the prior fields in the lane's level records and adds the prior map to the rotation unit, and their harnesses do not take the option. The rows of the LLR generator and the level element are proved in the prior builds that hold their lines, and the QR scaling stage of m16, m37 and m68 has no parameter of the option (``doc/verification.rst``, Mutants)
-   * - No routed netlist of this RTL was simulated at gate level
-     - ``make gate-test`` passes on the synthesized netlists of ``top_small`` and ``top_small_prior`` of this RTL (README, Netlist checks). ``make gate-test-routed`` last passed on the release layout of ``top_small``, which was not laid out again for this RTL. The layout row ``top_small_prior`` has not been laid out, so ``make pnr`` lays it out and ``make equiv`` fails on it until then, and ``lint/unread_inputs.txt`` has no rows for its check
-   * - ``make coverage-full`` and ``make lint-unread-full`` were not run whole on the final commit
-     - ``make coverage-full`` ran on commit 81a01a1 (lines 98.8%, branches 98.6%) and failed on ``back_dispatch_prior_qam1024``, a testbench fill goal that the dispatch testbench now reaches for every seed. The later commits split the prior PED sum of the level element, add a QR checker assertion, format the RTL and add tests; that test, the new tests and two prior element tests pass in the coverage build on commit 0877602, but the whole target was not run again. ``make lint-unread-full`` failed on the earlier RTL for store descriptor bits of the prior and 8-layer fields, which now have rows in ``lint/unread_inputs.txt``, checked build by build against saved results and not run again as a whole
+   * - The reduced tops' routed netlists leave constant store and lane outputs without a driver
+     - In the layouts of ``top_small`` and ``top_small_prior`` on the final RTL, output bits of the kept matrix store (entry and descriptor fields that the build does not carry) and, in ``top_small_prior``, of the search lane (context fields) have no driver, while the rotation unit, the QR unit and the LLR generator take them as inputs, so those nets float in the layout. The RTL drives them with zero, and the synthesized netlist drives them from a tie cell through buffers; the routed netlist holds neither. The release layout of ``top_small`` had no such nets. The rotation unit and the LLR generator are proved not to depend on these bits (README.rst, Netlist checks), the QR unit passes some of them to its scaling stage and is not, and the gate-level tests of both routed netlists pass with every output equal to the model's. The floorplan step's buffer removal under kept module ports is the likely cause. A layout of ``top_small_prior`` with the synthesis buffers removed by the other method of the flow (``REMOVE_ABC_BUFFERS=1``) was tried to the floorplan (README.rst, Netlist checks). Next steps: a check of undriven module outputs after the floorplan in the layout's hooks, or unit boundaries that carry no constant field, as the release boundaries did

@@ -100,7 +100,7 @@ otherwise than the simulator, mended since.
    * - ``lint``
      - Verilator ``-Wall`` and slang on the default build and the builds with one lane, hard output only, no 256-QAM, 4-bit LLRs, 65,536 groups a bank and 1024-QAM (``QAM1024=1``), the three 8-layer builds (``LAYERS_MAX=8``, with ``QAM1024=1``, and with one lane, hard output, no 256-QAM and ``KMAX=8``), and the three a-priori input builds (``PRIOR_INPUT=1``, with ``QAM1024=1`` and with ``LAYERS_MAX=8``). The waivers and their reasons are in ``lint/verilator.vlt``
    * - ``lint-unread``
-     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``), the a-priori input build (``PRIOR_INPUT=1``) and ``top_small``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
+     - Part of ``lint``. In the default build, the 1024-QAM build (``QAM1024=1``), the a-priori input build (``PRIOR_INPUT=1``), ``top_small`` and ``top_small_prior``, every input bit of a unit kept by the layout that no logic of the unit reads has a row with its reason in ``lint/unread_inputs.txt``, and every row still matches such a bit. ``make lint-unread-full`` also runs the optimizer, in about 20 minutes. ``make lint-unread-l8`` runs the same check on the 8-layer build and the 8-layer 1024-QAM build outside the per-landing run (8-layer build, Unread inputs)
    * - ``elab``
      - The synthesis front end reads each of the thirteen builds of ``lint`` and refuses latches, combinational loops, undriven and multiply driven nets. ``elab-refuse`` requires Verilator to stop on ``QAM1024=1 QAM256=0`` with the message ``QAM1024 needs QAM256``, on ``LAYERS_MAX=6`` with ``LAYERS_MAX must be 4 or 8`` and on ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` with ``PRIOR_INPUT needs SOFT_OUTPUT``
    * - ``formal``
@@ -784,6 +784,9 @@ second time as concurrent SVA and runs in simulation.
    * - ``sorter``
      - The output is exactly the K smallest inputs by key, sorted, with nothing lost or duplicated (KMAX 4, 4-bit key)
      - Proved by k-induction, depth 16, for 2 and 4 children a parent. In the a-priori input build proved for 2 children a parent (A-priori input build)
+   * - ``rank``
+     - The rank sort of the a-priori input build's sorter alone, at the 8 entries of 4 children a parent: every position taken by exactly one entry, the output sorted by key, and the output a permutation of the input (4-bit key, 2 payload bits)
+     - Proved by k-induction, depth 4, every input free in every cycle (A-priori input build)
    * - ``reorder``
      - Results leave in input order, nothing is lost or duplicated, and each leaves within 18 cycles of acceptance (2 lanes, result FIFOs of 2, lane latency up to 3, output ready at least every 2 cycles)
      - Proved by k-induction, depth 24
@@ -1416,8 +1419,10 @@ store gives as zero: ``prior_en``, ``prior_rm`` and ``prior_rf`` without the
 a-priori input option, and the modulation of layers 4 to 7 without the
 8-layer option. Build ``prior`` showed the second group, ``noise_exp`` and the
 norms and bias terms of column step 0. The rows for them were added and
-checked against the saved results of these runs, and ``make
-lint-unread-full`` was not run again as a whole.
+checked against the saved results of these runs. ``make lint-unread-full``
+then ran whole on commit 54174c4, whose RTL is the final RTL, and was clean in
+every build, with the reduced top of the a-priori input build
+(``top_small_prior``) checked beside ``top_small``.
 
 .. list-table::
    :header-rows: 1
@@ -2007,6 +2012,48 @@ those of the ``sorter`` proof (KMAX 4, 4-bit key).
        was checking step 15. The prover took one job at a time on that
        core, so its induction step did not start
 
+The rank sort is also proved alone at 8 entries, the block that the sorter
+of 4 children a parent gives it (``ENTRIES`` 8, 4-bit key, 2 payload bits and
+the side fields of ``sorter.prove_prior_c4``). The harness
+``dv/formal/rank/anp_rank_sort_formal.sv`` holds the reset in the first cycle
+and leaves the reset, the valid bit, the side fields and all 48 bits of the
+block free in every later cycle. The synthesis front end of the proofs does not
+read the implications of the rank sort's checker, so the harness states its
+three properties again as one-expression assertions: each of the 8 positions
+is taken by exactly one entry when the first stage is valid, output keys do
+not decrease, and every value occurs as often at the output as in the block
+that entered (with a free probe value, so that the proof covers every value).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Task
+     - Make target
+     - Result
+   * - ``rank.prove``
+     - ``make formal``
+     - Proved by k-induction at depth 4 (base case to the first sorted
+       output at step 3, and the induction step), in 58 s on one core of a
+       loaded machine
+   * - ``rank.prove_each``
+     - ``make formal-slow``
+     - Proved. The permutation in the checker's own form, the count of each
+       output entry in the input and the output, in 23 minutes on one core
+   * - ``rank.cover``
+     - ``make formal-cover``
+     - A reversed block and a block with tied keys both reach a sorted output
+       at step 3
+
+Deliberate test bugs, each applied to a copy of ``anp_rank_sort.sv`` outside
+the repository and run with ``rank.prove``: two outputs exchanged fail the
+sorted-output property at step 3, ties compared with ``<=`` on both sides
+fail the unique-rank property at step 2, and an output copied from its
+neighbour fails the permutation property at step 3. ``rank.prove_each`` fails
+on the first and third as well. A copy that sends ties to the higher
+position passes, as it should, because the order within ties is free. The
+side fields, which the checker does not cover, are not proved.
+
 The proved properties run as concurrent SVA in the checkers of the survivor
 sorter and of the rank sort in every sorter and lane test of the build.
 
@@ -2151,8 +2198,8 @@ The per-landing run covers the build as follows.
        ``elab-refuse`` requires ``PRIOR_INPUT=1 SOFT_OUTPUT=0`` to stop with
        the message ``PRIOR_INPUT needs SOFT_OUTPUT``
    * - ``formal``
-     - ``sorter.prove_prior``. ``sorter.prove_prior_c4`` runs in ``make
-       formal-slow`` only
+     - ``sorter.prove_prior`` and ``rank.prove``. ``sorter.prove_prior_c4``
+       and ``rank.prove_each`` run in ``make formal-slow`` only
    * - ``coverage``
      - The tests of the build are not counted (``PRIOR_INPUT=0`` is one of
        the ``BUILD_DEFAULTS``), except those that set no build option:
