@@ -45,7 +45,7 @@ not yet run, with its reason.
    * - The QR unit and the top are laid out at a reduced size
      - The full QR unit (219,591 cells, ``make synth TOP=anp_qr``) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 726,540 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
    * - The routed netlists of the reduced tops are proved only in parts
-     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL, ``make equiv-top_small_prior`` proves 27 of its 37 parts, among them every unit outside the search lane, the rotation multiplier, the QR scaling stage and column steps 0 to 2, and every sorter; column step 3 and the eight level elements gave no answer in 1,200 s or 3.5 GB, and the top's own logic is refused for the floating nets of the row "The reduced tops' routed netlists leave constant store and lane outputs without a driver". The check of the new ``top_small`` layout was stopped with 16 parts proved. ``README.rst`` (Netlist checks) lists every part. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
+     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL the layouts of both reduced tops are checked again with shorter budgets, and their level elements give no answer as before (README.rst, Netlist checks, which lists every part). The first layouts of the final RTL left constant outputs of the matrix store and the search lane without a driver, which the check of the top's own logic refused; the reduced tops are now laid out without the floorplan's tie fanout repair, and the own logic of both tops is proved. In ``top_small`` the check of the search lane's own logic is refused for the narrow flag at level element 5's input, which that element's netlist does not read and the routed netlist leaves without a source, while its RTL reads it at every level, so the unread-input list cannot name it. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
      - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
    * - The gate-level test runs reduced builds, one case each and no delays
@@ -88,5 +88,3 @@ not yet run, with its reason.
      - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``, and ``rank.prove`` proves the rank sort alone at the 8 entries of 4 children a parent over every input (``make formal``, 58 s; ``doc/verification.rst``, Proof of the rank sort). The whole sorter at 4 children a parent, ``sorter.prove_prior_c4`` (``make formal-slow``), has not finished: a run stopped by its budget of 2 hours had passed steps 0 to 14 of its 16-step base case, on one core shared with other runs, and its induction step did not start. The merge of the ranked block with the fed-back list is proved at 2 children a parent only, and the rank sort's checker assertions run in every sorter and lane test
    * - m50 and m63 are not proved in the a-priori input build
      - Their lines in the search lane and the rotation unit run in the prior build, which keeps the prior fields in the lane's level records and adds the prior map to the rotation unit, and their harnesses do not take the option. The rows of the LLR generator and the level element are proved in the prior builds that hold their lines, and the QR scaling stage of m16, m37 and m68 has no parameter of the option (``doc/verification.rst``, Mutants)
-   * - The reduced tops' routed netlists leave constant store and lane outputs without a driver
-     - In the layouts of ``top_small`` and ``top_small_prior`` on the final RTL, output bits of the kept matrix store (entry and descriptor fields that the build does not carry) and, in ``top_small_prior``, of the search lane (context fields) have no driver, while the rotation unit, the QR unit and the LLR generator take them as inputs, so those nets float in the layout. The RTL drives them with zero, and the synthesized netlist drives them from a tie cell through buffers; the routed netlist holds neither. The release layout of ``top_small`` had no such nets. The rotation unit and the LLR generator are proved not to depend on these bits (README.rst, Netlist checks), the QR unit passes some of them to its scaling stage and is not, and the gate-level tests of both routed netlists pass with every output equal to the model's. The floorplan step's buffer removal under kept module ports is the likely cause. A layout of ``top_small_prior`` with the synthesis buffers removed by the other method of the flow (``REMOVE_ABC_BUFFERS=1``) was tried to the floorplan (README.rst, Netlist checks). Next steps: a check of undriven module outputs after the floorplan in the layout's hooks, or unit boundaries that carry no constant field, as the release boundaries did

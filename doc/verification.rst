@@ -2947,7 +2947,19 @@ proved. Most of its units are proved in the layouts above.
 The default build was not simulated at gate level. Its netlist has
 1,812,016 cells, and its synthesis alone peaks at 12.5 GB (``make synth``),
 more than the build machine could spare beside the other runs. No simulation
-with cell delays was run, and no routed netlist of the current RTL was
-simulated.
+with cell delays was run. ``make gate-test-routed`` runs the same cases on
+the routed netlist of the layout (``EQUIV_PNR_DIR`` set to its build
+folder); on the final RTL ``k1`` passes on ``top_small`` and ``prior_basic``
+and ``prior_k1`` on ``top_small_prior`` (README, Netlist checks).
+
+The check of the reduced top's own logic found, in the first layouts of the
+final RTL, output bits of the kept matrix store and search lane that the RTL
+drives with zero and the routed netlist left without a driver, while the
+next unit reads them. The synthesized netlist drives them from a tie cell
+through buffers, and the floorplan's repair of tie fanout lost those buffers
+at the kept module's ports. The gate-level tests had passed on those
+netlists. The reduced tops are now laid out without that repair
+(``syn/pnr/config.mk``), and the check of the top's own logic then proves
+the layout's netlist (README, Netlist checks).
 
 Measured results are in the README, each with the target that measured it.
