@@ -86,5 +86,5 @@ not yet run, with its reason.
      - With a zero channel the metric is the priors alone, and a bit whose flip is not in the final list has no counter-hypothesis and gets LLR_CLIP, as the specification says. ``top_prior_zero_channel`` requires LLRs within one code of 0 only in jobs whose list holds every candidate
    * - The sorter of the a-priori input build with 4 children a parent is proved in parts
      - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``, and ``rank.prove`` proves the rank sort alone at the 8 entries of 4 children a parent over every input (``make formal``, 58 s; ``doc/verification.rst``, Proof of the rank sort). The whole sorter at 4 children a parent, ``sorter.prove_prior_c4`` (``make formal-slow``), has not finished: a run stopped by its budget of 2 hours had passed steps 0 to 14 of its 16-step base case, on one core shared with other runs, and its induction step did not start. The merge of the ranked block with the fed-back list is proved at 2 children a parent only, and the rank sort's checker assertions run in every sorter and lane test
-   * - m50 and m63 are not proved in the a-priori input build
-     - Their lines in the search lane and the rotation unit run in the prior build, which keeps the prior fields in the lane's level records and adds the prior map to the rotation unit, and their harnesses do not take the option. The rows of the LLR generator and the level element are proved in the prior builds that hold their lines, and the QR scaling stage of m16, m37 and m68 has no parameter of the option (``doc/verification.rst``, Mutants)
+   * - m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers
+     - m63 is proved in all four a-priori input builds, and m50 in the a-priori input build (lane miter and imaginary levels 1, 3, 5 and 7). In the prior 1024-QAM and prior 8-layer builds only m50's lane miter is proved: its element proof of level 1 gave no answer after 2 hours 32 minutes and 22 minutes, because the two element copies are not merged before the proof in a prior build, and the prior 8-layer 1024-QAM build was not run. ``make mutants-equiv`` reports those element tasks as not proved (``doc/verification.rst``, Mutants)

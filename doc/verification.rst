@@ -2880,8 +2880,20 @@ read is the one that the prior build elaborates. m73 was proved in the prior
 builds when it was drawn. m50 mutates the level records of the search lane
 and m63 the output slots of the rotation unit. Both lines run in the prior
 build, which keeps the prior fields in the level records and adds the prior
-map to the rotation unit, and neither harness takes the option, so these two
-rows are not proved there.
+map to the rotation unit, so both harnesses take the option. m63 is proved
+in the four prior builds (tasks ``mult_prior*`` and ``unit_prior*``, the
+rotation unit with its multiplier and prior map cut, under a minute each),
+and a copy that lets the last row of Q through for a 3-layer job fails the
+unit task. m50 is proved in the prior build by the lane miter (3 minutes 40 s)
+and the imaginary elements of levels 1, 3, 5 and 7 (42 minutes on two shared
+cores). In the prior 1024-QAM and prior 8-layer builds only its lane miter is
+proved (450 s and 1,499 s): the two element copies of a prior build are not
+merged before the proof, and level 1 gave no answer after 2 hours 32 minutes
+(1024-QAM) and 22 minutes (8 layers) when it was stopped. The prior 8-layer
+1024-QAM build was not run for m50. A copy of the lane miter that compares
+the whole context at the imaginary levels fails in the prior build, so the
+miter sees the bits the mutant fills. ``make mutants-equiv`` runs the
+unfinished element tasks too and reports them as not proved.
 
 Netlist checks
 --------------

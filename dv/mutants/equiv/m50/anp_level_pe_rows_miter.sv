@@ -1,10 +1,11 @@
 module anp_level_pe_rows_miter
   import anp_pkg::*;
 #(
-    parameter int LEVEL      = 1,
-    parameter bit QAM256     = QAM256_DEF,
-    parameter bit QAM1024    = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter int LEVEL       = 1,
+    parameter bit QAM256      = QAM256_DEF,
+    parameter bit QAM1024     = QAM1024_DEF,
+    parameter int LAYERS_MAX  = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -41,11 +42,12 @@ module anp_level_pe_rows_miter
   surv_t [2*CHILDREN-1:0] other_block;
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM256    (QAM256),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -63,11 +65,12 @@ module anp_level_pe_rows_miter
   );
 
   anp_level_pe #(
-      .LEVEL     (LEVEL),
-      .CHILDREN  (CHILDREN),
-      .QAM256    (QAM256),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .LEVEL      (LEVEL),
+      .CHILDREN   (CHILDREN),
+      .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_other (
       .clk           (clk),
       .rst_n         (rst_n),

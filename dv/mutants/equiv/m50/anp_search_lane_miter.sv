@@ -1,15 +1,17 @@
 module anp_search_lane_miter
   import anp_pkg::*;
 #(
-    parameter int KMAX       = KMAX_DEF,
-    parameter bit QAM256     = QAM256_DEF,
-    parameter bit QAM1024    = QAM1024_DEF,
-    parameter int LAYERS_MAX = LAYERS_MAX_DEF
+    parameter int KMAX        = KMAX_DEF,
+    parameter bit QAM256      = QAM256_DEF,
+    parameter bit QAM1024     = QAM1024_DEF,
+    parameter int LAYERS_MAX  = LAYERS_MAX_DEF,
+    parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic disp_lane_valid,
-    input vec_t disp_lane_vec
+    input logic    clk,
+    input logic    rst_n,
+    input logic    disp_lane_valid,
+    input vec_t    disp_lane_vec,
+    input dprior_t disp_lane_prior
 );
 
   logic         gold_ready;
@@ -28,15 +30,17 @@ module anp_search_lane_miter
   lctx_t        mutant_ctx;
 
   anp_search_lane #(
-      .KMAX      (KMAX),
-      .QAM256    (QAM256),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .KMAX       (KMAX),
+      .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_gold (
       .clk            (clk),
       .rst_n          (rst_n),
       .disp_lane_valid(disp_lane_valid),
       .disp_lane_vec  (disp_lane_vec),
+      .disp_lane_prior(disp_lane_prior),
       .lane_disp_ready(gold_ready),
       .lane_disp_empty(gold_empty),
       .lane_llr_valid (gold_valid),
@@ -47,15 +51,17 @@ module anp_search_lane_miter
   );
 
   anp_search_lane_mutant #(
-      .KMAX      (KMAX),
-      .QAM256    (QAM256),
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .KMAX       (KMAX),
+      .QAM256     (QAM256),
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk            (clk),
       .rst_n          (rst_n),
       .disp_lane_valid(disp_lane_valid),
       .disp_lane_vec  (disp_lane_vec),
+      .disp_lane_prior(disp_lane_prior),
       .lane_disp_ready(mutant_ready),
       .lane_disp_empty(mutant_empty),
       .lane_llr_valid (mutant_valid),

@@ -1,8 +1,10 @@
 module anp_rotate_cut_top_zero
   import anp_pkg::*;
 #(
-    parameter bit QAM1024 = 1'b0,
-    parameter int LAYERS_MAX = 4
+    parameter  bit QAM1024      = 1'b0,
+    parameter  int LAYERS_MAX   = 4,
+    parameter  bit PRIOR_INPUT  = 1'b0,
+    localparam int PRIOR_DATA_W = prior_data_width(QAM1024, LAYERS_MAX, LLR_W_DEF)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -10,6 +12,10 @@ module anp_rotate_cut_top_zero
     input logic        [SAMP_USER_W-1:0]               s_samp_tuser,
     input logic                                        s_samp_tlast,
     input logic                                        s_samp_tvalid,
+    input logic        [PRIOR_DATA_W-1:0]              s_prior_tdata,
+    input logic        [SAMP_USER_W-1:0]               s_prior_tuser,
+    input logic                                        s_prior_tlast,
+    input logic                                        s_prior_tvalid,
     input logic                                        regs_rot_enable,
     input bank_state_e [  NUM_BANKS-1:0]               store_bank_state,
     input desc_t       [  NUM_BANKS-1:0]               store_bank_desc,
@@ -31,9 +37,12 @@ module anp_rotate_cut_top_zero
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic                 s_samp_tready;
+  logic                 s_prior_tready;
   logic                 rot_samp_enable;
+  logic                 rot_prior_enable;
   logic                 rot_regs_frame_err;
   logic                 rot_regs_job_skip;
+  logic                 rot_regs_prior_err;
   logic                 rot_store_start;
   logic                 rot_store_start_bank;
   logic                 rot_store_free;
@@ -43,11 +52,14 @@ module anp_rotate_cut_top_zero
   logic [  GROUP_W-1:0] rot_store_rd_group;
   logic                 rot_disp_valid;
   vec_t                 rot_disp_vec;
+  dprior_t              rot_disp_prior;
+  pcode_t               rot_disp_code;
   /* verilator lint_on UNUSEDSIGNAL */
 
   anp_rotate_mutant #(
-      .QAM1024   (QAM1024),
-      .LAYERS_MAX(LAYERS_MAX)
+      .QAM1024    (QAM1024),
+      .LAYERS_MAX (LAYERS_MAX),
+      .PRIOR_INPUT(PRIOR_INPUT)
   ) u_mutant (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -56,10 +68,17 @@ module anp_rotate_cut_top_zero
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .s_prior_tdata       (s_prior_tdata),
+      .s_prior_tuser       (s_prior_tuser),
+      .s_prior_tlast       (s_prior_tlast),
+      .s_prior_tvalid      (s_prior_tvalid),
+      .s_prior_tready      (s_prior_tready),
       .regs_rot_enable     (regs_rot_enable),
       .rot_samp_enable     (rot_samp_enable),
+      .rot_prior_enable    (rot_prior_enable),
       .rot_regs_frame_err  (rot_regs_frame_err),
       .rot_regs_job_skip   (rot_regs_job_skip),
+      .rot_regs_prior_err  (rot_regs_prior_err),
       .store_bank_state    (store_bank_state),
       .store_bank_desc     (store_bank_desc),
       .store_bank_count    (store_bank_count),
@@ -73,7 +92,9 @@ module anp_rotate_cut_top_zero
       .store_rot_rd_entry  (store_rot_rd_entry),
       .rot_disp_valid      (rot_disp_valid),
       .disp_rot_ready      (disp_rot_ready),
-      .rot_disp_vec        (rot_disp_vec)
+      .rot_disp_vec        (rot_disp_vec),
+      .rot_disp_prior      (rot_disp_prior),
+      .rot_disp_code       (rot_disp_code)
   );
 
   // the original leaves z[layers] at zero. The mutant also fills it, from the product row of
