@@ -33,8 +33,8 @@ export OPENROAD_HIERARCHICAL = 1
 # The tie fanout repair of the floorplan lost the buffers from a module's tie
 # cell to its constant output ports, which left those ports of the matrix
 # store and the search lane without a driver while the next unit reads them.
-# The synthesized netlist keeps one tie cell a module, and the repair of
-# the design buffers its fanout.
+# Without it each module keeps the one tie cell of its synthesized netlist,
+# and both reduced tops pass at WC and BC with no DRC violation.
 export SKIP_REPAIR_TIE_FANOUT = 1
 endif
 
