@@ -92,8 +92,7 @@ package anp_pkg;
   localparam int unsigned STAT_CNT_W = 24;
   localparam int unsigned STAT_CNT_W_MAX = 27;
   localparam int unsigned STATS_DEPTH = 8;
-  localparam int unsigned RESULT_DEPTH = 32;
-  localparam int unsigned RESULT_DEPTH_MAX = 64;
+  localparam int unsigned RESULT_DEPTH = 64;
   // a-priori input
   localparam int unsigned LLR_W_MAX = 8;
   localparam int unsigned AXIS_BITS_MAX = 5;
@@ -377,11 +376,7 @@ package anp_pkg;
     return SKEY_W + 2 * layers_max * sym_width(qam256, qam1024) + u_width(qam1024, layers_max);
   endfunction
 
-  // result buffering and statistics of a build
-  function automatic int unsigned result_depth(input int unsigned layers_max);
-    return (layers_max > NUM_LAYERS) ? RESULT_DEPTH_MAX : RESULT_DEPTH;
-  endfunction
-
+  // statistics of a build
   function automatic int unsigned stat_cnt_width(input int unsigned layers_max);
     return (layers_max > NUM_LAYERS) ? STAT_CNT_W_MAX : STAT_CNT_W;
   endfunction
