@@ -367,13 +367,15 @@ module anp_top
       .store_bank_count       (store_bank_count)
   );
 
-  // the rotation unit takes at most one RE every 2 cycles, so one beat is enough, and a
-  // second would only add waiting time when the search queue is full
+  // The rotation unit takes at most one RE every 2 cycles, so one beat is enough, and a
+  // second would only add waiting time when the search queue is full. A prior build keeps a
+  // second beat, so that neither stream waits while the other's beat of the RE is on its way.
   assign samp_stage_beat = '{last: s_samp_tlast, user: s_samp_tuser, data: s_samp_tdata};
 
   anp_input_stage #(
-      .WIDTH($bits(samp_beat_t)),
-      .DEPTH(1)
+      .WIDTH ($bits(samp_beat_t)),
+      .DEPTH (PRIOR_INPUT ? 2 : 1),
+      .SPACED(PRIOR_INPUT)
   ) u_samp_stage (
       .clk      (clk),
       .rst_n    (rst_sync_n),
@@ -386,15 +388,17 @@ module anp_top
       .out_data (samp_rot_beat)
   );
 
-  // priors of one RE a beat, one beat deep like the sample stage, whose rate they follow
+  // priors of one RE a beat, two beats deep and one every 2 cycles like the prior build's
+  // sample stage
   if (PRIOR_INPUT) begin : g_prior_stage
     prior_beat_t prior_stage_beat;
 
     assign prior_stage_beat = '{last: s_prior_tlast, user: s_prior_tuser, data: s_prior_tdata};
 
     anp_input_stage #(
-        .WIDTH($bits(prior_beat_t)),
-        .DEPTH(1)
+        .WIDTH ($bits(prior_beat_t)),
+        .DEPTH (2),
+        .SPACED(1'b1)
     ) u_prior_stage (
         .clk      (clk),
         .rst_n    (rst_sync_n),
@@ -419,6 +423,7 @@ module anp_top
   end
 
   anp_rotate #(
+      .NUM_LANES  (NUM_LANES),
       .QAM1024    (QAM1024),
       .LAYERS_MAX (LAYERS_MAX),
       .PRIOR_INPUT(PRIOR_INPUT),

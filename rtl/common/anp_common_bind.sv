@@ -63,6 +63,7 @@ bind anp_skid anp_skid_chk #(
 bind anp_input_stage anp_input_stage_chk #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
+    .SPACED(SPACED),
     .HELD_W(HELD_W)
 ) u_input_stage_chk (
     .clk      (clk),

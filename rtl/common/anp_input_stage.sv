@@ -1,6 +1,8 @@
 module anp_input_stage #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 2,
+    // at most one beat taken every 2 cycles
+    parameter  bit SPACED  = 1'b0,
     // low in_data bits that upstream holds while it waits, read by the bound checker only
     /* verilator lint_off UNUSEDPARAM */
     parameter  int HELD_W  = WIDTH,
@@ -86,7 +88,7 @@ module anp_input_stage #(
     if (!rst_n) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= enable && (count_next < COUNT_W'(DEPTH));
+      ready_q <= enable && (count_next < COUNT_W'(DEPTH)) && !(SPACED && in_fire);
     end
   end
 

@@ -1,6 +1,7 @@
 module anp_input_stage_chk #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 2,
+    parameter  bit SPACED  = 1'b0,
     parameter  int HELD_W  = WIDTH,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -48,8 +49,13 @@ module anp_input_stage_chk #(
   // ready from enable and the room left after the transfers of the cycle before
   a_ready_rule :
   assert property (@(posedge clk) disable iff (!chk_rst_n) in_ready == $past(
-      enable && (held_next < (COUNT_W + 1)'(DEPTH))
+      enable && (held_next < (COUNT_W + 1)'(DEPTH)) && !(SPACED && in_fire)
   ));
+
+  if (SPACED) begin : g_spaced
+    a_take_spacing :
+    assert property (@(posedge clk) disable iff (!chk_rst_n) in_fire |=> !in_fire);
+  end
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!chk_rst_n)

@@ -1,6 +1,7 @@
 module anp_rotate
   import anp_pkg::*;
 #(
+    parameter  int NUM_LANES    = NUM_LANES_DEF,
     parameter  bit QAM1024      = QAM1024_DEF,
     parameter  int LAYERS_MAX   = LAYERS_MAX_DEF,
     parameter  bit PRIOR_INPUT  = PRIOR_INPUT_DEF,
@@ -46,7 +47,8 @@ module anp_rotate
     output pcode_t                                       rot_disp_code
 );
 
-  localparam int FIFO_DEPTH = 6;
+  // three vectors a lane, so that one lane's samples do not wait behind a long queue
+  localparam int FIFO_DEPTH = (NUM_LANES > 1) ? 6 : 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
   localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
@@ -143,6 +145,10 @@ module anp_rotate
   logic pop;
   logic free_last;
   logic job_open_next;
+  logic next_last_by_count;
+  logic head_wait;
+  logic head_ends;
+  logic job_open_after;
   logic bank_after;
   logic ready_after;
   logic symbol_end;
@@ -306,11 +312,22 @@ module anp_rotate
   // that samples offered ahead of their matrices or of queue room wait at the source.
   // The job state after this cycle's transfers is used, so that the ready falls as the
   // RE that ends a job leaves the stage unless the next bank is READY.
+  // The prior build's stage holds a second beat, unseen here, so a beat left waiting at its
+  // output counts as taken, and the job counts as closed for the beat behind when the waiting
+  // beat ends it or the beat that leaves is the one before the last by count. Otherwise a
+  // sample of the next job could wait in the stage for its channel.
   assign job_open_next = job_start || (job_open_q && !job_end);
+  assign next_last_by_count = symbol_end ?
+      ((last_subcarrier_q == '0) && (symbol_q + SYMB_W'(1) == last_symbol_q)) :
+      ((subcarrier_q + SUBC_W'(1) == last_subcarrier_q) && (symbol_q == last_symbol_q));
+  assign head_wait = PRIOR_INPUT && s_samp_tvalid && !beat_fire;
+  assign head_ends = PRIOR_INPUT && job_open_q &&
+      ((head_wait && (re_last || !job_slot_match)) || (issue_re && next_last_by_count));
+  assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
   assign ready_after = (store_bank_state[bank_after] == BANK_READY);
-  assign rot_samp_enable = regs_rot_enable && (job_open_next || ready_after) &&
-      (ctx_count + COUNT_W'(issued_q) < COUNT_W'(FIFO_DEPTH - 1));
+  assign rot_samp_enable = regs_rot_enable && (job_open_after || ready_after) &&
+      (ctx_count + COUNT_W'(issued_q) + COUNT_W'(head_wait) < COUNT_W'(FIFO_DEPTH - 1));
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;
   assign issue_re = beat_fire && job_open_q;
