@@ -47,8 +47,8 @@ module anp_rotate
     output pcode_t                                       rot_disp_code
 );
 
-  // three vectors a lane, so that one lane's samples do not wait behind a long queue
-  localparam int FIFO_DEPTH = (NUM_LANES > 1) ? 6 : 4;
+  localparam int FIFO_DEPTH = 6;
+  localparam int SLOW_K = 12;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
   localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
@@ -213,6 +213,7 @@ module anp_rotate
   logic ctx_pop_valid;
   logic [COUNT_W-1:0] z_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] queue_limit;
 
   function automatic grp_entry_t zero_entry();
     grp_entry_t entry;
@@ -326,8 +327,13 @@ module anp_rotate
   assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
   assign ready_after = (store_bank_state[bank_after] == BANK_READY);
+  // The queue covers the multiplier's pipeline at one vector every 2 cycles. A single lane
+  // at K above 12 takes vectors far more slowly, so there the samples wait at the source
+  // while two vectors are queued, to avoid a long queue ahead of every sample.
+  assign queue_limit = (NUM_LANES == 1 && job_desc_q.cfg.k > K_W'(SLOW_K)) ?
+      COUNT_W'(FIFO_DEPTH - 4) : COUNT_W'(FIFO_DEPTH - 1);
   assign rot_samp_enable = regs_rot_enable && (job_open_after || ready_after) &&
-      (ctx_count + COUNT_W'(issued_q) + COUNT_W'(head_wait) < COUNT_W'(FIFO_DEPTH - 1));
+      (ctx_count + COUNT_W'(issued_q) + COUNT_W'(head_wait) < queue_limit);
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;
   assign issue_re = beat_fire && job_open_q;
