@@ -99,6 +99,11 @@ module anp_top
   samp_beat_t samp_stage_beat;
   samp_beat_t samp_rot_beat;
   logic samp_rot_valid;
+  logic samp_rot_behind;
+  // only the sample stage's second beat is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic chan_stage_behind;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rot_samp_ready;
   logic rot_samp_enable;
   prior_beat_t prior_rot_beat;
@@ -274,15 +279,16 @@ module anp_top
       .DEPTH (2),
       .HELD_W(SLOT_W + NOISE_W + CHAN_DATA_W)
   ) u_chan_stage (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .enable   (ingest_chan_enable),
-      .in_valid (s_chan_tvalid),
-      .in_ready (s_chan_tready),
-      .in_data  (chan_stage_beat),
-      .out_valid(chan_ingest_valid),
-      .out_ready(ingest_chan_ready),
-      .out_data (chan_ingest_beat)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .enable    (ingest_chan_enable),
+      .in_valid  (s_chan_tvalid),
+      .in_ready  (s_chan_tready),
+      .in_data   (chan_stage_beat),
+      .out_valid (chan_ingest_valid),
+      .out_ready (ingest_chan_ready),
+      .out_data  (chan_ingest_beat),
+      .out_behind(chan_stage_behind)
   );
 
   anp_chan_ingest #(
@@ -377,21 +383,25 @@ module anp_top
       .DEPTH (PRIOR_INPUT ? 2 : 1),
       .SPACED(PRIOR_INPUT)
   ) u_samp_stage (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .enable   (rot_samp_enable),
-      .in_valid (s_samp_tvalid),
-      .in_ready (s_samp_tready),
-      .in_data  (samp_stage_beat),
-      .out_valid(samp_rot_valid),
-      .out_ready(rot_samp_ready),
-      .out_data (samp_rot_beat)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .enable    (rot_samp_enable),
+      .in_valid  (s_samp_tvalid),
+      .in_ready  (s_samp_tready),
+      .in_data   (samp_stage_beat),
+      .out_valid (samp_rot_valid),
+      .out_ready (rot_samp_ready),
+      .out_data  (samp_rot_beat),
+      .out_behind(samp_rot_behind)
   );
 
   // priors of one RE a beat, two beats deep and one every 2 cycles like the prior build's
   // sample stage
   if (PRIOR_INPUT) begin : g_prior_stage
     prior_beat_t prior_stage_beat;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic prior_stage_behind;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign prior_stage_beat = '{last: s_prior_tlast, user: s_prior_tuser, data: s_prior_tdata};
 
@@ -400,15 +410,16 @@ module anp_top
         .DEPTH (2),
         .SPACED(1'b1)
     ) u_prior_stage (
-        .clk      (clk),
-        .rst_n    (rst_sync_n),
-        .enable   (rot_prior_enable),
-        .in_valid (s_prior_tvalid),
-        .in_ready (s_prior_tready),
-        .in_data  (prior_stage_beat),
-        .out_valid(prior_rot_valid),
-        .out_ready(rot_prior_ready),
-        .out_data (prior_rot_beat)
+        .clk       (clk),
+        .rst_n     (rst_sync_n),
+        .enable    (rot_prior_enable),
+        .in_valid  (s_prior_tvalid),
+        .in_ready  (s_prior_tready),
+        .in_data   (prior_stage_beat),
+        .out_valid (prior_rot_valid),
+        .out_ready (rot_prior_ready),
+        .out_data  (prior_rot_beat),
+        .out_behind(prior_stage_behind)
     );
   end else begin : g_no_prior_stage
     // the ports stay, unread, so that the build keeps one port list
@@ -436,6 +447,7 @@ module anp_top
       .s_samp_tlast        (samp_rot_beat.last),
       .s_samp_tvalid       (samp_rot_valid),
       .s_samp_tready       (rot_samp_ready),
+      .samp_rot_behind     (samp_rot_behind),
       .s_prior_tdata       (prior_rot_beat.data),
       .s_prior_tuser       (prior_rot_beat.user),
       .s_prior_tlast       (prior_rot_beat.last),

@@ -1,6 +1,7 @@
 module anp_input_stage_tb #(
     parameter int WIDTH  = 24,
     parameter int DEPTH  = 2,
+    parameter bit SPACED = 1'b0,
     parameter int CYCLES = 20000
 );
 
@@ -16,6 +17,7 @@ module anp_input_stage_tb #(
   logic out_valid;
   logic out_ready;
   logic [WIDTH-1:0] out_data;
+  logic out_behind;
 
   logic [WIDTH-1:0] expected[$];
   bit in_taken = 1'b0;
@@ -34,20 +36,23 @@ module anp_input_stage_tb #(
   int full_rate_cycles = 0;
   int full_rate_total = 0;
   int full_rate_moves = 0;
+  int most_held = 0;
 
   anp_input_stage #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .SPACED(SPACED)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (enable),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
-      .in_data  (in_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (enable),
+      .in_valid  (in_valid),
+      .in_ready  (in_ready),
+      .in_data   (in_data),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_data  (out_data),
+      .out_behind(out_behind)
   );
 
   initial begin
@@ -83,6 +88,10 @@ module anp_input_stage_tb #(
         $error("out_valid %b with %0d held", out_valid, expected.size());
         errors++;
       end
+      if (out_behind !== (expected.size() > 1)) begin
+        $error("out_behind %b with %0d held", out_behind, expected.size());
+        errors++;
+      end
       if (out_valid && out_ready) begin
         if (expected.size() == 0) begin
           $error("output with nothing sent");
@@ -104,9 +113,12 @@ module anp_input_stage_tb #(
         $error("%0d beats held, the stage has %0d entries", expected.size(), DEPTH);
         errors++;
       end
-      expect_ready = enable && (expected.size() < DEPTH);
+      if (expected.size() > most_held) begin
+        most_held = expected.size();
+      end
+      expect_ready = enable && (expected.size() < DEPTH) && !(SPACED && in_valid && in_ready);
 
-      // one beat a cycle with two entries, one every other cycle with one
+      // one beat a cycle with two entries, one every other cycle with one or when spaced
       if (full_rate) begin
         full_rate_cycles++;
         if (full_rate_cycles > 4) begin
@@ -173,12 +185,14 @@ module anp_input_stage_tb #(
 
     $display("%0d transfers, %0d resets (%0d short), %0d of %0d cycles moved a beat at full rate",
              transfers, resets, short_resets, full_rate_moves, full_rate_total);
-    if (transfers < CYCLES / 10 || resets < 2 || short_resets < 1 || full_rate_total < 50) begin
-      $error("weak run: %0d transfers, %0d resets (%0d short), %0d cycles at full rate", transfers,
-             resets, short_resets, full_rate_total);
+    $display("%0d beats held at most", most_held);
+    if (transfers < CYCLES / 10 || resets < 2 || short_resets < 1 || full_rate_total < 50 ||
+        most_held != DEPTH) begin
+      $error("weak run: %0d transfers, %0d resets (%0d short), %0d cycles at full rate, %0d held",
+             transfers, resets, short_resets, full_rate_total, most_held);
       errors++;
     end
-    if (full_rate_moves * (DEPTH == 1 ? 2 : 1) < full_rate_total - 1) begin
+    if (full_rate_moves * ((DEPTH == 1 || SPACED) ? 2 : 1) < full_rate_total - 1) begin
       $error("full rate: %0d beats in %0d cycles", full_rate_moves, full_rate_total);
       errors++;
     end

@@ -59,6 +59,13 @@ common_input_stage_single.seed   := 34
 common_input_stage_single.params := DEPTH=1 WIDTH=265
 common_input_stage_single.dut    := anp_input_stage
 
+TESTS += common_input_stage_spaced
+common_input_stage_spaced.f      := dv/common/anp_common_tb.f
+common_input_stage_spaced.top    := anp_input_stage_tb
+common_input_stage_spaced.seed   := 35
+common_input_stage_spaced.params := DEPTH=2 SPACED=1
+common_input_stage_spaced.dut    := anp_input_stage
+
 # rams in flops
 TESTS += common_ram_sp
 common_ram_sp.f    := dv/common/anp_common_tb.f

@@ -103,6 +103,11 @@ module tb_chan_ingest
           data: s_chan_tdata
       };
 
+  // the ingest reads no second beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic chan_stage_behind;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   anp_input_stage #(
       .WIDTH ($bits(stage_beat_t)),
       .DEPTH (2),
@@ -116,7 +121,8 @@ module tb_chan_ingest
       .in_data  (chan_stage_beat),
       .out_valid(chan_ingest_valid),
       .out_ready(ingest_chan_ready),
-      .out_data (chan_ingest_beat)
+      .out_data  (chan_ingest_beat),
+      .out_behind(chan_stage_behind)
   );
 
   anp_chan_ingest #(

@@ -1,4 +1,5 @@
 module tb_rotate #(
+    parameter int NUM_LANES   = 2,
     parameter bit QAM1024     = 1'b0,
     parameter int LAYERS_MAX  = 4,
     parameter bit PRIOR_INPUT = 1'b0,
@@ -58,6 +59,7 @@ module tb_rotate #(
   pcode_t rot_disp_code;
 
   anp_rotate #(
+      .NUM_LANES  (NUM_LANES),
       .QAM1024    (QAM1024),
       .LAYERS_MAX (LAYERS_MAX),
       .PRIOR_INPUT(PRIOR_INPUT),
@@ -70,6 +72,7 @@ module tb_rotate #(
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .samp_rot_behind     (1'b0),
       .s_prior_tdata       (s_prior_tdata),
       .s_prior_tuser       (s_prior_tuser),
       .s_prior_tlast       (s_prior_tlast),

@@ -66,6 +66,15 @@ front_rotate_stall.seed     := 2
 front_rotate_stall.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 11
 front_rotate_stall.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
 
+# one lane, whose stage enable at K above 12 holds samples while two vectors are queued
+TESTS += front_rotate_stall_one_lane
+front_rotate_stall_one_lane.f        := dv/front/tb_rotate.f
+front_rotate_stall_one_lane.top      := tb_rotate
+front_rotate_stall_one_lane.seed     := 35
+front_rotate_stall_one_lane.params   := NUM_LANES=1
+front_rotate_stall_one_lane.gen       = python3 dv/front/gen_rotate.py --out $(TEST_DIR) --scenario mixed --jobs 40 --seed 137
+front_rotate_stall_one_lane.plusargs := +valid_pct=60 +ready_pct=25 +reset_at=400
+
 TESTS += front_rotate_short
 front_rotate_short.f        := dv/front/tb_rotate.f
 front_rotate_short.top      := tb_rotate

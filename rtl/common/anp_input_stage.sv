@@ -17,7 +17,8 @@ module anp_input_stage #(
     input  logic [WIDTH-1:0] in_data,
     output logic             out_valid,
     input  logic             out_ready,
-    output logic [WIDTH-1:0] out_data
+    output logic [WIDTH-1:0] out_data,
+    output logic             out_behind
 );
 
   logic ready_q;
@@ -49,9 +50,10 @@ module anp_input_stage #(
       end
     end
 
-    assign out_valid = valid_q;
-    assign out_data  = data_q;
-    assign count     = COUNT_W'(valid_q);
+    assign out_valid  = valid_q;
+    assign out_data   = data_q;
+    assign count      = COUNT_W'(valid_q);
+    assign out_behind = 1'b0;
   end else begin : g_queue
     // the ready rule keeps a beat from ever meeting a full queue
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,6 +74,8 @@ module anp_input_stage #(
         .pop_data  (out_data),
         .count     (count)
     );
+
+    assign out_behind = (count > COUNT_W'(1));
   end
 
   // ready for the next cycle from the occupancy after this one

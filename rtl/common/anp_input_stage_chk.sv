@@ -57,6 +57,11 @@ module anp_input_stage_chk #(
     assert property (@(posedge clk) disable iff (!chk_rst_n) in_fire |=> !in_fire);
   end
 
+  if (SPACED && DEPTH > 1) begin : g_spaced_two
+    c_spaced_two_held :
+    cover property (@(posedge clk) disable iff (!chk_rst_n) held_q == (COUNT_W + 1)'(2));
+  end
+
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!chk_rst_n)
       in_fire |-> held_q < (COUNT_W + 1)'(DEPTH));

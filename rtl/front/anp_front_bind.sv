@@ -8,6 +8,7 @@ bind anp_matrix_store anp_matrix_store_chk #(
 ) u_matrix_store_chk (.*);
 
 bind anp_rotate anp_rotate_chk #(
+    .NUM_LANES  (NUM_LANES),
     .QAM1024    (QAM1024),
     .LAYERS_MAX (LAYERS_MAX),
     .PRIOR_INPUT(PRIOR_INPUT),

@@ -15,6 +15,10 @@ module anp_rotate
     input  logic                                         s_samp_tlast,
     input  logic                                         s_samp_tvalid,
     output logic                                         s_samp_tready,
+    // a second beat waits in the stage, read only with priors
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                         samp_rot_behind,
+    /* verilator lint_on UNUSEDSIGNAL */
     // a build without priors leaves the prior stream unread
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [PRIOR_DATA_W-1:0]               s_prior_tdata,
@@ -313,17 +317,18 @@ module anp_rotate
   // that samples offered ahead of their matrices or of queue room wait at the source.
   // The job state after this cycle's transfers is used, so that the ready falls as the
   // RE that ends a job leaves the stage unless the next bank is READY.
-  // The prior build's stage holds a second beat, unseen here, so a beat left waiting at its
-  // output counts as taken, and the job counts as closed for the beat behind when the waiting
-  // beat ends it or the beat that leaves is the one before the last by count. Otherwise a
-  // sample of the next job could wait in the stage for its channel.
+  // The prior build's stage holds a second beat, so a beat left waiting at its output counts
+  // as taken, and the job counts as closed for the beat behind when the waiting beat ends it,
+  // or when the beat that leaves is the one before the last by count and the last waits
+  // behind it. Otherwise a sample of the next job could wait in the stage for its channel.
   assign job_open_next = job_start || (job_open_q && !job_end);
   assign next_last_by_count = symbol_end ?
       ((last_subcarrier_q == '0) && (symbol_q + SYMB_W'(1) == last_symbol_q)) :
       ((subcarrier_q + SUBC_W'(1) == last_subcarrier_q) && (symbol_q == last_symbol_q));
   assign head_wait = PRIOR_INPUT && s_samp_tvalid && !beat_fire;
   assign head_ends = PRIOR_INPUT && job_open_q &&
-      ((head_wait && (re_last || !job_slot_match)) || (issue_re && next_last_by_count));
+      ((head_wait && (re_last || !job_slot_match)) ||
+      (issue_re && next_last_by_count && samp_rot_behind));
   assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
   assign ready_after = (store_bank_state[bank_after] == BANK_READY);

@@ -1,6 +1,7 @@
 module anp_rotate_chk
   import anp_pkg::*;
 #(
+    parameter  int NUM_LANES    = NUM_LANES_DEF,
     parameter  bit QAM1024      = QAM1024_DEF,
     parameter  int LAYERS_MAX   = LAYERS_MAX_DEF,
     parameter  bit PRIOR_INPUT  = PRIOR_INPUT_DEF,
@@ -48,7 +49,12 @@ module anp_rotate_chk
     input logic                                         fetch_q,
     input logic                                         job_end,
     input logic                                         next_bank_q,
+    input logic        [      SUBC_W-1:0]               subcarrier_q,
+    input logic        [      SYMB_W-1:0]               symbol_q,
+    input logic        [      SUBC_W-1:0]               last_subcarrier_q,
+    input logic        [      SYMB_W-1:0]               last_symbol_q,
     input logic                                         issue_re,
+    input logic                                         samp_rot_behind,
     input logic                                         pad_issue,
     input logic                                         re_last,
     input logic                                         zero_group,
@@ -67,6 +73,8 @@ module anp_rotate_chk
 
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
   localparam int TRACK_DEPTH = 8;
+  localparam int QUEUE_DEPTH = 6;
+  localparam int SLOW_K = 12;
   localparam int TRACK_PTR_W = $clog2(TRACK_DEPTH);
 
   typedef struct packed {
@@ -189,6 +197,28 @@ module anp_rotate_chk
   a_end_holds_stage :
   assert property (job_end && (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
 
+  // REs of the open job after the one at the counters
+  int   res_left;
+  logic head_waits;
+
+  assign res_left = (int'(last_symbol_q) - int'(symbol_q)) * (int'(last_subcarrier_q) + 1) +
+      int'(last_subcarrier_q) - int'(subcarrier_q);
+  assign head_waits = s_samp_tvalid && !s_samp_tready;
+
+  // The prior build's stage holds a second beat behind the one offered here, so the job
+  // counts as closed for the beat behind once the offered beat ends the job, or the RE that
+  // leaves is the last but one by count with the last waiting behind it.
+  if (PRIOR_INPUT) begin : g_prior_stage
+    a_wait_end_holds_stage :
+    assert property (job_open_q && head_waits && (res_left == 0 || s_samp_tlast ||
+        s_samp_tuser != job_desc_q.slot) && (store_bank_state[next_bank_q] != BANK_READY) |->
+        !rot_samp_enable);
+
+    a_next_last_holds_stage :
+    assert property (issue_re && res_left == 1 && samp_rot_behind &&
+        (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
+  end
+
   a_read_spacing :
   assert property (rot_store_rd_valid |=> !rot_store_rd_valid);
 
@@ -244,6 +274,30 @@ module anp_rotate_chk
 
   a_track_room :
   assert property (track_push |-> track_count_q < (TRACK_PTR_W + 1)'(TRACK_DEPTH));
+
+  // output queue of six vectors
+  a_queue_in_depth :
+  assert property (track_count_q <= (TRACK_PTR_W + 1)'(QUEUE_DEPTH));
+
+  a_queue_room_takes :
+  assert property (regs_rot_enable && job_open_q && s_samp_tvalid && job_slot_match && !issued_q
+      && !fetch_q && !prior_wait && track_count_q < (TRACK_PTR_W + 1)'(QUEUE_DEPTH) |->
+      s_samp_tready);
+
+  // the stage is enabled only with room for two beats past the issued vectors and, in the
+  // prior build, a beat waiting at the stage output, and a single lane at K above 12 keeps
+  // at most one vector queued
+  int queue_limit;
+
+  assign queue_limit = (NUM_LANES == 1 && int'(job_desc_q.cfg.k) > SLOW_K) ? QUEUE_DEPTH - 4 :
+      QUEUE_DEPTH - 1;
+
+  a_enable_room :
+  assert property (rot_samp_enable |-> 32'(track_count_q) + 32'(PRIOR_INPUT && head_waits) <
+      queue_limit);
+
+  c_queue_full :
+  cover property (track_count_q == (TRACK_PTR_W + 1)'(QUEUE_DEPTH));
 
   a_track_vec_issued :
   assert property (rot_disp_valid |-> track_count_q != '0 && track_head.pad == rot_disp_vec.ctx.pad);

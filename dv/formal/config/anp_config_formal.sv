@@ -203,6 +203,7 @@ module anp_config_formal
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .samp_rot_behind     (1'b0),
       .s_prior_tdata       ('0),
       .s_prior_tuser       ('0),
       .s_prior_tlast       (1'b0),

@@ -68,6 +68,7 @@ module anp_rotate_cut_top_zero
       .s_samp_tlast        (s_samp_tlast),
       .s_samp_tvalid       (s_samp_tvalid),
       .s_samp_tready       (s_samp_tready),
+      .samp_rot_behind     (1'b0),
       .s_prior_tdata       (s_prior_tdata),
       .s_prior_tuser       (s_prior_tuser),
       .s_prior_tlast       (s_prior_tlast),
