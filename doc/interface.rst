@@ -89,7 +89,8 @@ concerns an accepted beat (slot numbers, framing errors and the pairing of
 samples with banks) applies in the cycle in which the beat leaves the stage.
 
 ``tready`` is high in cycle t+1 exactly when the port's conditions held in
-cycle t and the stage has room after the transfers of cycle t. The
+cycle t, the stage has room after the transfers of cycle t and, on ``s_samp``
+and ``s_prior``, the port accepted no beat in cycle t. The
 conditions are taken from registers and from the beat at the stage output, so
 neither ``tready`` depends on an input port.
 
@@ -108,19 +109,33 @@ neither ``tready`` depends on an input port.
      - ENABLE is 1, a job is open on the sample side after the transfers of
        cycle t or the bank that is next after them is READY in cycle t, and
        the rotation unit's output queue of 6 vectors has room for two more,
-       counting a vector issued in cycle t-1
+       counting a vector issued in cycle t-1. In a one-lane build, while the
+       job that the rotation unit last started has K above 12, the queue
+       holds at most one vector, counting a vector issued in cycle t-1
+   * - ``s_samp``, a-priori input build
+     - 2 beats
+     - The conditions above with two additions. A beat that waits at the
+       stage output after the transfers of cycle t counts against the room of
+       the output queue, which must have room for two more counting both it
+       and a vector issued in cycle t-1. When the beat waiting at the stage
+       output will end the open job (last RE by count, ``tlast`` or a slot
+       number other than the job's), or when the RE that leaves the stage in
+       cycle t is the last but one of the job by count and a second beat waits
+       in the stage, the job counts as closed after cycle t, and the bank next
+       after it must be READY
    * - ``s_prior``
-     - 1 beat
+     - 2 beats
      - ``PRIOR_INPUT`` is 1 and ENABLE is 1
 
-The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` stage takes at
-most one beat every 2 cycles, which is the rate of the rotation unit. A beat
-waits in the stage for longer than one cycle only while its unit cannot take
-it. On ``s_chan`` this happens to beats taken behind a group or job that ends
-early (``tlast`` before the group's last beat or a slot change) while the pad beats are
-sent, and to the first beats of a new job, at most two, which wait until the
-next bank is FREE. The full stage then holds ``s_chan``. Beats that the
-framing rules drop leave the stage at one a cycle whatever the bank states.
+The ``s_chan`` stage passes one beat a cycle. The ``s_samp`` and ``s_prior``
+stages take at most one beat every 2 cycles, which is the rate of the rotation
+unit. A beat waits in the stage for longer than one cycle only while its unit
+cannot take it. On ``s_chan`` this happens to beats taken behind a group or job
+that ends early (``tlast`` before the group's last beat or a slot change) while
+the pad beats are sent, and to the first beats of a new job, at most two,
+which wait until the next bank is FREE. The full stage then holds
+``s_chan``. Beats that the framing rules drop leave the stage at one a cycle
+whatever the bank states.
 On ``s_samp`` a beat waits while the rotation unit starts a job, discards a
 bank or closes a job with a pad RE, and in a prior job until its ``s_prior``
 beat is there. The first sample of a job leaves the stage
@@ -129,7 +144,10 @@ job, because the rotation unit reads the job's first group entry in between.
 The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
 the next cycle unless the next bank is READY, so the first sample of a job
 whose channel is still in the QR unit waits at the source. A sample that ends
-a job by its slot number waits in the stage while the pad RE is issued.
+a job by its slot number waits in the stage while the pad RE is issued. In the
+a-priori input build a sample of the next job can still be accepted behind a
+job that ends by ``tlast`` before its count or by a slot change, and it waits
+in the stage.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When
@@ -634,11 +652,13 @@ Reset
 
 ``rst_n`` resets every control register, flushes every job and vector,
 returns both banks to FREE, the shadow, pending and active sets to zero and
-CONFIGURED and ARMED to 0, and empties the statistics FIFO. While reset is
-asserted and in the cycle it is released, ``s_chan_tready`` and
-``s_samp_tready`` are low, ``m_out_tvalid`` is low and ``pready`` is low.
-Reset empties the input stages, and both ``tready`` signals stay low until
-ENABLE is set.
+CONFIGURED and ARMED to 0, and empties the statistics FIFO. ``rst_n`` acts at
+once and passes through two synchronizing flops, so the internal reset is
+released at the second rising edge of ``clk`` after ``rst_n`` rises, and
+``pready`` can first be high after the third. Reset empties the input stages.
+``s_chan_tready``, ``s_samp_tready`` and ``s_prior_tready`` are low from the
+assertion of ``rst_n`` until ENABLE is set, and ``m_out_tvalid`` is low until
+the first result.
 After reset, the first beat accepted on each input is taken as the first beat
 of a group on ``s_chan`` and of a job on ``s_samp``, and ``tlast`` realigns a
 stream that resumes in mid-packet. The first job after reset gets job id 0 and
@@ -800,7 +820,8 @@ matrix is ``A24 << 7`` exactly and a non-null ``A_n`` gives a non-null R.
 Working matrix. ``a[i][l] = sat_18(A24[i][l] << (g-6))`` when g is at least 6,
 else ``sat_18(rnd(A24[i][l], 6-g))``, for rows 0 to 11, I and Q separately.
 Column norms ``nu_l`` are the sums of the 24 squared components. The bias
-terms are ``b_l = (a[8+l][l].re)^2 >> 4``.
+terms are ``b_l = (a[8+l][l].re)^2 >> 4``, taken from the working matrix
+before the column steps.
 
 Column steps. For step ``k`` from 0 to N-1, with the set of remaining columns:
 
@@ -874,7 +895,7 @@ carries its PED, its partial symbol vector ``x[0..3]`` and the imaginary
 residual. Its parent slot is its position in the list.
 
 For each valid parent at level ``2j``, the residual is
-``u = z[j] - sum_{j'<j}(R[N-1-j][N-1-j'] * x[j'])``, computed exactly and
+``u = z[N-1-j] - sum_{j'<j}(R[N-1-j][N-1-j'] * x[j'])``, computed exactly and
 saturated to 22 bits per component. The axis value is ``v0 = u.re`` and
 ``u.im`` is carried by each child. At level ``2j+1`` the axis value is the
 carried ``u.im``. With ``r = d[j]``, ``beta``, ``rho``, P and S of the layer's
@@ -1097,13 +1118,13 @@ and has zero priors.
    * - Slot change, ``s_samp`` framing error or skipped job
      - The rules above apply to the job as ``s_samp`` framed it. A skipped job's beats are older than the next prior job's and are dropped by the slot rule
    * - Reset
-     - ``s_prior_tready`` is low while reset is asserted and in the cycle it is released. The stage is emptied, and the next beat is taken as the first beat of a job
+     - ``s_prior_tready`` is low until ENABLE is set, as set out under Reset. The stage is emptied, and the next beat is taken as the first beat of a job
 
 The beat at the ``s_prior`` stage output is examined only while ENABLE is 1 and
 a prior job is open on the sample side with its priors not cut. Beats wait in
 the stage while a job without priors is open, so a source may send priors ahead
-of their job. The stage holds one beat and takes the next in the cycle after
-its beat leaves, so beats, dropped or used, pass at most one every 2 cycles.
+of their job. The stage holds two beats and accepts at most one every 2
+cycles, and it passes them on as the rotation unit takes them.
 
 Prior weight and PED unit. The QR unit gives every group of a prior job a PED
 unit ``p``, which may be negative, and a prior weight mantissa ``Wm`` with 5
@@ -1202,10 +1223,11 @@ count.
 Throughput and latency
 ----------------------
 
-A lane accepts a vector every ``ceil(K/2)`` cycles. With two lanes the block
-issues one vector every 4 cycles at K=16. The rotation unit can deliver one
-vector every 2 cycles. The target latency from the last sample of a vector to
-its output beat is at most 200 cycles at K=16.
+A lane accepts a vector every ``max(2, ceil(K/2))`` cycles. The block issues
+one vector every ``max(2, ceil(K/2)/NUM_LANES)`` cycles while samples are
+offered that often, which with two lanes is every 4 cycles at K=16. The
+rotation unit can deliver one vector every 2 cycles. The target latency from
+the last sample of a vector to its output beat is at most 200 cycles at K=16.
 
 In the 1024-QAM build the same figures hold: one vector every 4 cycles at K=16
 with 4 layers, 8 antennas and 1024-QAM, and at most 200 cycles from a vector's

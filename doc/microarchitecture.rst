@@ -30,29 +30,51 @@ Input stages
 ------------
 
 ``anp_input_stage`` sits between each input port and its unit, two beats deep
-on ``s_chan`` (an ``anp_fifo``) and one beat on ``s_samp`` (a register). Its
-``tready`` is a flop, loaded with the unit's enable and with the room the
-stage will have after the cycle's transfers. The units derive the enable from
-their own registers and from the beat at the stage output.
+on ``s_chan`` (an ``anp_fifo``) and one beat on ``s_samp`` (a register), or two
+beats (an ``anp_fifo``) in the a-priori input build. Its ``tready`` is a
+flop, loaded with the unit's enable and with the room the stage will have
+after the cycle's transfers. The units derive the enable from their own
+registers and from the beat at the stage output.
 ``ingest_chan_enable`` depends on ENABLE, CONFIGURED and the pad state only,
 so beats that the framing rules drop pass without a bank, and the stage depth
 limits a new job's beats that wait for a FREE bank to two.
-``rot_samp_enable`` depends on ENABLE, the occupancy of the output queue and
-the job state after the cycle's transfers: the open job, or the READY state of
-the bank that is next once this cycle's job start or bank skip is counted. The
-RE that ends a job therefore lowers the ready in the same cycle. The unit's own ready toward the
-stage still compares the slot number of the beat at the stage output, so the
-slot and framing logic is unchanged. One beat is enough on ``s_samp`` because
-the rotation unit takes at most one RE every 2 cycles, and a second would only
-hold samples longer while the search lanes are busy.
+``rot_samp_enable`` depends on ENABLE, the occupancy of the output queue
+(``FIFO_DEPTH``, 6 vectors) and the job state
+after the cycle's transfers: the open job, or the READY state of the bank
+that is next once this cycle's job start or bank skip is counted. The RE that
+ends a job therefore lowers the ready in the same cycle. The unit's own ready
+toward the stage still compares the slot number of the beat at the stage
+output, so the slot and framing logic is unchanged. One beat is enough on
+``s_samp`` because the rotation unit takes at most one RE every 2 cycles, and a
+second would only hold samples longer while the search lanes are busy.
 
-The a-priori input build has a third stage on ``s_prior``, one beat deep like
-the ``s_samp`` stage, whose rate it follows. A beat is taken only into an
-empty register, so the stage passes at most one beat every 2 cycles, dropped
-beats included. Its enable ``rot_prior_enable`` is ENABLE, so beats that the
-rotation unit does not take yet, such as priors sent ahead of their job, wait
-in the stage and at the source. A build without the option has no stage and
-holds ``s_prior_tready`` low.
+The queue's 6 vectors cover the multiplier's pipeline at one vector every 2
+cycles, which a single lane needs at K up to 4. A single lane at K=16 takes a
+vector every 8 cycles, and a full queue ahead of each sample would then add
+about 40 cycles of latency. A one-lane build therefore admits a sample only
+while at most one vector is queued when the job that the unit last started has
+K above 12 (``queue_limit``, ``SLOW_K``), which keeps both the lane's rate at
+every K and the latency at K=16.
+
+The a-priori input build keeps a second ``s_samp`` beat, so that neither
+stream waits while the other's beat of the RE is on its way. The rotation unit
+sees only that the second beat is there (``samp_rot_behind``), so
+``rot_samp_enable`` also counts a beat left waiting at the stage output
+(``head_wait``) against the queue room, and counts the job as closed when that
+beat ends it, or when the RE that leaves is the last but one by count with a
+second beat behind it (``head_ends``). A sample of the next job can still enter the
+stage behind a job that ends by ``tlast`` before its count or by a slot
+change.
+
+The a-priori input build has a third stage on ``s_prior``, two beats deep like
+that build's ``s_samp`` stage. Both are built with ``SPACED`` set, which holds
+``tready`` low in the cycle after a take, so each takes at most one beat every
+2 cycles, the rate of the rotation unit. A one-beat stage has that rate by its
+depth, because it takes a beat only into an empty register. Its enable
+``rot_prior_enable`` is ENABLE, so beats that the rotation unit does not take
+yet, such as priors sent ahead of their job, wait in the stage and at the
+source. A build without the option has no stage and holds ``s_prior_tready``
+low.
 
 Register file and channel framing
 ---------------------------------
@@ -480,9 +502,12 @@ Dispatch, lanes and reorder
 ``max(ceil(K/2), 2)`` cycles after the previous vector, K being the previous
 vector's. A vector whose K is smaller than the K of the last vector sent to a
 lane waits for ``lane_disp_empty`` of that lane. Each lane has a result FIFO
-of 32 entries, and a vector is sent only with a free credit. The lane number
-of each vector enters a lane-order queue, and results leave in that order to
-the packer as ``result_t`` and ``disp_pack_llr`` with valid and ready. A FIFO
+of ``RESULT_DEPTH`` = 64 entries in every build, so that at small K enough
+vectors stay in flight for the block to issue one every
+``max(2, ceil(K/2)/NUM_LANES)`` cycles. A vector is sent only with a free
+credit. The lane number of each vector enters a lane-order queue of 128
+entries, enough for both lanes, and results leave in that order to the
+packer as ``result_t`` and ``disp_pack_llr`` with valid and ready. A FIFO
 entry holds only what the build can fill: the LLRs at ``LLR_W`` bits, no LLRs
 or clip count in the hard-only build, and no slots ``8l+6`` and ``8l+7``
 without 256-QAM. The dispatcher gives those slots to the packer as zero, and
@@ -497,29 +522,26 @@ build ``llr_disp_llr`` and ``disp_pack_llr`` carry 40 LLRs, slot ``10l + b``
 for bit b of layer l, and a FIFO entry keeps all 40 slots. No slot is reserved
 there, because the build needs ``QAM256``. At 8-bit LLRs an entry is 377
 bits against 305 in the default build, and with RAM macros the wrapper tiles
-each lane's FIFO with nine 32 x 46 register-file macros instead of seven. The
+each lane's FIFO with six 64 x 64 register-file macros instead of five. The
 lane choice, credits and lane order do not depend on the build.
 
 In the 8-layer build a vector spends about 330 cycles in a lane and its LLR
-generator at K=16, which is about 41 vector slots of 8 cycles, so 32 credits
-would stall dispatch. Each lane's result FIFO therefore holds
-``result_depth(LAYERS_MAX)`` = 64 entries, the credit counters count to 64,
-and the lane-order queue holds 128 lane numbers, enough for both lanes. An
-entry keeps 64 slots (80 with 1024-QAM) and a 7-bit clip count, which makes
-594 bits at 8-bit LLRs (738 with 1024-QAM, 75 in the hard-only build). With
-RAM macros the wrapper tiles each lane's FIFO with ten 64 x 64 register-file
-macros (twelve with 1024-QAM). All of these sizes come from ``LAYERS_MAX`` through generate, so the
-default build keeps its FIFO of 32 entries of 305 bits and its 6-bit clip
-count.
+generator at K=16, which is about 41 vector slots of 8 cycles, within the 64
+credits of a lane. An entry keeps 64 slots (80 with 1024-QAM) and a 7-bit
+clip count, which makes 594 bits at 8-bit LLRs (738 with 1024-QAM, 75 in the
+hard-only build). With RAM macros the wrapper tiles each lane's FIFO with ten
+64 x 64 register-file macros (twelve with 1024-QAM). The entry sizes come
+from ``LAYERS_MAX`` through generate, so the default build keeps its entry of
+305 bits and its 6-bit clip count.
 
 In the a-priori input build each lane also has a prior FIFO, a RAM wrapper of
-``result_depth(LAYERS_MAX)`` words that holds the clipped codes of each vector
-sent to the lane at ``LLR_W`` bits for each slot that the build fills. It is
+``RESULT_DEPTH`` words that holds the clipped codes of each vector sent to
+the lane at ``LLR_W`` bits for each slot that the build fills. It is
 written at dispatch and read once per vector by the lane's LLR generator. At
 8-bit LLRs a word is 256 bits (320 with 1024-QAM, 512 and 640 in the 8-layer
-builds), and with RAM macros the wrapper tiles it with six 32 x 46
-register-file macros (seven with 1024-QAM, eight and ten 64 x 64 macros in the
-8-layer builds). The result FIFO, the credits and the lane order are those of
+builds), and with RAM macros the wrapper tiles it with four 64 x 64
+register-file macros (five with 1024-QAM, eight and ten in the 8-layer
+builds). The result FIFO, the credits and the lane order are those of
 the build without the option.
 
 Search lane
@@ -1084,9 +1106,9 @@ In the cycle in which an RE issues, each code of the beat is clipped to
 2B bits of its layer's modulation. An RE that takes no beat has zero codes,
 which is every RE of a job without priors, every pad RE and every RE after the
 priors are cut. The codes enter the first pipeline stage with the RE and then
-a queue of 6 entries, together with PRIOR_EN of the job and ``ped_down`` of
-the group's entry. This queue, the mapper's queue of 6 entries and the context
-and result queues pop together.
+a queue of ``FIFO_DEPTH`` entries, together with PRIOR_EN of the job and
+``ped_down`` of the group's entry. This queue, the mapper's queue of the same
+depth and the context and result queues pop together.
 
 An RE of a prior job whose group lies beyond the bank's written count still
 takes its ``s_prior`` beat, but its codes are set to zero and its PRIOR_EN is
