@@ -254,10 +254,14 @@ module tb_top #(
       .tready(s_chan_tready)
   );
 
+  // +samp_delay=N and +prior_delay=N put each stream on a fixed schedule of one beat every
+  // +samp_period or +prior_period cycles, whatever the block refuses, with its first beat held
+  // back by N cycles, which sets the phase between the two streams of a prior job
   tb_top_stream_driver #(
       .DATA_W    (SAMP_DATA_W),
       .USER_W    (SAMP_USER_W),
-      .PERIOD_ARG("samp_period=%d")
+      .PERIOD_ARG("samp_period=%d"),
+      .DELAY_ARG ("samp_delay=%d")
   ) u_samp (
       .clk(clk),
       .rst_n(rst_n),
@@ -274,7 +278,8 @@ module tb_top #(
       .DATA_W    (PRIOR_DATA_W),
       .USER_W    (8),
       .PERIOD_ARG("prior_period=%d"),
-      .GAP_ARG   ("prior_gap_pct=%d")
+      .GAP_ARG   ("prior_gap_pct=%d"),
+      .DELAY_ARG ("prior_delay=%d")
   ) u_prior (
       .clk(clk),
       .rst_n(rst_n),
@@ -1640,6 +1645,7 @@ module tb_top #(
     longint unsigned latency_max = 0;
     real latency_sum = 0.0;
     real interval;
+    real resolution;
     if (total < 16) begin
       $display("MEASURE skipped: %0d vectors", total);
       if (latency_limit != 0 || interval_limit != 0.0) begin
@@ -1657,9 +1663,14 @@ module tb_top #(
       else gap_count[gap] = 1;
     end
     foreach (gap_count[gap]) histogram = {histogram, $sformatf(" %0d:%0d", gap, gap_count[gap])};
-    $display("MEASURE issue_interval_cycles=%0.2f", interval);
-    if (interval_limit != 0.0 && interval > interval_limit) begin
-      $error("issue interval of %0.2f cycles exceeds the limit of %0.2f", interval, interval_limit);
+    // a window that starts and ends on arbitrary acceptances is off by up to one gap, which
+    // shows as a tiny excess where acceptances alternate between short and long gaps
+    resolution = real'(gap_max) / real'(total - 1 - first);
+    $display("MEASURE issue_interval_cycles=%0.3f", interval);
+    $display("MEASURE issue_interval_resolution_cycles=%0.3f", resolution);
+    if (interval_limit != 0.0 && interval > interval_limit + resolution) begin
+      $error("issue interval of %0.3f cycles exceeds the limit of %0.2f by more than %0.3f",
+             interval, interval_limit, resolution);
       errors++;
     end
     $display("MEASURE issue_gap_max_cycles=%0d", gap_max);
@@ -1669,6 +1680,7 @@ module tb_top #(
     if (stall_free && samp_stalls_before[total-1] != samp_stalls_before[first]) begin
       $error("s_samp stalled in steady state");
       errors++;
+      report_refused("s_samp", samp_accept_cycle, samp_stalls_before, first);
     end
     $display("MEASURE samp_stall_startup_cycles=%0d", samp_stalls_before[first]);
     if (prior_accept_cycle.size() != 0) report_prior_stalls();
@@ -1709,6 +1721,20 @@ module tb_top #(
     $display("MEASURE latency_k16_mean_cycles=%0.1f", latency_sum / real'(total));
   endtask
 
+  // the first beats of the steady state that were refused before they were taken
+  function automatic void report_refused(input string name, input longint unsigned taken_at[$],
+                                         input longint unsigned stalls_before[$], input int first);
+    int shown = 0;
+    for (int n = first + 1; n < taken_at.size() && shown < 8; n++) begin
+      if (stalls_before[n] != stalls_before[n-1]) begin
+        $display("%s beat %0d taken in cycle %0d after %0d refused cycles, beat %0d in cycle %0d",
+                 name, n, taken_at[n], stalls_before[n] - stalls_before[n-1], n - 1,
+                 taken_at[n-1]);
+        shown++;
+      end
+    end
+  endfunction
+
   // s_prior over the vectors of the steady state, in the same share as s_samp
   task automatic report_prior_stalls();
     int total = prior_accept_cycle.size();
@@ -1725,9 +1751,23 @@ module tb_top #(
     stalls = prior_stalls_before[total-1] - prior_stalls_before[first];
     $display("MEASURE prior_stall_steady_cycles=%0d", stalls);
     $display("MEASURE prior_stall_startup_cycles=%0d", prior_stalls_before[first]);
+    // cycles by which an RE's s_prior beat was taken ahead of its s_samp beat, negative behind
+    if (samp_accept_cycle.size() == total) begin
+      longint lead_min = longint'(samp_accept_cycle[first]) - longint'(prior_accept_cycle[first]);
+      longint lead_max = lead_min;
+      for (int n = first + 1; n < total; n++) begin
+        longint lead = longint'(samp_accept_cycle[n]) - longint'(prior_accept_cycle[n]);
+        if (lead < lead_min) lead_min = lead;
+        if (lead > lead_max) lead_max = lead;
+      end
+      $display("MEASURE prior_lead_first_cycles=%0d",
+               longint'(samp_accept_cycle[0]) - longint'(prior_accept_cycle[0]));
+      $display("MEASURE prior_lead_steady_cycles=%0d..%0d", lead_min, lead_max);
+    end
     if (stall_free && stalls != 0) begin
       $error("s_prior stalled in steady state");
       errors++;
+      report_refused("s_prior", prior_accept_cycle, prior_stalls_before, first);
     end
   endtask
 

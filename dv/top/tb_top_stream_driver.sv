@@ -3,6 +3,9 @@ module tb_top_stream_driver #(
     parameter int USER_W = 8,
     parameter string PERIOD_ARG = "period=%d",
     parameter string GAP_ARG = "gap_pct=%d",
+    // a stream given this argument is paced on a fixed schedule from a start delay, see below;
+    // "" for a stream without one
+    parameter string DELAY_ARG = "",
     parameter int DRIVE_DELAY = 1
 ) (
     input  logic              clk,
@@ -24,6 +27,10 @@ module tb_top_stream_driver #(
   int unsigned gap_pct;
   int unsigned period;
   int unsigned since_accept;
+  int unsigned start_delay;
+  bit scheduled;
+  bit started;
+  int slot_wait;
   int unsigned accepted;
   bit present_next;
   bit taken;
@@ -43,6 +50,7 @@ module tb_top_stream_driver #(
   function automatic void flush();
     beats.delete();
     present_next = 1'b0;
+    started = 1'b0;
   endfunction
 
   function automatic logic [DATA_W-1:0] random_data();
@@ -63,10 +71,14 @@ module tb_top_stream_driver #(
     gap_pct = 0;
     period = 1;
     since_accept = 0;
+    start_delay = 0;
+    started = 1'b0;
+    slot_wait = 0;
     // a stream with a gap argument of its own falls back to the common one
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs(GAP_ARG, gap_pct));
     void'($value$plusargs(PERIOD_ARG, period));
+    scheduled = DELAY_ARG != "" && $value$plusargs(DELAY_ARG, start_delay);
     forever begin
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin
@@ -85,16 +97,38 @@ module tb_top_stream_driver #(
         end else if (since_accept < period) begin
           since_accept++;
         end
+        // A scheduled source, as a sample buffer or a decoder that produces a beat every period
+        // cycles, offers beat n of the run delay + n * period cycles after the cycle in which it
+        // would offer beat 0 without a delay, or in the cycle after beat n-1 is taken if that is
+        // later, so a refused beat does not move the beats behind it. slot_wait counts the cycles
+        // to the next beat's slot and goes below zero while the source is late. A source whose
+        // queue runs dry is no longer late and offers its next beat when it is listed.
+        if (scheduled) begin
+          if (!started) begin
+            if (beats.size() != 0) begin
+              started   = 1'b1;
+              slot_wait = int'(start_delay);
+            end
+          end else if (slot_wait > 0 || beats.size() != 0) begin
+            slot_wait--;
+          end else begin
+            slot_wait = 0;
+          end
+        end
 
         // drive after the edge, so that a ready with a path from these inputs moves mid-cycle
         #(DRIVE_DELAY);
         if (!tvalid || taken) begin
           changed_at = $time;
-          // a paced source offers its next beat period cycles after the last one was taken
-          if (beats.size() != 0 && since_accept + 1 >= period && (present_next || $urandom_range(
+          // a paced source offers its next beat period cycles after the last one was taken, a
+          // scheduled one at its slot
+          if (beats.size() != 0 &&
+              (scheduled ? started && slot_wait <= 0 : since_accept + 1 >= period) &&
+              (present_next || $urandom_range(
                   99
               ) >= gap_pct)) begin
             beat = beats.pop_front();
+            if (scheduled) slot_wait += int'(period);
             tdata  <= beat.data;
             tuser  <= beat.user;
             tlast  <= beat.last;
