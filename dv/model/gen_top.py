@@ -1778,7 +1778,7 @@ def case_reset_access_chan_stage(sc):
     plans = ((0, 1, ('read', m.REG_JOB_INFO), 20, 0),
              (1, 0, ('read', m.REG_STATUS), 60, 32),
              (1, 1, ('write', m.REG_IRQ_ENABLE, m.IRQ_JOB_DONE | m.IRQ_CFG_TAKEN, 0xF), 100, 0),
-             (0, 0, ('write', m.REG_CFG1, 0x00030008, 0xF), 140, 32))
+             (0, 0, ('write', m.REG_CFG1, 0x00030008, 0xF), 40, 32))
     cfg = cfg_of(k=32, modulation=[1] * 4, subcarriers=12, symbols=20)
     for n, (phase, hold, access, samp, stall) in enumerate(plans):
         slot = 10 * n + 2
@@ -2816,15 +2816,21 @@ def case_l8_k1_clip(sc):
 
 
 # lane 0 takes a vector every 2 cycles, so each context FIFO holds as many records as its own
-# level's latency allows
+# level's latency allows. Both channels go in ahead of the samples, so that s_samp is offered in
+# every cycle across the job change and the issue interval holds there too.
 def l8_full_rate(sc, k):
     require_layers_max(sc, 8)
     sc.start()
     top = top_modulation(sc)
-    cfg = l8_cfg([top, 2, 1, 0, top, 2, 1, 0], k=k, group_size=12, subcarriers=48, symbols=4)
-    sc.job(cfg, slot=1, snr_db=l8_snr(cfg))
-    cfg = l8_cfg([1] * 6, antennas=7, k=k, group_size=12, subcarriers=24, symbols=2, bit_order=1)
-    sc.job(cfg, slot=2, snr_db=l8_snr(cfg))
+    cfgs = (l8_cfg([top, 2, 1, 0, top, 2, 1, 0], k=k, group_size=12, subcarriers=48, symbols=4),
+            l8_cfg([1] * 6, antennas=7, k=k, group_size=12, subcarriers=24, symbols=2, bit_order=1))
+    jobs = []
+    for slot, cfg in enumerate(cfgs, start=1):
+        sc.commit(cfg)
+        jobs.append(sc.job_channels(cfg))
+        sc.send_chan(cfg, slot, jobs[-1], noise_field(l8_snr(cfg), cfg['noise_exp']))
+    for slot, (cfg, channels) in enumerate(zip(cfgs, jobs), start=1):
+        sc.send_samp(cfg, slot, channels, l8_snr(cfg))
     sc.check()
 
 
@@ -3992,6 +3998,43 @@ def case_prior_l8_throughput(sc):
     sc.check()
 
 
+# Prior jobs of the throughput cases (120 subcarriers x 2 symbols) whose s_samp and s_prior beats
+# start at a phase that the testbench sets with +samp_delay and +prior_delay. The drain lets
+# the channels through the QR unit, so the first bank is READY and the first sample and its
+# priors are listed together and taken when offered. The third job's channel is listed behind
+# the first job's beats and waits for its bank, which is READY before the second job ends.
+def prior_phase_jobs(sc, layers, jobs):
+    cfg = prior_throughput_cfg(sc, layers=layers, symbols=2)
+    cfg.update(subcarriers=120)
+    snr_db = 30 if layers == 4 else 32 + 6 * int(cfg['noise_exp'] != 0)
+    sc.start()
+    sc.commit(cfg)
+    sent = []
+    for slot in range(1, jobs + 1):
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(snr_db, cfg['noise_exp']))
+        sent.append((slot, prior_res(sc, cfg, channels, snr_db, 'gauss', prior_sigma(0.9))))
+        if slot == min(jobs, 2):
+            sc.run.do(('drain',))
+        if slot >= 2:
+            send_res(sc, *sent[slot - 2])
+    send_res(sc, *sent[-1])
+    sc.check()
+
+
+def case_prior_phase(sc):
+    prior_phase_jobs(sc, 4, 1)
+
+
+def case_prior_phase_three_jobs(sc):
+    prior_phase_jobs(sc, 4, 3)
+
+
+def case_prior_l8_phase(sc):
+    require_layers_max(sc, 8)
+    prior_phase_jobs(sc, 8, 1)
+
+
 def case_prior_l8_random(sc):
     require_layers_max(sc, 8)
     require_prior(sc)
@@ -4201,6 +4244,117 @@ def case_prior_q1024_zero_entry(sc):
     prior_job(sc, cfg, 9, snr_db, 'gauss', sigma, commit=False)
     zero_entry_check(sc, 'prior_q1024_zero_entry pad', cfg, 2, first, res, 7)
     prior_check(sc)
+
+
+# issue rate below K=16
+
+def rate_job(sc, k):
+    sc.start()
+    cfg = cfg_of(layers=2, antennas=4, modulation=[1] * 4, k=k, group_size=12, subcarriers=120, symbols=2)
+    sc.job(cfg, slot=1, snr_db=20)
+    sc.check()
+
+
+def case_rate_k1(sc):
+    rate_job(sc, 1)
+
+
+def case_rate_k2(sc):
+    rate_job(sc, 2)
+
+
+def case_rate_k4(sc):
+    rate_job(sc, 4)
+
+
+def case_rate_k6(sc):
+    rate_job(sc, 6)
+
+
+def case_rate_k8(sc):
+    rate_job(sc, 8)
+
+
+def case_rate_k10(sc):
+    rate_job(sc, 10)
+
+
+def case_rate_k12(sc):
+    rate_job(sc, 12)
+
+
+def case_rate_k14(sc):
+    rate_job(sc, 14)
+
+
+# 4x8 64-QAM at K=16, alone and behind a 4-RE job while its channel is in the QR unit
+
+def qam64_cfg(**fields):
+    plan = dict(k=16, modulation=[2] * 4, group_size=12, subcarriers=240, symbols=4)
+    plan.update(fields)
+    return cfg_of(**plan)
+
+
+def case_latency_qam64(sc):
+    sc.start()
+    sc.job(qam64_cfg(), slot=1, snr_db=24)
+    sc.check()
+
+
+def case_latency_qam64_late_channel(sc):
+    sc.start()
+    first = qam64_cfg(group_size=4, subcarriers=4, symbols=1)
+    second = qam64_cfg()
+    sc.commit(first)
+    running = sc.job_channels(first)
+    sc.send_chan(first, 1, running, noise_field(24))
+    sc.commit(second)
+    later = sc.job_channels(second)
+    sc.send_chan(second, 2, later, noise_field(24))
+    sc.send_samp(first, 1, running, 24)
+    sc.send_samp(second, 2, later, 24)
+    sc.check()
+
+
+# a 240-RE job at another K ahead of one at K=16, both channels sent ahead of the samples
+
+def k_change_jobs(sc, k):
+    sc.start()
+    cfgs = (qam64_cfg(k=k, symbols=1), qam64_cfg(symbols=1))
+    jobs = []
+    for slot, cfg in enumerate(cfgs, start=1):
+        sc.commit(cfg)
+        jobs.append(sc.job_channels(cfg))
+        sc.send_chan(cfg, slot, jobs[-1], noise_field(24))
+    for slot, (cfg, channels) in enumerate(zip(cfgs, jobs), start=1):
+        sc.send_samp(cfg, slot, channels, 24)
+    sc.check()
+
+
+def case_latency_k12_to_k16(sc):
+    k_change_jobs(sc, 12)
+
+
+def case_latency_k32_to_k16(sc):
+    k_change_jobs(sc, 32)
+
+
+# prior jobs of 4 REs, 1 RE and 96 REs, all three channels sent ahead of the samples
+def case_prior_latency_one_re_job(sc):
+    require_prior(sc)
+    sc.start()
+    cfgs = [prior_throughput_cfg(sc, symbols=1) for _ in range(3)]
+    cfgs[0].update(subcarriers=4, group_size=4)
+    cfgs[1].update(subcarriers=1, group_size=1)
+    jobs = []
+    for slot, cfg in enumerate(cfgs, start=1):
+        sc.commit(cfg)
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(30))
+        jobs.append((slot, cfg, channels))
+    for slot, cfg, channels in jobs:
+        send_res(sc, slot, prior_res(sc, cfg, channels, 30, 'gauss', prior_sigma(0.9)))
+    sc.check()
 
 
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}

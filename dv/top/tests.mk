@@ -1261,14 +1261,14 @@ top_l8_basic_kmax4.params   := KMAX=4 LAYERS_MAX=8
 top_l8_basic_kmax4.plusargs := +case=l8_basic +gap_pct=20 +ready_pct=70
 top_l8_basic_kmax4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_basic --build KMAX=4 --build LAYERS_MAX=8
 
-# K=3 and K=4 at the rotation unit's rate, group size 12, with the issue interval printed
+# K=3 and K=4 at the rotation unit's rate, group size 12, with the issue interval at most 2 cycles
 TESTS += top_l8_full_rate_k3
 top_l8_full_rate_k3.f        := dv/top/tb_top.f
 top_l8_full_rate_k3.top      := tb_top
 top_l8_full_rate_k3.seed     := 1021
 top_l8_full_rate_k3.dut      := anp_top
 top_l8_full_rate_k3.params   := LAYERS_MAX=8
-top_l8_full_rate_k3.plusargs := +case=l8_full_rate_k3 +gap_pct=0 +ready_pct=100 +measure
+top_l8_full_rate_k3.plusargs := +case=l8_full_rate_k3 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
 top_l8_full_rate_k3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k3 --build LAYERS_MAX=8
 
 TESTS += top_l8_full_rate_k4
@@ -1277,7 +1277,7 @@ top_l8_full_rate_k4.top      := tb_top
 top_l8_full_rate_k4.seed     := 1022
 top_l8_full_rate_k4.dut      := anp_top
 top_l8_full_rate_k4.params   := LAYERS_MAX=8
-top_l8_full_rate_k4.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure
+top_l8_full_rate_k4.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
 top_l8_full_rate_k4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k4 --build LAYERS_MAX=8
 
 # 8 layers of 256-QAM at K=16 with one RE offered every 4 cycles, and a 4-layer job in the same build
@@ -1766,6 +1766,135 @@ top_prior_latency_late_channel.params   := PRIOR_INPUT=1
 top_prior_latency_late_channel.plusargs := +case=prior_latency_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_prior_latency_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_latency_late_channel --build PRIOR_INPUT=1
 
+# prior jobs at the issue rate with s_prior a set number of cycles ahead of or behind s_samp, both
+# on a fixed schedule of one beat every 4 cycles, 4x8 256-QAM (phase4 in the 8-layer builds) or
+# 8x8 (l8_phase) at K=16
+TESTS += top_prior_phase_ahead3
+top_prior_phase_ahead3.f        := dv/top/tb_top.f
+top_prior_phase_ahead3.top      := tb_top
+top_prior_phase_ahead3.seed     := 1171
+top_prior_phase_ahead3.dut      := anp_top
+top_prior_phase_ahead3.params   := PRIOR_INPUT=1
+top_prior_phase_ahead3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=3 +prior_delay=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_ahead3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_ahead2
+top_prior_phase_ahead2.f        := dv/top/tb_top.f
+top_prior_phase_ahead2.top      := tb_top
+top_prior_phase_ahead2.seed     := 1172
+top_prior_phase_ahead2.dut      := anp_top
+top_prior_phase_ahead2.params   := PRIOR_INPUT=1
+top_prior_phase_ahead2.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=2 +prior_delay=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_ahead2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_ahead1
+top_prior_phase_ahead1.f        := dv/top/tb_top.f
+top_prior_phase_ahead1.top      := tb_top
+top_prior_phase_ahead1.seed     := 1173
+top_prior_phase_ahead1.dut      := anp_top
+top_prior_phase_ahead1.params   := PRIOR_INPUT=1
+top_prior_phase_ahead1.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_ahead1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_even
+top_prior_phase_even.f        := dv/top/tb_top.f
+top_prior_phase_even.top      := tb_top
+top_prior_phase_even.seed     := 1174
+top_prior_phase_even.dut      := anp_top
+top_prior_phase_even.params   := PRIOR_INPUT=1
+top_prior_phase_even.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_even.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_behind1
+top_prior_phase_behind1.f        := dv/top/tb_top.f
+top_prior_phase_behind1.top      := tb_top
+top_prior_phase_behind1.seed     := 1175
+top_prior_phase_behind1.dut      := anp_top
+top_prior_phase_behind1.params   := PRIOR_INPUT=1
+top_prior_phase_behind1.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_behind1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_behind2
+top_prior_phase_behind2.f        := dv/top/tb_top.f
+top_prior_phase_behind2.top      := tb_top
+top_prior_phase_behind2.seed     := 1176
+top_prior_phase_behind2.dut      := anp_top
+top_prior_phase_behind2.params   := PRIOR_INPUT=1
+top_prior_phase_behind2.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=2 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_behind2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_behind3
+top_prior_phase_behind3.f        := dv/top/tb_top.f
+top_prior_phase_behind3.top      := tb_top
+top_prior_phase_behind3.seed     := 1177
+top_prior_phase_behind3.dut      := anp_top
+top_prior_phase_behind3.params   := PRIOR_INPUT=1
+top_prior_phase_behind3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build PRIOR_INPUT=1
+
+TESTS += top_prior_phase_three_jobs_behind3
+top_prior_phase_three_jobs_behind3.f        := dv/top/tb_top.f
+top_prior_phase_three_jobs_behind3.top      := tb_top
+top_prior_phase_three_jobs_behind3.seed     := 1178
+top_prior_phase_three_jobs_behind3.dut      := anp_top
+top_prior_phase_three_jobs_behind3.params   := PRIOR_INPUT=1
+top_prior_phase_three_jobs_behind3.plusargs := +case=prior_phase_three_jobs +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=200 +interval_limit=4 +stall_free
+top_prior_phase_three_jobs_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase_three_jobs --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_phase_ahead3
+top_prior_l8_phase_ahead3.f        := dv/top/tb_top.f
+top_prior_l8_phase_ahead3.top      := tb_top
+top_prior_l8_phase_ahead3.seed     := 1179
+top_prior_l8_phase_ahead3.dut      := anp_top
+top_prior_l8_phase_ahead3.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_phase_ahead3.plusargs := +case=prior_l8_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=3 +prior_delay=0 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_phase_ahead3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_phase --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_phase_behind3
+top_prior_l8_phase_behind3.f        := dv/top/tb_top.f
+top_prior_l8_phase_behind3.top      := tb_top
+top_prior_l8_phase_behind3.seed     := 1180
+top_prior_l8_phase_behind3.dut      := anp_top
+top_prior_l8_phase_behind3.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_phase_behind3.plusargs := +case=prior_l8_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_phase_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_phase --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_phase4_ahead3
+top_prior_l8_phase4_ahead3.f        := dv/top/tb_top.f
+top_prior_l8_phase4_ahead3.top      := tb_top
+top_prior_l8_phase4_ahead3.seed     := 1181
+top_prior_l8_phase4_ahead3.dut      := anp_top
+top_prior_l8_phase4_ahead3.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_phase4_ahead3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=3 +prior_delay=0 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_phase4_ahead3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_phase4_behind3
+top_prior_l8_phase4_behind3.f        := dv/top/tb_top.f
+top_prior_l8_phase4_behind3.top      := tb_top
+top_prior_l8_phase4_behind3.seed     := 1182
+top_prior_l8_phase4_behind3.dut      := anp_top
+top_prior_l8_phase4_behind3.params   := LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_phase4_behind3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_phase4_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_q1024_phase4_ahead3
+top_prior_l8_q1024_phase4_ahead3.f        := dv/top/tb_top.f
+top_prior_l8_q1024_phase4_ahead3.top      := tb_top
+top_prior_l8_q1024_phase4_ahead3.seed     := 1183
+top_prior_l8_q1024_phase4_ahead3.dut      := anp_top
+top_prior_l8_q1024_phase4_ahead3.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_q1024_phase4_ahead3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=3 +prior_delay=0 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_q1024_phase4_ahead3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_prior_l8_q1024_phase4_behind3
+top_prior_l8_q1024_phase4_behind3.f        := dv/top/tb_top.f
+top_prior_l8_q1024_phase4_behind3.top      := tb_top
+top_prior_l8_q1024_phase4_behind3.seed     := 1184
+top_prior_l8_q1024_phase4_behind3.dut      := anp_top
+top_prior_l8_q1024_phase4_behind3.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_q1024_phase4_behind3.plusargs := +case=prior_phase +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=380 +interval_limit=4 +stall_free
+top_prior_l8_q1024_phase4_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_phase --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
 # the option with one lane, short LLRs and without 256-QAM
 TESTS += top_prior_basic_one_lane
 top_prior_basic_one_lane.f        := dv/top/tb_top.f
@@ -1982,3 +2111,163 @@ top_prior_refused_q1024.dut      := anp_top
 top_prior_refused_q1024.params   := QAM1024=1
 top_prior_refused_q1024.plusargs := +case=prior_refused +gap_pct=10 +ready_pct=90 +prior_noise
 top_prior_refused_q1024.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_refused --build QAM1024=1
+
+# issue rate below K=16 against max(2, ceil(K/2)/NUM_LANES), s_samp offered in every cycle
+TESTS += top_rate_k2
+top_rate_k2.f        := dv/top/tb_top.f
+top_rate_k2.top      := tb_top
+top_rate_k2.seed     := 1201
+top_rate_k2.dut      := anp_top
+top_rate_k2.plusargs := +case=rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k2
+
+TESTS += top_rate_k4
+top_rate_k4.f        := dv/top/tb_top.f
+top_rate_k4.top      := tb_top
+top_rate_k4.seed     := 1202
+top_rate_k4.dut      := anp_top
+top_rate_k4.plusargs := +case=rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k4
+
+TESTS += top_rate_k6
+top_rate_k6.f        := dv/top/tb_top.f
+top_rate_k6.top      := tb_top
+top_rate_k6.seed     := 1203
+top_rate_k6.dut      := anp_top
+top_rate_k6.plusargs := +case=rate_k6 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k6.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k6
+
+TESTS += top_rate_k8
+top_rate_k8.f        := dv/top/tb_top.f
+top_rate_k8.top      := tb_top
+top_rate_k8.seed     := 1204
+top_rate_k8.dut      := anp_top
+top_rate_k8.plusargs := +case=rate_k8 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k8.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k8
+
+TESTS += top_rate_k1_one_lane
+top_rate_k1_one_lane.f        := dv/top/tb_top.f
+top_rate_k1_one_lane.top      := tb_top
+top_rate_k1_one_lane.seed     := 1205
+top_rate_k1_one_lane.dut      := anp_top
+top_rate_k1_one_lane.params   := NUM_LANES=1
+top_rate_k1_one_lane.plusargs := +case=rate_k1 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k1_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k1 --build NUM_LANES=1
+
+TESTS += top_rate_k2_one_lane
+top_rate_k2_one_lane.f        := dv/top/tb_top.f
+top_rate_k2_one_lane.top      := tb_top
+top_rate_k2_one_lane.seed     := 1206
+top_rate_k2_one_lane.dut      := anp_top
+top_rate_k2_one_lane.params   := NUM_LANES=1
+top_rate_k2_one_lane.plusargs := +case=rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k2_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k2 --build NUM_LANES=1
+
+TESTS += top_rate_k4_one_lane
+top_rate_k4_one_lane.f        := dv/top/tb_top.f
+top_rate_k4_one_lane.top      := tb_top
+top_rate_k4_one_lane.seed     := 1207
+top_rate_k4_one_lane.dut      := anp_top
+top_rate_k4_one_lane.params   := NUM_LANES=1
+top_rate_k4_one_lane.plusargs := +case=rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k4_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k4 --build NUM_LANES=1
+
+TESTS += top_rate_k6_one_lane
+top_rate_k6_one_lane.f        := dv/top/tb_top.f
+top_rate_k6_one_lane.top      := tb_top
+top_rate_k6_one_lane.seed     := 1208
+top_rate_k6_one_lane.dut      := anp_top
+top_rate_k6_one_lane.params   := NUM_LANES=1
+top_rate_k6_one_lane.plusargs := +case=rate_k6 +gap_pct=0 +ready_pct=100 +measure +interval_limit=3
+top_rate_k6_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k6 --build NUM_LANES=1
+
+TESTS += top_rate_k8_one_lane
+top_rate_k8_one_lane.f        := dv/top/tb_top.f
+top_rate_k8_one_lane.top      := tb_top
+top_rate_k8_one_lane.seed     := 1209
+top_rate_k8_one_lane.dut      := anp_top
+top_rate_k8_one_lane.params   := NUM_LANES=1
+top_rate_k8_one_lane.plusargs := +case=rate_k8 +gap_pct=0 +ready_pct=100 +measure +interval_limit=4
+top_rate_k8_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k8 --build NUM_LANES=1
+
+TESTS += top_rate_k10_one_lane
+top_rate_k10_one_lane.f        := dv/top/tb_top.f
+top_rate_k10_one_lane.top      := tb_top
+top_rate_k10_one_lane.seed     := 1213
+top_rate_k10_one_lane.dut      := anp_top
+top_rate_k10_one_lane.params   := NUM_LANES=1
+top_rate_k10_one_lane.plusargs := +case=rate_k10 +gap_pct=0 +ready_pct=100 +measure +interval_limit=5
+top_rate_k10_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k10 --build NUM_LANES=1
+
+TESTS += top_rate_k12_one_lane
+top_rate_k12_one_lane.f        := dv/top/tb_top.f
+top_rate_k12_one_lane.top      := tb_top
+top_rate_k12_one_lane.seed     := 1214
+top_rate_k12_one_lane.dut      := anp_top
+top_rate_k12_one_lane.params   := NUM_LANES=1
+top_rate_k12_one_lane.plusargs := +case=rate_k12 +gap_pct=0 +ready_pct=100 +measure +interval_limit=6
+top_rate_k12_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k12 --build NUM_LANES=1
+
+TESTS += top_rate_k14_one_lane
+top_rate_k14_one_lane.f        := dv/top/tb_top.f
+top_rate_k14_one_lane.top      := tb_top
+top_rate_k14_one_lane.seed     := 1215
+top_rate_k14_one_lane.dut      := anp_top
+top_rate_k14_one_lane.params   := NUM_LANES=1
+top_rate_k14_one_lane.plusargs := +case=rate_k14 +gap_pct=0 +ready_pct=100 +measure +interval_limit=7
+top_rate_k14_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k14 --build NUM_LANES=1
+
+# 4x8 64-QAM at K=16 on one lane, alone and with the next channel in the QR unit
+TESTS += top_latency_one_lane
+top_latency_one_lane.f        := dv/top/tb_top.f
+top_latency_one_lane.top      := tb_top
+top_latency_one_lane.seed     := 1210
+top_latency_one_lane.dut      := anp_top
+top_latency_one_lane.params   := NUM_LANES=1
+top_latency_one_lane.plusargs := +case=latency_qam64 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
+top_latency_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_qam64 --build NUM_LANES=1
+
+TESTS += top_latency_late_channel_one_lane
+top_latency_late_channel_one_lane.f        := dv/top/tb_top.f
+top_latency_late_channel_one_lane.top      := tb_top
+top_latency_late_channel_one_lane.seed     := 1211
+top_latency_late_channel_one_lane.dut      := anp_top
+top_latency_late_channel_one_lane.params   := NUM_LANES=1
+top_latency_late_channel_one_lane.plusargs := +case=latency_qam64_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
+top_latency_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_qam64_late_channel --build NUM_LANES=1
+
+TESTS += top_latency_one_lane_hard_no_qam256
+top_latency_one_lane_hard_no_qam256.f        := dv/top/tb_top.f
+top_latency_one_lane_hard_no_qam256.top      := tb_top
+top_latency_one_lane_hard_no_qam256.seed     := 1212
+top_latency_one_lane_hard_no_qam256.dut      := anp_top
+top_latency_one_lane_hard_no_qam256.params   := NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0
+top_latency_one_lane_hard_no_qam256.plusargs := +case=latency_qam64 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
+top_latency_one_lane_hard_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_qam64 --build NUM_LANES=1 --build SOFT_OUTPUT=0 --build QAM256=0
+
+# latency at K=16 behind a 1-RE prior job, and in the first vectors after a job at K=12 or K=32
+TESTS += top_review_prior_one_re_job
+top_review_prior_one_re_job.f        := dv/top/tb_top.f
+top_review_prior_one_re_job.top      := tb_top
+top_review_prior_one_re_job.seed     := 1231
+top_review_prior_one_re_job.dut      := anp_top
+top_review_prior_one_re_job.params   := PRIOR_INPUT=1
+top_review_prior_one_re_job.plusargs := +case=prior_latency_one_re_job +gap_pct=0 +prior_period=8 +prior_delay=60 +ready_pct=100 +measure +latency_limit=200
+top_review_prior_one_re_job.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_latency_one_re_job --build PRIOR_INPUT=1
+
+TESTS += top_review_one_lane_k12_to_k16
+top_review_one_lane_k12_to_k16.f        := dv/top/tb_top.f
+top_review_one_lane_k12_to_k16.top      := tb_top
+top_review_one_lane_k12_to_k16.seed     := 1232
+top_review_one_lane_k12_to_k16.dut      := anp_top
+top_review_one_lane_k12_to_k16.params   := NUM_LANES=1
+top_review_one_lane_k12_to_k16.plusargs := +case=latency_k12_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_review_one_lane_k12_to_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_k12_to_k16 --build NUM_LANES=1
+
+TESTS += top_review_k32_to_k16
+top_review_k32_to_k16.f        := dv/top/tb_top.f
+top_review_k32_to_k16.top      := tb_top
+top_review_k32_to_k16.seed     := 1233
+top_review_k32_to_k16.dut      := anp_top
+top_review_k32_to_k16.plusargs := +case=latency_k32_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_review_k32_to_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_k32_to_k16
