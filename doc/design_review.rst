@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
-cases 14 and 15, and a review of the registered input stages added cases 16 to
-18. Each row gives the failing case, its severity, the fix now in the design,
+cases 14 and 15, a review of the registered input stages added cases 16 to
+18, and a review of the two-beat input stages of the a-priori input build, the
+one-lane queue limit and the 64 result entries a lane added cases 35 to 37. Each row gives the failing case, its severity, the fix now in the design,
 and the test or run that covers it. A covering test named here is declared in
 the test lists and runs in ``make test`` unless the known-issues list says
 otherwise.
@@ -236,3 +237,18 @@ was built, with the findings below.
      - medium
      - The prior weight is normalized by the PED unit and the noise floor of 1 sets the unit of a group with zero noise, so every nonzero prior enters the metric. A zero channel gives extrinsic LLRs within one code of 0 and a noise-free channel gives the clip
      - ``top_prior_zero_channel``, ``top_prior_noise_free``, ``model_prior``
+   * - 35
+     - A-priori input build: a 4-RE prior job, a 1-RE job with its bank READY, then a 96-RE job whose channel is still in the QR unit, ``s_samp`` offered every cycle and priors one every 8 cycles after 60. The 1-RE job's sample waits at the stage output before its job starts, so the closing rule of the open job does not see it, and the next job's first sample is taken into the stage, where it waits for its channel: 616 cycles from that sample to its output beat
+     - medium
+     - None in this release. The rule would have to look at the job that the waiting beat will start. Listed in the known issues
+     - ``top_review_prior_one_re_job`` (fails, listed in ``dv/known_failing.txt``)
+   * - 36
+     - One-lane build: a K=12 job of 240 REs, then a K=16 job of 4x8 64-QAM with its bank READY, samples every cycle. The queue limit follows the job that the rotation unit last started, so the first K=16 samples are admitted under the K=12 limit behind a fuller queue: 204 cycles on the first K=16 vector
+     - medium
+     - None in this release. The limit could also apply when the next READY bank's K is above 12. Listed in the known issues
+     - ``top_review_one_lane_k12_to_k16`` (fails, listed in ``dv/known_failing.txt``)
+   * - 37
+     - Default build: a K=32 job followed by a K=16 job of the same shape. A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state: 420 to 436 cycles on the first six K=16 vectors. The rule predates this review
+     - medium
+     - None in this release. Listed in the known issues
+     - ``top_review_k32_to_k16`` (fails, listed in ``dv/known_failing.txt``)

@@ -80,7 +80,7 @@ Input stages
 
 Each input stream enters through an input stage, a small queue whose
 ``tready`` is driven by a flop. No input port has a combinational path to
-``s_chan_tready`` or ``s_samp_tready``, and neither depends on the beat
+``s_chan_tready``, ``s_samp_tready`` or ``s_prior_tready``, and none depends on the beat
 offered. A beat that the port accepts waits in the stage until the channel
 ingest or the rotation unit takes it. A job starts, takes its configuration and
 its job id in the cycle in which the port accepts its first ``s_chan`` beat,
@@ -92,7 +92,7 @@ samples with banks) applies in the cycle in which the beat leaves the stage.
 cycle t, the stage has room after the transfers of cycle t and, on ``s_samp``
 and ``s_prior``, the port accepted no beat in cycle t. The
 conditions are taken from registers and from the beat at the stage output, so
-neither ``tready`` depends on an input port.
+no ``tready`` depends on an input port.
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +111,8 @@ neither ``tready`` depends on an input port.
        the rotation unit's output queue of 6 vectors has room for two more,
        counting a vector issued in cycle t-1. In a one-lane build, while the
        job that the rotation unit last started has K above 12, the queue
-       holds at most one vector, counting a vector issued in cycle t-1
+       holds at most one vector, counting a vector issued in cycle t-1 (and
+       in the a-priori input build a beat waiting at the stage output)
    * - ``s_samp``, a-priori input build
      - 2 beats
      - The conditions above with two additions. A beat that waits at the
@@ -152,8 +153,8 @@ in the stage.
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When
 an access that clears ENABLE completes in cycle t, ENABLE reads 0 from cycle
-t+1, each port accepts at most one beat in cycle t+1, and both ``tready``
-signals are low from cycle t+2 until ENABLE is set again. Beats held in the
+t+1, each port accepts at most one beat in cycle t+1, and every ``tready``
+signal is low from cycle t+2 until ENABLE is set again. Beats held in the
 stages wait there until ENABLE is set. ``s_chan_tready`` rises at the earliest
 in the second cycle after the access that sets the last of ENABLE and
 CONFIGURED completes.
@@ -1124,7 +1125,8 @@ The beat at the ``s_prior`` stage output is examined only while ENABLE is 1 and
 a prior job is open on the sample side with its priors not cut. Beats wait in
 the stage while a job without priors is open, so a source may send priors ahead
 of their job. The stage holds two beats and accepts at most one every 2
-cycles, and it passes them on as the rotation unit takes them.
+cycles, and it passes them on as the rotation unit takes them, dropped beats
+at up to one a cycle.
 
 Prior weight and PED unit. The QR unit gives every group of a prior job a PED
 unit ``p``, which may be negative, and a prior weight mantissa ``Wm`` with 5
@@ -1228,6 +1230,10 @@ one vector every ``max(2, ceil(K/2)/NUM_LANES)`` cycles while samples are
 offered that often, which with two lanes is every 4 cycles at K=16. The
 rotation unit can deliver one vector every 2 cycles. The target latency from
 the last sample of a vector to its output beat is at most 200 cycles at K=16.
+The dispatcher gives each lane 64 result entries and dispatches a vector only
+to a lane with a free entry, so while ``m_out`` is held at most 64 vectors a
+lane are held between dispatch and ``m_out``, besides the rotation unit's
+queue and the input stages.
 
 In the 1024-QAM build the same figures hold: one vector every 4 cycles at K=16
 with 4 layers, 8 antennas and 1024-QAM, and at most 200 cycles from a vector's

@@ -401,9 +401,86 @@ With ``+measure`` the testbench prints the issue interval, the ``s_samp``
 stall cycles and the latency from each sample's handshake to its output beat.
 ``+latency_limit=N`` also fails the test when a latency exceeds N cycles,
 ``+interval_limit=N`` when the mean issue interval after the first eighth of
-the vectors exceeds N cycles, and ``+stall_free`` when ``s_samp`` is refused
+the vectors exceeds N cycles by more than the window's resolution (the
+largest gap over the number of gaps measured, printed as
+``issue_interval_resolution_cycles``), and ``+stall_free`` when ``s_samp`` is refused
 after the first eighth of its beats. A case with a limit fails when it has too
 few vectors to be measured.
+
+The tests below check the issue interval against max(2, ceil(K/2)/NUM_LANES)
+and the latency at K=16 against 200 cycles. In each, ``s_samp`` is offered in
+every cycle, ``m_out`` is always ready and every beat is checked against the
+model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
+6 and 7 cycles on either side of the queue limit at K above 12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Test
+     - Build
+     - Stimulus and limits
+   * - ``top_rate_k2``
+     - default
+     - One 2x4 16-QAM job of 240 REs in groups of 12 at K=2, its channel written first, ``+interval_limit=2``
+   * - ``top_rate_k4``
+     - default
+     - The same job at K=4, ``+interval_limit=2``
+   * - ``top_rate_k6``
+     - default
+     - The same job at K=6, ``+interval_limit=2``
+   * - ``top_rate_k8``
+     - default
+     - The same job at K=8, ``+interval_limit=2``
+   * - ``top_rate_k1_one_lane``
+     - one lane
+     - The same job at K=1, ``+interval_limit=2``
+   * - ``top_rate_k2_one_lane``
+     - one lane
+     - The same job at K=2, ``+interval_limit=2``
+   * - ``top_rate_k4_one_lane``
+     - one lane
+     - The same job at K=4, ``+interval_limit=2``
+   * - ``top_rate_k6_one_lane``
+     - one lane
+     - The same job at K=6, ``+interval_limit=3``
+   * - ``top_rate_k8_one_lane``
+     - one lane
+     - The same job at K=8, ``+interval_limit=4``
+   * - ``top_rate_k10_one_lane``
+     - one lane
+     - The same job at K=10, ``+interval_limit=5``
+   * - ``top_rate_k12_one_lane``
+     - one lane
+     - The same job at K=12, ``+interval_limit=6``
+   * - ``top_rate_k14_one_lane``
+     - one lane
+     - The same job at K=14, ``+interval_limit=7``
+   * - ``top_latency_one_lane``
+     - one lane
+     - 960 REs of 4x8 64-QAM at K=16 in groups of 12, ``+latency_limit=200 +interval_limit=8``
+   * - ``top_latency_late_channel_one_lane``
+     - one lane
+     - A 4-RE job followed by that job while its channel is still in the QR unit, with the same limits
+   * - ``top_latency_one_lane_hard_no_qam256``
+     - one lane, hard output, no 256-QAM
+     - The case of ``top_latency_one_lane`` with the same limits
+   * - ``top_review_prior_one_re_job``
+     - a-priori input
+     - Prior jobs of 4, 1 and 96 REs of 4x8 256-QAM at K=16, the 1-RE job's
+       bank READY and the third job's channel still in the QR unit, the
+       priors one every 8 cycles from a delay of 60 cycles
+       (``+prior_period=8 +prior_delay=60``), ``+latency_limit=200``. Known
+       failing
+   * - ``top_review_one_lane_k12_to_k16``
+     - one lane
+     - A 240-RE job of 4x8 64-QAM in groups of 12 at K=12 followed by the
+       same job at K=16, both banks READY, ``+latency_limit=200``. Known
+       failing
+   * - ``top_review_k32_to_k16``
+     - default
+     - The same two jobs with the first one at K=32, ``+latency_limit=200``.
+       Known failing
 
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
@@ -605,8 +682,9 @@ state is not met when ``rst_n`` falls.
        taken. ``rst_n`` falls after ``s_chan`` has refused the third job's
        third beat for 32 cycles. ENABLE and CONFIGURED are set and no group
        is padded, so only a full stage refuses a beat, and both beats wait
-       in it for bank 0. The first job is cut after its 20th, 60th, 100th
-       and 140th RE, twice with ``m_out`` held as in ``top_reset_samp``
+       in it for bank 0. The first job is cut after its 20th and 100th RE,
+       and twice with ``m_out`` held as in ``top_reset_samp`` from its 60th
+       and 40th RE
    * - ``top_reset_access_enable_held``
      - Four times ENABLE cleared inside a job, with the next beat of each
        stream offered from the cycle after the write. Each port must take
@@ -1169,6 +1247,19 @@ and in the known issues.
        outside the tolerance. The precision of the QR column steps causes most
        of them, and in the job with QPSK layers the fewer bits that q and R of
        the 1024-QAM columns keep beside the QPSK columns
+   * - ``top_prior_zero_equal``
+     - Prior jobs with zero priors give LLRs one code off those of the same
+       jobs without priors, from the PED unit that a prior job takes from its
+       prior weight
+   * - ``top_review_prior_one_re_job``
+     - 616 cycles on the first vector of a job whose channel was still in the
+       QR unit, behind a 1-RE prior job (design review case 35)
+   * - ``top_review_one_lane_k12_to_k16``
+     - 204 cycles on the first K=16 vector after a K=12 job in the one-lane
+       build (design review case 36)
+   * - ``top_review_k32_to_k16``
+     - 420 to 436 cycles on the first six K=16 vectors after a K=32 job
+       (design review case 37)
 
 Per-landing run
 ~~~~~~~~~~~~~~~
@@ -1249,9 +1340,9 @@ case of the build stops unless the model runs it with ``layers_max`` 8.
        that of all its LLRs (64 and 40, or 80 and 50 with 1024-QAM), which
        STAT_CLIP and the clipped flag then show
    * - ``l8_full_rate_k3``, ``l8_full_rate_k4``
-     - 192 REs of an 8x8 mixed job with group size 12 and a 6x7 job, with
-       ``s_samp`` offered in every cycle and ``m_out`` always ready (design
-       review case 19)
+     - 192 REs of an 8x8 mixed job with group size 12 and a 6x7 job, both
+       channels written ahead of the samples, with ``s_samp`` offered in every
+       cycle and ``m_out`` always ready (design review case 19)
    * - ``l8_rank_deficient``
      - Rank-one channels with noise 0 on 8 layers and on 5. Every group must
        have a null column step and one that is not
@@ -1348,8 +1439,8 @@ and without a refusal the interval comes out at 64 cycles.
        ``LLR_W=4`` and ``KMAX=4``
    * - ``top_l8_full_rate_k3``, ``top_l8_full_rate_k4``
      - 8-layer
-     - ``+measure``, which prints the issue interval. The bound checkers,
-       those of the search lane among them, run in every top-level test
+     - ``+interval_limit=2``. The bound checkers, those of the search
+       lane among them, run in every top-level test
    * - ``top_l8_throughput_paced``
      - 8-layer
      - A sample every 4 cycles, ``+interval_limit=4 +stall_free
@@ -1763,8 +1854,13 @@ With ``+measure`` a vector of a prior job counts as taken when the later of
 its ``s_samp`` and ``s_prior`` beats is taken, so its latency runs from that
 beat. The testbench also prints the ``s_prior`` stall cycles, and
 ``+stall_free`` fails the test when either stream is refused after the first
-eighth of its beats. The ``Y`` line of a reset in traffic also waits for a
-given number of ``s_prior`` beats.
+eighth of its beats. ``+samp_delay=N`` and ``+prior_delay=N`` put each stream
+on a fixed schedule of one beat every ``+samp_period`` or ``+prior_period``
+cycles from its first beat, which is held back N cycles, so that a refused
+beat does not move the beats behind it and the two streams keep their phase.
+The testbench then prints how many cycles each RE's ``s_prior`` beat was taken
+ahead of its ``s_samp`` beat (``prior_lead``). The ``Y`` line of a reset in
+traffic also waits for a given number of ``s_prior`` beats.
 
 Every expected beat, register read and statistics entry of a case comes from
 the model of its build, and each case of the build stops unless the model
@@ -1932,6 +2028,26 @@ an error when it is not met:
    * - ``top_prior_latency_late_channel``
      - A 4-RE job followed by a prior job whose channel is still in the QR
        unit, ``+latency_limit=200``
+   * - ``top_prior_phase_ahead3``
+     - One prior job of 240 REs (4x8 256-QAM, K=16, 120 subcarriers x 2 symbols,
+       group 12) with its bank READY, both streams on a schedule of one beat
+       every 4 cycles with each RE's priors offered 3 cycles ahead of its sample,
+       ``+stall_free +interval_limit=4 +latency_limit=200``
+   * - ``top_prior_phase_ahead2``
+     - The same with the priors 2 cycles ahead
+   * - ``top_prior_phase_ahead1``
+     - The same with the priors 1 cycle ahead
+   * - ``top_prior_phase_even``
+     - The same with the priors offered in the cycle of their sample
+   * - ``top_prior_phase_behind1``
+     - The same with the priors 1 cycle behind
+   * - ``top_prior_phase_behind2``
+     - The same with the priors 2 cycles behind
+   * - ``top_prior_phase_behind3``
+     - The same with the priors 3 cycles behind
+   * - ``top_prior_phase_three_jobs_behind3``
+     - Three such jobs back to back, the third one's channel sent while the first
+       runs, with the priors 3 cycles behind
    * - ``top_prior_basic_one_lane``, ``_llr_w4``, ``_no_qam256``
      - ``prior_basic`` with ``NUM_LANES=1``, ``LLR_W=4`` and ``QAM256=0``
    * - ``top_prior_q1024_basic``, ``_random_mi05``, ``_random_mi09``, ``_mixed``
@@ -1943,6 +2059,22 @@ an error when it is not met:
    * - ``top_prior_l8_throughput_paced``
      - 768 REs of 8x8 256-QAM at K=16, a beat on each stream every 4
        cycles, ``+interval_limit=4 +stall_free +latency_limit=380``
+   * - ``top_prior_l8_phase_ahead3``
+     - One prior job of 240 REs of 8x8 256-QAM at K=16 with its bank READY, a
+       beat on each stream every 4 cycles on a schedule with the priors 3 cycles
+       ahead, ``+stall_free +interval_limit=4 +latency_limit=380``
+   * - ``top_prior_l8_phase_behind3``
+     - The same with the priors 3 cycles behind
+   * - ``top_prior_l8_phase4_ahead3``
+     - The 4x8 256-QAM job of ``top_prior_phase_ahead3`` in the 8-layer prior
+       build, ``+latency_limit=380``
+   * - ``top_prior_l8_phase4_behind3``
+     - The same with the priors 3 cycles behind
+   * - ``top_prior_l8_q1024_phase4_ahead3``
+     - The 4x8 256-QAM job with the priors 3 cycles ahead in the 8-layer 1024-QAM
+       prior build, ``+latency_limit=380``
+   * - ``top_prior_l8_q1024_phase4_behind3``
+     - The same with the priors 3 cycles behind
    * - ``top_prior_l8_q1024_random``
      - ``prior_l8_random`` in the 8-layer 1024-QAM build
    * - ``top_prior_refused``, ``top_prior_refused_q1024``
