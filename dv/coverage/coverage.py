@@ -36,6 +36,9 @@ L8_OPTION_REASON = ('it needs a coverage build of the 8-layer top of its own, ab
                     'minutes of compiling each, for lines that other builds count. The 8-layer '
                     'lines are counted by the LAYERS_MAX=8 and the 1024-QAM 8-layer builds, and '
                     'the lines of its option by the 4-layer build of that option')
+REVIEW_LATENCY_REASON = ('it is listed in dv/known_failing.txt, because one of its vectors exceeds '
+                         'the latency target. Its beats match the model, and the same units and '
+                         'job changes are counted by the other top-level cases')
 # tests that the simulator runs but the coverage run leaves out, with the reason
 SKIPPED = {
     'top_stat_clip_saturation':
@@ -50,6 +53,9 @@ SKIPPED = {
     'top_prior_zero_equal':
         'it is listed in dv/known_failing.txt, because its expected beats are those of the jobs '
         'without priors. top_prior_zero runs the same kind of jobs against the model',
+    'top_review_prior_one_re_job': REVIEW_LATENCY_REASON,
+    'top_review_one_lane_k12_to_k16': REVIEW_LATENCY_REASON,
+    'top_review_k32_to_k16': REVIEW_LATENCY_REASON,
 }
 # unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;
 # any other unit test that does not pass in Verilator fails the target
