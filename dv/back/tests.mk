@@ -138,54 +138,54 @@ back_llr_gen_prior_l8_qam1024_w4.params   := PRIOR_INPUT=1 LAYERS_MAX=8 QAM1024=
 back_llr_gen_prior_l8_qam1024_w4.plusargs := +all_clipped=8
 back_llr_gen_prior_l8_qam1024_w4.gen      := python3 dv/back/gen_llr_vectors.py --seed 166 --llr-w 4 --soft 1 --qam1024 1 --layers-max 8 --prior 1 --out $(TEST_DIR)/llr_vectors.txt
 
-# dispatch and reorder with behavioural lanes
+# dispatch and reorder with behavioural lanes, the output stopped once so that the result fifos fill
 TESTS += back_dispatch
 back_dispatch.f      := dv/back/tb_dispatch.f
 back_dispatch.top    := tb_dispatch
 back_dispatch.seed   := 111
-back_dispatch.params := NUM_LANES=2
+back_dispatch.params := NUM_LANES=2 FILL_STOP=1
 
 TESTS += back_dispatch_one_lane
 back_dispatch_one_lane.f      := dv/back/tb_dispatch.f
 back_dispatch_one_lane.top    := tb_dispatch
 back_dispatch_one_lane.seed   := 112
-back_dispatch_one_lane.params := NUM_LANES=1
+back_dispatch_one_lane.params := NUM_LANES=1 FILL_STOP=1
 
 TESTS += back_dispatch_hard
 back_dispatch_hard.f      := dv/back/tb_dispatch.f
 back_dispatch_hard.top    := tb_dispatch
 back_dispatch_hard.seed   := 114
-back_dispatch_hard.params := NUM_LANES=2 SOFT_OUTPUT=0
+back_dispatch_hard.params := NUM_LANES=2 SOFT_OUTPUT=0 FILL_STOP=1
 
 TESTS += back_dispatch_no_qam256_w4
 back_dispatch_no_qam256_w4.f      := dv/back/tb_dispatch.f
 back_dispatch_no_qam256_w4.top    := tb_dispatch
 back_dispatch_no_qam256_w4.seed   := 115
-back_dispatch_no_qam256_w4.params := NUM_LANES=2 QAM256=0 LLR_W=4
+back_dispatch_no_qam256_w4.params := NUM_LANES=2 QAM256=0 LLR_W=4 FILL_STOP=1
 
 TESTS += back_dispatch_qam1024
 back_dispatch_qam1024.f      := dv/back/tb_dispatch.f
 back_dispatch_qam1024.top    := tb_dispatch
 back_dispatch_qam1024.seed   := 116
-back_dispatch_qam1024.params := NUM_LANES=2 QAM1024=1
+back_dispatch_qam1024.params := NUM_LANES=2 QAM1024=1 FILL_STOP=1
 
 TESTS += back_dispatch_qam1024_hard
 back_dispatch_qam1024_hard.f      := dv/back/tb_dispatch.f
 back_dispatch_qam1024_hard.top    := tb_dispatch
 back_dispatch_qam1024_hard.seed   := 117
-back_dispatch_qam1024_hard.params := NUM_LANES=1 QAM1024=1 SOFT_OUTPUT=0
+back_dispatch_qam1024_hard.params := NUM_LANES=1 QAM1024=1 SOFT_OUTPUT=0 FILL_STOP=1
 
 TESTS += back_dispatch_qam1024_macros
 back_dispatch_qam1024_macros.f      := dv/back/tb_dispatch_macros.f
 back_dispatch_qam1024_macros.top    := tb_dispatch
 back_dispatch_qam1024_macros.seed   := 118
-back_dispatch_qam1024_macros.params := NUM_LANES=2 QAM1024=1 VECTORS=1500
+back_dispatch_qam1024_macros.params := NUM_LANES=2 QAM1024=1 VECTORS=1500 FILL_STOP=1
 
 TESTS += back_dispatch_macros
 back_dispatch_macros.f      := dv/back/tb_dispatch_macros.f
 back_dispatch_macros.top    := tb_dispatch
 back_dispatch_macros.seed   := 113
-back_dispatch_macros.params := NUM_LANES=2 VECTORS=1500
+back_dispatch_macros.params := NUM_LANES=2 VECTORS=1500 FILL_STOP=1
 
 # dispatch and reorder, 8-layer builds, with lanes as slow as the 16-level lane
 TESTS += back_dispatch_l8

@@ -70,14 +70,15 @@ module tb_reorder #(
     end
   end
 
-  // random traffic, with bursts of output stall up to the allowed gap
+  // random traffic, with bursts of output stall up to the allowed gap. At the highest bias the
+  // output is ready only at the gap, slower than the lanes, so that the result queues fill.
   task automatic drive();
     int stall_bias;
     stall_bias = 0;
     forever begin
       @(negedge clk);
       if (cycle % 500 == 0) begin
-        stall_bias = $urandom_range(0, 3);
+        stall_bias = $urandom_range(0, 4);
       end
       rot_valid_in = !draining && ($urandom_range(0, 9) < 7);
       rot_k_in = K_W'($urandom_range(1, 4));
