@@ -37,7 +37,7 @@ not yet run, with its reason.
    * - The QR unit of the 1024-QAM build synthesized alone misses 2.5 ns by 10 ps
      - ``make synth TOP=anp_qr SYNTH_BUILD=QAM1024=1`` misses the clock by 10 ps by the layout estimate, on the sum stage of a column step (``prod_keep_q`` to ``sum_re_q``), whose logic the 1024-QAM option did not change. On the RTL before the default build's column steps took back the release's state it met the clock with 3 ps. Two attempts were made on the sum stage. A late select of the rounding constant missed by 14 ps. Masks of the keep flag in place of the select met the unit alone with 60 ps to spare, but the whole 1024-QAM build then missed by 38 ps, on a level element's path (``stage_params`` to ``mul_minus_rho_odd``) that the change does not touch, so it was taken out. The whole builds meet the clock (``make synth``, 28 ps, and ``make synth SYNTH_BUILD=QAM1024=1``, 40 ps), and the 1024-QAM column step layouts meet setup at WC (README.rst, Layouts)
    * - The synthesis margins are a few tens of ps and move between commits
-     - ``make synth`` meets 2.5 ns with 28 ps to spare (39 ps on the release commit) and ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element (row above). The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
+     - ``make synth`` meets 2.5 ns with 27 ps to spare on the current RTL (39 ps on the release commit) and ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element (row above). The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
    * - The default build's units differ from release 1.0 by the layout of their ports
      - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are proved only against their synthesized netlists
