@@ -26,6 +26,10 @@ not yet run, with its reason.
      - The one-lane queue limit follows the K of the job that the rotation unit last started, so the first samples of a K=16 job are admitted under the earlier job's limit. ``top_review_one_lane_k12_to_k16`` measures 204 cycles on the first K=16 vector and fails, every later vector is within 200 and every beat matches the model. Applying the limit also when the next READY bank's K is above 12 would remove the case, at the cost of the earlier job's last vectors (design review case 36)
    * - A job after a job of larger K waits for the lanes to drain
      - A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state. ``top_review_k32_to_k16`` (a K=32 job, then a K=16 job of 4x8 64-QAM) measures 420 to 436 cycles on the first six K=16 vectors and fails. The rule predates the a-priori input option and every beat matches the model (design review case 37)
+   * - The sample stage of ``top_small`` is refused by the unit-by-unit check
+     - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Layouts of the result buffering and input stage changes). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
+   * - Release steps not made on the current RTL
+     - ``make coverage-full``, ``make lint-unread-full``, ``make mutants-equiv`` (m63's harness connects the new ``samp_rot_behind`` input to zero) and ``make formal-slow`` were not run on the current RTL, and ``rotate_q1024`` and ``rotate_l8`` were not laid out again, because their runs take from 30 minutes to over 2 hours each. The synthesis of the 1024-QAM build is from commit 580b7e6, whose later commits change only the one-lane and a-priori input builds
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
