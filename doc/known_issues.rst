@@ -28,6 +28,8 @@ not yet run, with its reason.
      - A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state. ``top_review_k32_to_k16`` (a K=32 job, then a K=16 job of 4x8 64-QAM) measures 420 to 436 cycles on the first six K=16 vectors and fails. The rule predates the a-priori input option and every beat matches the model (design review case 37)
    * - The sample stage of ``top_small`` is refused by the unit-by-unit check
      - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Layouts of the result buffering and input stage changes). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
+   * - ``make formal-cover`` fails on the reorder cover
+     - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
    * - Release steps not made on the current RTL
      - ``make coverage-full``, ``make lint-unread-full``, ``make mutants-equiv`` (m63's harness connects the new ``samp_rot_behind`` input to zero) and ``make formal-slow`` were not run on the current RTL, and ``rotate_q1024`` and ``rotate_l8`` were not laid out again, because their runs take from 30 minutes to over 2 hours each. The synthesis of the 1024-QAM build is from commit 580b7e6, whose later commits change only the one-lane and a-priori input builds
    * - The issue interval check allows one gap of the measured window
