@@ -1150,19 +1150,23 @@ def case_reset_held(sc):
 
 # the next job's first sample is offered as the previous job ends, while its channel is still
 # in the QR unit
-def case_latency_late_channel(sc):
+def late_channel_jobs(sc, first, second, snr_db, noise):
     sc.start()
-    first = cfg_of(k=16, modulation=[3] * 4, group_size=4, subcarriers=4, symbols=1)
-    second = cfg_of(k=16, modulation=[3] * 4, group_size=12, subcarriers=96, symbols=1)
     sc.commit(first)
     running = sc.job_channels(first)
-    sc.send_chan(first, 1, running, noise_field(30))
+    sc.send_chan(first, 1, running, noise)
     sc.commit(second)
     later = sc.job_channels(second)
-    sc.send_chan(second, 2, later, noise_field(30))
-    sc.send_samp(first, 1, running, 30)
-    sc.send_samp(second, 2, later, 30)
+    sc.send_chan(second, 2, later, noise)
+    sc.send_samp(first, 1, running, snr_db)
+    sc.send_samp(second, 2, later, snr_db)
     sc.check()
+
+
+def case_latency_late_channel(sc):
+    first = cfg_of(k=16, modulation=[3] * 4, group_size=4, subcarriers=4, symbols=1)
+    second = cfg_of(k=16, modulation=[3] * 4, group_size=12, subcarriers=96, symbols=1)
+    late_channel_jobs(sc, first, second, 30, noise_field(30))
 
 
 
@@ -2567,18 +2571,9 @@ def case_q1024_throughput(sc):
 
 
 def case_q1024_latency_late_channel(sc):
-    sc.start()
     first = cfg_of(k=16, modulation=[Q] * 4, group_size=4, subcarriers=4, symbols=1, noise_exp=6)
     second = cfg_of(k=16, modulation=[Q] * 4, group_size=12, subcarriers=96, symbols=1, noise_exp=6)
-    sc.commit(first)
-    running = sc.job_channels(first)
-    sc.send_chan(first, 1, running, noise_field(38, 6))
-    sc.commit(second)
-    later = sc.job_channels(second)
-    sc.send_chan(second, 2, later, noise_field(38, 6))
-    sc.send_samp(first, 1, running, 38)
-    sc.send_samp(second, 2, later, 38)
-    sc.check()
+    late_channel_jobs(sc, first, second, 38, noise_field(38, 6))
 
 
 # CFG3 and BUILD1 in any build. Without QAM1024 a used 1024-qam layer and a noise exponent are
@@ -4302,18 +4297,8 @@ def case_latency_qam64(sc):
 
 
 def case_latency_qam64_late_channel(sc):
-    sc.start()
-    first = qam64_cfg(group_size=4, subcarriers=4, symbols=1)
-    second = qam64_cfg()
-    sc.commit(first)
-    running = sc.job_channels(first)
-    sc.send_chan(first, 1, running, noise_field(24))
-    sc.commit(second)
-    later = sc.job_channels(second)
-    sc.send_chan(second, 2, later, noise_field(24))
-    sc.send_samp(first, 1, running, 24)
-    sc.send_samp(second, 2, later, 24)
-    sc.check()
+    late_channel_jobs(sc, qam64_cfg(group_size=4, subcarriers=4, symbols=1), qam64_cfg(), 24,
+                      noise_field(24))
 
 
 # a 240-RE job at another K ahead of one at K=16, both channels sent ahead of the samples
