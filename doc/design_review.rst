@@ -240,13 +240,13 @@ was built, with the findings below.
    * - 35
      - A-priori input build: a 4-RE prior job, a 1-RE job with its bank READY, then a 96-RE job whose channel is still in the QR unit, ``s_samp`` offered every cycle and priors one every 8 cycles after 60. The 1-RE job's sample waits at the stage output before its job starts, so the closing rule of the open job does not see it, and the next job's first sample is taken into the stage, where it waits for its channel: 616 cycles from that sample to its output beat
      - medium
-     - None in this release. The rule would have to look at the job that the waiting beat will start. Listed in the known issues
-     - ``top_review_prior_one_re_job`` (fails, listed in ``dv/known_failing.txt``)
+     - The stage's rule looks at the last beat left in it: a waiting beat admits one behind it only when its job is open or starting, the only RE of a starting job closes it, and a beat left behind the RE that ends a job, when it is the only RE of the next job, needs the bank after it READY (Interface specification, Input stages)
+     - ``top_review_prior_one_re_job``
    * - 36
      - One-lane build: a K=12 job of 240 REs, then a K=16 job of 4x8 64-QAM with its bank READY, samples every cycle. The queue limit follows the job that the rotation unit last started, so the first K=16 samples are admitted under the K=12 limit behind a fuller queue: 204 cycles on the first K=16 vector
      - medium
-     - None in this release. The limit could also apply when the next READY bank's K is above 12. Listed in the known issues
-     - ``top_review_one_lane_k12_to_k16`` (fails, listed in ``dv/known_failing.txt``)
+     - The limit follows the job of the next beat taken, the open job after the cycle or else the job of the next bank, so the first K=16 samples wait at the source until at most one vector is queued
+     - ``top_review_one_lane_k12_to_k16``
    * - 37
      - Default build: a K=32 job followed by a K=16 job of the same shape. A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state: 420 to 436 cycles on the first six K=16 vectors. The rule predates this review
      - medium

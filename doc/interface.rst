@@ -109,21 +109,25 @@ no ``tready`` depends on an input port.
      - ENABLE is 1, a job is open on the sample side after the transfers of
        cycle t or the bank that is next after them is READY in cycle t, and
        the rotation unit's output queue of 6 vectors has room for two more,
-       counting a vector issued in cycle t-1. In a one-lane build, while the
-       job that the rotation unit last started has K above 12, the queue
-       holds at most one vector, counting a vector issued in cycle t-1 (and
-       in the a-priori input build a beat waiting at the stage output)
+       counting a vector issued in cycle t-1. In a one-lane build, when the
+       next beat taken belongs to a job with K above 12 (the job open after
+       cycle t, or else the job of the bank next after it), at most one
+       vector may be queued, counting a vector issued in cycle t-1
    * - ``s_samp``, a-priori input build
      - 2 beats
-     - The conditions above with two additions. A beat that waits at the
-       stage output after the transfers of cycle t counts against the room of
-       the output queue, which must have room for two more counting both it
-       and a vector issued in cycle t-1. When the beat waiting at the stage
-       output will end the open job (last RE by count, ``tlast`` or a slot
-       number other than the job's), or when the RE that leaves the stage in
-       cycle t is the last but one of the job by count and a second beat waits
-       in the stage, the job counts as closed after cycle t, and the bank next
-       after it must be READY
+     - The conditions above, where the vectors counted against the queue are
+       those queued, a vector issued in cycle t-1 or in cycle t, and every
+       beat left in the stage after cycle t. The last beat left in the stage
+       then decides the job of the next beat. A beat waiting at the stage
+       output allows none behind it unless its job is open or starts in
+       cycle t and has its slot number. When it ends that job (last RE by
+       count or ``tlast``, or the only RE of a job that starts in cycle t), the
+       job counts as closed and the bank next after it must be READY. When
+       the RE that leaves the stage in cycle t is the last but one of the job
+       by count and a second beat waits behind it, the job counts as closed
+       in the same way. When the RE that leaves ends the job or is dropped,
+       the beat behind it starts the job of the next bank, which must be
+       READY, and if that job has one RE the bank after it must be READY too
    * - ``s_prior``
      - 2 beats
      - ``PRIOR_INPUT`` is 1 and ENABLE is 1

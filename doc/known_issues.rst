@@ -20,10 +20,6 @@ not yet run, with its reason.
      - CFG0 bit 3 (the top bit of LAYERS), CFG3 bits 4 to 7 (Q1024 of layers 4 to 7) and CFG4 at 0x034 are stored and decoded in every build, as the specification requires, so they read back what was written, and 0x034 no longer answers with ``pslverr``. A release 1.0 register sequence with those bits at zero configures the same jobs (``regs_release``, ``top_release_regs``). The register file synthesized alone is 4.5% larger than on the release commit (417.2 against 399.4 um2), 13 register bits of them from this option; the whole default build stays 0.02% above release 1.0
    * - The aligned-column channel of the 8-layer cases is correlated, not aligned
      - Columns 1 to 7 of ``top_l8_correlated`` and ``top_l8_q1024_correlated`` are turned by -45 degrees against column 0 with a correlation of 0.9, not 1, because exactly aligned columns make the noise-free channel rank one, where no detector finds the sent vector. The case writer stops unless the first rotated sample needs 23 bits (24 with 1024-QAM), the model and a floating-point detector both decide the sent vectors, and the search with one bit fewer misses them
-   * - A-priori input build: a job's first sample can wait in the stage for its channel behind a 1-RE job
-     - The closing rule of the ``s_samp`` stage looks at the open job, so when a 1-RE job's only sample waits at the stage output before its job starts, the next job's first sample is taken into the stage and waits there for its channel. ``top_review_prior_one_re_job`` (a 4-RE, a 1-RE and a 96-RE prior job, the last one's channel in the QR unit) measures 616 cycles on that vector against the target of 200 and fails. Every beat matches the model. The rule would have to look at the job that the waiting beat will start (design review case 35)
-   * - One-lane build: the first vectors of a K=16 job after a job of K=12 or less exceed 200 cycles
-     - The one-lane queue limit follows the K of the job that the rotation unit last started, so the first samples of a K=16 job are admitted under the earlier job's limit. ``top_review_one_lane_k12_to_k16`` measures 204 cycles on the first K=16 vector and fails, every later vector is within 200 and every beat matches the model. Applying the limit also when the next READY bank's K is above 12 would remove the case, at the cost of the earlier job's last vectors (design review case 36)
    * - A job after a job of larger K waits for the lanes to drain
      - A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state. ``top_review_k32_to_k16`` (a K=32 job, then a K=16 job of 4x8 64-QAM) measures 420 to 436 cycles on the first six K=16 vectors and fails. The rule predates the a-priori input option and every beat matches the model (design review case 37)
    * - The sample stage of ``top_small`` is refused by the unit-by-unit check

@@ -51,20 +51,29 @@ second would only hold samples longer while the search lanes are busy.
 The queue's 6 vectors cover the multiplier's pipeline at one vector every 2
 cycles, which a single lane needs at K up to 4. A single lane at K=16 takes a
 vector every 8 cycles, and a full queue ahead of each sample would then add
-about 40 cycles of latency. A one-lane build therefore admits a sample only
-while at most one vector is queued when the job that the unit last started has
-K above 12 (``queue_limit``, ``SLOW_K``), which keeps both the lane's rate at
-every K and the latency at K=16.
+about 40 cycles of latency. A one-lane build therefore admits a sample of a job
+with K above 12 only while at most one vector is queued (``queue_limit``,
+``SLOW_K``), which keeps both the lane's rate at every K and the latency at
+K=16. The limit follows the job of the next beat (``k_after``): the job open
+after the cycle, or else the job of the bank that is next, so the first
+samples of a K=16 job after a job of smaller K wait at the source until the
+earlier job's queue has drained to one vector.
 
 The a-priori input build keeps a second ``s_samp`` beat, so that neither
 stream waits while the other's beat of the RE is on its way. The rotation unit
-sees only that the second beat is there (``samp_rot_behind``), so
-``rot_samp_enable`` also counts a beat left waiting at the stage output
-(``head_wait``) against the queue room, and counts the job as closed when that
-beat ends it, or when the RE that leaves is the last but one by count with a
-second beat behind it (``head_ends``). A sample of the next job can still enter the
-stage behind a job that ends by ``tlast`` before its count or by a slot
-change.
+sees only the beat at the stage output and whether a second one waits behind
+it (``samp_rot_behind``). ``rot_samp_enable`` counts both, and a vector issued
+in the cycle, against the queue room (``queue_ahead``), and takes its decision
+from the last beat left in the stage. A beat left waiting at the output admits
+one behind it only when its job is open or starting (``head_unplaced``), and
+closes the job for the beat behind when it is that job's last RE by count or
+``tlast``, or the only RE of a job starting in the cycle (``head_ends``). A
+second beat left behind a leaving RE closes the job when the leaving RE is the
+last but one by count (``head_ends``), and when the leaving RE ends the job
+that beat starts the next bank's job, so a job of one RE there also needs the
+bank after it READY (``behind_ok``). A sample of the next job can still enter
+the stage behind a job that ends by ``tlast`` before its count or by a slot
+change, which the unit does not see on the beat behind.
 
 The a-priori input build has a third stage on ``s_prior``, two beats deep like
 that build's ``s_samp`` stage. Both are built with ``SPACED`` set, which holds

@@ -54,6 +54,7 @@ module anp_rotate
   localparam int FIFO_DEPTH = 6;
   localparam int SLOW_K = 12;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int AHEAD_W = $clog2(FIFO_DEPTH + 4);
   localparam int Z_WIDTH = z_width(QAM1024, LAYERS_MAX);
   localparam int OFFDIAG = offdiag_count(LAYERS_MAX);
   localparam int PERM_WIDTH = perm_width(LAYERS_MAX);
@@ -151,10 +152,17 @@ module anp_rotate
   logic job_open_next;
   logic next_last_by_count;
   logic head_wait;
+  logic start_one_re;
+  logic head_last;
+  logic head_unplaced;
   logic head_ends;
+  logic behind_next;
+  logic behind_ok;
   logic job_open_after;
   logic bank_after;
   logic ready_after;
+  logic [K_W-1:0] k_after;
+  logic [AHEAD_W-1:0] queue_ahead;
   logic symbol_end;
   logic group_end;
   logic count_restart;
@@ -317,28 +325,48 @@ module anp_rotate
   // that samples offered ahead of their matrices or of queue room wait at the source.
   // The job state after this cycle's transfers is used, so that the ready falls as the
   // RE that ends a job leaves the stage unless the next bank is READY.
-  // The prior build's stage holds a second beat, so a beat left waiting at its output counts
-  // as taken, and the job counts as closed for the beat behind when the waiting beat ends it,
-  // or when the beat that leaves is the one before the last by count and the last waits
-  // behind it. Otherwise a sample of the next job could wait in the stage for its channel.
+  // The prior build's stage holds a second beat, so the rule looks at the last beat left in
+  // the stage. A waiting beat counts as taken and takes a beat behind it only when its job is
+  // known, the open one or the one that starts now; when it ends that job, the beat behind
+  // needs the bank after. A beat left behind a leaving one belongs to the open job, where it
+  // is the last when the leaving one is the last but one, or else to the next bank's job,
+  // where it is the only RE when that job has one.
   assign job_open_next = job_start || (job_open_q && !job_end);
   assign next_last_by_count = symbol_end ?
       ((last_subcarrier_q == '0) && (symbol_q + SYMB_W'(1) == last_symbol_q)) :
       ((subcarrier_q + SUBC_W'(1) == last_subcarrier_q) && (symbol_q == last_symbol_q));
+  assign start_one_re = (next_desc.cfg.subcarriers == SUBC_W'(1)) &&
+      (next_desc.cfg.symbols == SYMB_W'(1));
   assign head_wait = PRIOR_INPUT && s_samp_tvalid && !beat_fire;
-  assign head_ends = PRIOR_INPUT && job_open_q &&
-      ((head_wait && (re_last || !job_slot_match)) ||
+  assign head_last = job_open_q ? re_last : (start_one_re || s_samp_tlast);
+  assign head_unplaced = head_wait && (job_open_q ? !job_slot_match : !job_start);
+  assign head_ends = PRIOR_INPUT && ((head_wait && head_last) ||
       (issue_re && next_last_by_count && samp_rot_behind));
+  assign behind_next = PRIOR_INPUT && beat_fire && samp_rot_behind && !job_open_next;
+  assign behind_ok = !behind_next || !start_one_re ||
+      (store_bank_state[!next_bank_q] == BANK_READY);
   assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
   assign ready_after = (store_bank_state[bank_after] == BANK_READY);
   // The queue covers the multiplier's pipeline at one vector every 2 cycles. A single lane
-  // at K above 12 takes vectors far more slowly, so there the samples wait at the source
-  // while two vectors are queued, to avoid a long queue ahead of every sample.
-  assign queue_limit = (NUM_LANES == 1 && job_desc_q.cfg.k > K_W'(SLOW_K)) ?
+  // at K above 12 takes vectors far more slowly, so a sample of such a job waits at the
+  // source while two vectors are queued, to avoid a long queue ahead of it. The limit
+  // follows the job of the next beat taken, whatever the K of the vectors ahead.
+  always_comb begin
+    if (job_open_after) begin
+      k_after = job_start ? next_desc.cfg.k : job_desc_q.cfg.k;
+    end else begin
+      k_after = store_bank_desc[bank_after].cfg.k;
+    end
+  end
+  assign queue_limit = (NUM_LANES == 1 && k_after > K_W'(SLOW_K)) ?
       COUNT_W'(FIFO_DEPTH - 4) : COUNT_W'(FIFO_DEPTH - 1);
-  assign rot_samp_enable = regs_rot_enable && (job_open_after || ready_after) &&
-      (ctx_count + COUNT_W'(issued_q) + COUNT_W'(head_wait) < queue_limit);
+  // vectors ahead of the next beat: queued, issued, and in the prior build those of the
+  // beats left in the stage or issued now
+  assign queue_ahead = AHEAD_W'(ctx_count) + AHEAD_W'(issued_q) +
+      (PRIOR_INPUT ? AHEAD_W'(issue) + AHEAD_W'(head_wait) + AHEAD_W'(samp_rot_behind) : '0);
+  assign rot_samp_enable = regs_rot_enable && !head_unplaced && behind_ok &&
+      (job_open_after || ready_after) && (queue_ahead < AHEAD_W'(queue_limit));
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;
   assign issue_re = beat_fire && job_open_q;

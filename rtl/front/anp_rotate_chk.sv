@@ -207,16 +207,44 @@ module anp_rotate_chk
 
   // The prior build's stage holds a second beat behind the one offered here, so the job
   // counts as closed for the beat behind once the offered beat ends the job, or the RE that
-  // leaves is the last but one by count with the last waiting behind it.
+  // leaves is the last but one by count with the last waiting behind it. A waiting beat whose
+  // job is neither open nor starting takes no beat behind it, and a job of one RE, at its
+  // start or left behind the RE that ends the job before, needs the bank after it READY.
   if (PRIOR_INPUT) begin : g_prior_stage
+    logic next_one_re;
+    logic after_ready;
+
+    assign next_one_re = (store_bank_desc[next_bank_q].cfg.subcarriers == SUBC_W'(1)) &&
+        (store_bank_desc[next_bank_q].cfg.symbols == SYMB_W'(1));
+    assign after_ready = (store_bank_state[!next_bank_q] == BANK_READY);
+
     a_wait_end_holds_stage :
-    assert property (job_open_q && head_waits && (res_left == 0 || s_samp_tlast ||
-        s_samp_tuser != job_desc_q.slot) && (store_bank_state[next_bank_q] != BANK_READY) |->
-        !rot_samp_enable);
+    assert property (job_open_q && head_waits && (res_left == 0 || s_samp_tlast) &&
+        (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
 
     a_next_last_holds_stage :
     assert property (issue_re && res_left == 1 && samp_rot_behind &&
         (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
+
+    a_other_slot_holds_stage :
+    assert property (job_open_q && head_waits && s_samp_tuser != job_desc_q.slot |->
+        !rot_samp_enable);
+
+    a_no_job_holds_stage :
+    assert property (!job_open_q && head_waits && !rot_store_start |-> !rot_samp_enable);
+
+    a_start_one_holds_stage :
+    assert property (rot_store_start && next_one_re && !after_ready |-> !rot_samp_enable);
+
+    a_behind_one_holds_stage :
+    assert property (s_samp_tvalid && s_samp_tready && samp_rot_behind &&
+        (!job_open_q || job_end) && next_one_re && !after_ready |-> !rot_samp_enable);
+
+    c_start_one_re :
+    cover property (rot_store_start && next_one_re && head_waits);
+
+    c_behind_one_re :
+    cover property (s_samp_tvalid && s_samp_tready && samp_rot_behind && job_end && next_one_re);
   end
 
   a_read_spacing :
@@ -285,16 +313,25 @@ module anp_rotate_chk
       s_samp_tready);
 
   // the stage is enabled only with room for two beats past the issued vectors and, in the
-  // prior build, a beat waiting at the stage output, and a single lane at K above 12 keeps
-  // at most one vector queued
-  int queue_limit;
-
-  assign queue_limit = (NUM_LANES == 1 && int'(job_desc_q.cfg.k) > SLOW_K) ? QUEUE_DEPTH - 4 :
-      QUEUE_DEPTH - 1;
-
+  // prior build, a beat waiting at the stage output, and a single lane keeps at most one
+  // vector queued ahead of a beat of a job at K above 12
   a_enable_room :
   assert property (rot_samp_enable |-> 32'(track_count_q) + 32'(PRIOR_INPUT && head_waits) <
-      queue_limit);
+      QUEUE_DEPTH - 1);
+
+  if (NUM_LANES == 1) begin : g_one_lane
+    a_slow_room_open :
+    assert property (rot_samp_enable && job_open_q && !s_samp_tvalid &&
+        int'(job_desc_q.cfg.k) > SLOW_K |-> 32'(track_count_q) < QUEUE_DEPTH - 4);
+
+    a_slow_room_next :
+    assert property (rot_samp_enable && !job_open_q && !s_samp_tvalid &&
+        int'(store_bank_desc[next_bank_q].cfg.k) > SLOW_K |-> 32'(track_count_q) < QUEUE_DEPTH - 4);
+
+    c_slow_after_fast :
+    cover property (rot_samp_enable && !job_open_q && !s_samp_tvalid &&
+        int'(store_bank_desc[next_bank_q].cfg.k) > SLOW_K && int'(job_desc_q.cfg.k) <= SLOW_K);
+  end
 
   c_queue_full :
   cover property (track_count_q == (TRACK_PTR_W + 1)'(QUEUE_DEPTH));
