@@ -405,7 +405,23 @@ the vectors exceeds N cycles by more than the window's resolution (the
 largest gap over the number of gaps measured, printed as
 ``issue_interval_resolution_cycles``), and ``+stall_free`` when ``s_samp`` is refused
 after the first eighth of its beats. A case with a limit fails when it has too
-few vectors to be measured.
+few vectors to be measured. The testbench also prints the vector with the
+largest latency, with the cycles in which it was taken and offered on
+``m_out``, the largest latency of each job and, where a limit is exceeded, the
+number of vectors above it. The limit holds for every vector of the case, so
+the jobs at K=12 and K=32 ahead of a K=16 job in the review cases are held to
+it too.
+
+With ``+samp_after_chan`` the testbench fails when ``s_samp`` takes a sample
+of a job before the third cycle after the one in which ``s_chan`` took the
+last beat of the job's channel. The job's bank turns READY only when the QR
+unit has written its last group, which the ingest takes from the ``s_chan``
+stage in the cycle after that beat was taken at the earliest. READY shows from
+the cycle after the write, and ``s_samp_tready`` follows it one cycle late
+(interface specification, Input stages). Jobs are told apart by their slot
+numbers, so the check is set only in cases without framing errors. For each
+job the testbench prints the cycles in which its first and last ``s_chan``
+beats and its first sample were taken.
 
 The tests below check the issue interval against max(2, ceil(K/2)/NUM_LANES)
 and the latency at K=16 against 200 cycles. In each, ``s_samp`` is offered in
@@ -470,17 +486,49 @@ model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
      - Prior jobs of 4, 1 and 96 REs of 4x8 256-QAM at K=16, the 1-RE job's
        bank READY and the third job's channel still in the QR unit, the
        priors one every 8 cycles from a delay of 60 cycles
-       (``+prior_period=8 +prior_delay=60``), ``+latency_limit=200``. Known
-       failing
+       (``+prior_period=8 +prior_delay=60``), ``+latency_limit=200``
    * - ``top_review_one_lane_k12_to_k16``
      - one lane
      - A 240-RE job of 4x8 64-QAM in groups of 12 at K=12 followed by the
-       same job at K=16, both banks READY, ``+latency_limit=200``. Known
-       failing
+       same job at K=16, both banks READY, ``+latency_limit=200``
    * - ``top_review_k32_to_k16``
      - default
      - The same two jobs with the first one at K=32, ``+latency_limit=200``.
        Known failing
+   * - ``top_review_prior_one_re_late_channel``
+     - a-priori input
+     - A 1-RE prior job of 4x8 256-QAM at K=16 in groups of 12 with its bank
+       READY, then a 96-RE prior job of the same kind. The second job's 8
+       groups are sent from the cycle in which the first job's sample is
+       first offered, and from then on samples and priors are offered in
+       every cycle, ``+latency_limit=200 +samp_after_chan``
+   * - ``top_review_prior_one_re_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same limits
+   * - ``top_review_prior_l8_q1024_one_re_late_channel``
+     - 8-layer 1024-QAM, a-priori input
+     - The same case in groups of 64 beats, ``+latency_limit=380
+       +samp_after_chan``
+   * - ``top_review_prior_l8_q1024_one_re_random``
+     - 8-layer 1024-QAM, a-priori input
+     - Eight prior jobs at K=16 of 1 to 8 layers and random modulations in
+       groups of 12, four of them of one RE and the others of 6 to 96 REs.
+       Each job is committed once the channel ahead of it has been taken, so
+       its channel enters as the job two places ahead ends and its samples
+       and priors queue behind those of the job ahead, ``+latency_limit=380
+       +samp_after_chan``
+   * - ``top_review_one_lane_k12_to_k16_hard_no_qam256``
+     - one lane, hard output, no 256-QAM
+     - The case of ``top_review_one_lane_k12_to_k16`` with the same limit
+   * - ``top_review_prior_one_lane_long_job``
+     - one lane, a-priori input
+     - One prior job of 960 REs (4x8 256-QAM, K=16, 240 subcarriers x 4
+       symbols, group 12, LLR_SCALE 16) with its bank READY and Gaussian
+       priors (I_A 0.9), ``+latency_limit=200 +interval_limit=8``
+   * - ``top_review_prior_one_lane_long_job_without_priors``
+     - one lane, a-priori input
+     - The same job with PRIOR_EN = 0 and no ``s_prior`` beats, with the
+       same limits
 
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,
@@ -1251,12 +1299,6 @@ and in the known issues.
      - Prior jobs with zero priors give LLRs one code off those of the same
        jobs without priors, from the PED unit that a prior job takes from its
        prior weight
-   * - ``top_review_prior_one_re_job``
-     - 616 cycles on the first vector of a job whose channel was still in the
-       QR unit, behind a 1-RE prior job (design review case 35)
-   * - ``top_review_one_lane_k12_to_k16``
-     - 204 cycles on the first K=16 vector after a K=12 job in the one-lane
-       build (design review case 36)
    * - ``top_review_k32_to_k16``
      - 420 to 436 cycles on the first six K=16 vectors after a K=32 job
        (design review case 37)

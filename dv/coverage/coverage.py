@@ -53,8 +53,6 @@ SKIPPED = {
     'top_prior_zero_equal':
         'it is listed in dv/known_failing.txt, because its expected beats are those of the jobs '
         'without priors. top_prior_zero runs the same kind of jobs against the model',
-    'top_review_prior_one_re_job': REVIEW_LATENCY_REASON,
-    'top_review_one_lane_k12_to_k16': REVIEW_LATENCY_REASON,
     'top_review_k32_to_k16': REVIEW_LATENCY_REASON,
 }
 # unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;

@@ -4342,6 +4342,76 @@ def case_prior_latency_one_re_job(sc):
     sc.check()
 
 
+# A 1-RE prior job whose bank is READY, then a 96-RE prior job. The commit of the second job
+# ends the drain, so its channel and the samples and priors of both jobs are offered from the
+# same cycle, and its channel is still arriving when its first sample is offered.
+def case_prior_one_re_late_channel(sc):
+    require_prior(sc)
+    sc.start()
+    single = prior_throughput_cfg(sc, symbols=1)
+    single.update(subcarriers=1)
+    later = prior_throughput_cfg(sc, symbols=1)
+    noise = noise_field(30, single['noise_exp'])
+    sc.commit(single)
+    first = sc.job_channels(single)
+    sc.send_chan(single, 1, first, noise)
+    sc.run.do(('drain',))
+    sc.commit(later)
+    second = sc.job_channels(later)
+    sc.send_chan(later, 2, second, noise)
+    send_res(sc, 1, prior_res(sc, single, first, 30, 'gauss', prior_sigma(0.9)))
+    send_res(sc, 2, prior_res(sc, later, second, 30, 'gauss', prior_sigma(0.9)))
+    sc.check()
+
+
+# K=16 prior jobs of 1 to 8 layers, four of them of one RE. Each job's commit waits only for the
+# channel before it, so a job's channel enters as the job two places ahead ends and its samples
+# queue behind those of the job ahead. A job behind a 1-RE job thus meets its channel still
+# arriving.
+def case_prior_l8_one_re_random(sc):
+    require_layers_max(sc, 8)
+    require_prior(sc)
+    sc.start()
+    mods = top_modulations(sc)
+    for n in range(8):
+        layers = int(sc.rng.integers(1, 9))
+        modulation = [int(mod) for mod in sc.rng.choice(mods, layers)]
+        subcarriers = 1 if n in (1, 3, 4, 6) else int(sc.rng.integers(6, 97))
+        cfg = pcfg(k=16, layers=layers, antennas=8, modulation=modulation, group_size=12, subcarriers=subcarriers,
+                   symbols=1, llr_scale=16, llr_clip=llr_clip_max(sc), bit_order=n % 2,
+                   noise_exp=noise_exp_of(modulation))
+        snr_db = l8_snr(cfg)
+        if n == 0:
+            sc.commit(cfg)
+        else:
+            sc.pcommit(cfg)
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, 1 + n, channels, noise_field(snr_db, cfg['noise_exp']))
+        send_res(sc, 1 + n, prior_res(sc, cfg, channels, snr_db, 'gauss', prior_sigma(0.9)))
+    sc.check(irq_enable=m.IRQ_JOB_DONE)
+
+
+# one 960-RE job of 4x8 256-QAM at K=16 with its bank READY, with and without priors
+def long_prior_job(sc, prior_en):
+    cfg = prior_throughput_cfg(sc, symbols=4)
+    cfg.update(subcarriers=240, prior_en=prior_en)
+    sc.start()
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(30, cfg['noise_exp']))
+    sc.run.do(('drain',))
+    send_res(sc, 1, prior_res(sc, cfg, channels, 30, 'gauss', prior_sigma(0.9)), priors=bool(prior_en))
+    sc.check()
+
+
+def case_prior_long_job(sc):
+    long_prior_job(sc, 1)
+
+
+def case_prior_long_job_without_priors(sc):
+    long_prior_job(sc, 0)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

@@ -152,6 +152,7 @@ module tb_top #(
   int unsigned release_limit = 8;
 
   longint unsigned samp_accept_cycle[$];
+  bit samp_accept_last[$];
   longint unsigned samp_stalls_before[$];
   longint unsigned samp_stall_cycles;
   longint unsigned prior_accept_cycle[$];
@@ -175,6 +176,19 @@ module tb_top #(
   int unsigned change_targets[$];
   bit change_helds[$];
   bit change_ended = 1'b0;
+
+  // samples against the end of their job's channel
+  bit samp_after_chan = 1'b0;
+  int unsigned chan_beat = 0;
+  bit chan_group_last = 1'b0;
+  bit chan_job_open = 1'b0;
+  int chan_job_slot = 0;
+  longint unsigned chan_end_cycle[int];
+  longint unsigned samp_first_cycle[int];
+  int unsigned samp_after_chan_checked = 0;
+  int unsigned samp_after_chan_jobs = 0;
+  int unsigned samp_after_chan_failures = 0;
+  longint samp_after_chan_min = 0;
 
   initial begin
     clk = 1'b0;
@@ -449,6 +463,7 @@ module tb_top #(
       end
 
       if (rst_n) track_job_change();
+      if (samp_after_chan) track_samp_after_chan();
 
       if (rst_n && s_chan_tvalid) begin
         if (!s_chan_tready) chan_stall_cycles++;
@@ -461,6 +476,7 @@ module tb_top #(
       if (rst_n && s_samp_tvalid) begin
         if (s_samp_tready) begin
           samp_accept_cycle.push_back(cycle);
+          samp_accept_last.push_back(s_samp_tlast);
           samp_stalls_before.push_back(samp_stall_cycles);
         end else begin
           samp_stall_cycles++;
@@ -508,6 +524,93 @@ module tb_top #(
       change_ended = s_samp_tlast;
     end
   endfunction
+
+  // A job's bank turns READY only when the QR unit has written the job's last group, which the
+  // ingest takes from the s_chan stage in the cycle after the port accepted its last beat at the
+  // earliest. READY shows from the cycle after that write, and s_samp_tready follows it one cycle
+  // late, so no sample of the job can be taken before the third cycle after that beat.
+  localparam longint SAMP_AFTER_CHAN_MIN = 3;
+
+  // jobs are told apart by slot number, so the check suits cases without framing errors
+  function automatic void track_samp_after_chan();
+    int slot;
+    if (!rst_n) begin
+      chan_beat = 0;
+      chan_job_open = 1'b0;
+      chan_end_cycle.delete();
+      samp_first_cycle.delete();
+      return;
+    end
+    if (s_chan_tvalid && s_chan_tready) begin
+      slot = int'(s_chan_tuser[24:17]);
+      if (chan_beat == 0) chan_group_last = s_chan_tuser[16];
+      if (!chan_job_open || slot != chan_job_slot) begin
+        chan_end_cycle.delete(slot);
+        samp_first_cycle.delete(slot);
+        chan_job_open = 1'b1;
+        chan_job_slot = slot;
+        $display("slot %0d: first s_chan beat taken in cycle %0d", slot, cycle);
+      end
+      if (s_chan_tlast) begin
+        chan_beat = 0;
+        if (chan_group_last) begin
+          chan_end_cycle[slot] = cycle;
+          chan_job_open = 1'b0;
+          if (samp_first_cycle.exists(slot)) begin
+            $display(
+                "slot %0d: last s_chan beat taken in cycle %0d, %0d cycles after the first s_samp beat",
+                slot, cycle, cycle - samp_first_cycle[slot]);
+          end
+        end
+      end else begin
+        chan_beat++;
+      end
+    end
+    if (s_samp_tvalid && s_samp_tready) begin
+      longint margin;
+      slot = int'(s_samp_tuser);
+      samp_after_chan_checked++;
+      margin = chan_end_cycle.exists(slot) ? longint'(cycle - chan_end_cycle[slot]) : -1;
+      if (!samp_first_cycle.exists(slot)) begin
+        samp_first_cycle[slot] = cycle;
+        if (chan_end_cycle.exists(slot)) begin
+          $display(
+              "slot %0d: first s_samp beat taken in cycle %0d, %0d cycles after the last s_chan beat",
+              slot, cycle, margin);
+        end else begin
+          $display("slot %0d: first s_samp beat taken in cycle %0d, before the last s_chan beat",
+                   slot, cycle);
+        end
+        if (samp_after_chan_jobs == 0 || margin < samp_after_chan_min) begin
+          samp_after_chan_min = margin;
+        end
+        samp_after_chan_jobs++;
+      end
+      if (margin < SAMP_AFTER_CHAN_MIN) begin
+        samp_after_chan_failures++;
+        errors++;
+        if (samp_after_chan_failures <= 8) begin
+          string when = margin < 0 ? "before the last s_chan beat of its job" : $sformatf(
+              "%0d cycles after the last s_chan beat of its job, at least %0d expected",
+              margin,
+              SAMP_AFTER_CHAN_MIN
+          );
+          $error("s_samp beat %0d of slot %0d taken in cycle %0d, %s", samp_after_chan_checked - 1,
+                 slot, cycle, when);
+        end
+      end
+    end
+  endfunction
+
+  task automatic report_samp_after_chan();
+    $display("MEASURE samp_after_chan_jobs=%0d", samp_after_chan_jobs);
+    $display("MEASURE samp_after_chan_min_cycles=%0d", samp_after_chan_min);
+    $display("MEASURE samp_after_chan_early_beats=%0d", samp_after_chan_failures);
+    if (samp_after_chan_checked == 0) begin
+      $error("+samp_after_chan: no s_samp beat was checked");
+      errors++;
+    end
+  endtask
 
   task automatic report_job_changes();
     $display("MEASURE job_changes=%0d", change_count);
@@ -1643,6 +1746,11 @@ module tb_top #(
     string histogram = "";
     int gap_max = 0;
     longint unsigned latency_max = 0;
+    int latency_max_at = 0;
+    longint unsigned latency_max_in = 0;
+    int latency_over = 0;
+    longint unsigned job_latency_max = 0;
+    string job_latencies = "";
     real latency_sum = 0.0;
     real interval;
     real resolution;
@@ -1710,11 +1818,25 @@ module tb_top #(
         last_in = prior_accept_cycle[n];
       end
       latency = u_out.offer_cycle[n] - last_in;
-      if (latency > latency_max) latency_max = latency;
+      if (latency > latency_max) begin
+        latency_max = latency;
+        latency_max_at = n;
+        latency_max_in = last_in;
+      end
+      if (latency > job_latency_max) job_latency_max = latency;
+      if (latency_limit != 0 && latency > latency_limit) latency_over++;
+      if (samp_accept_last[n] || n == total - 1) begin
+        job_latencies   = {job_latencies, $sformatf(" %0d", job_latency_max)};
+        job_latency_max = 0;
+      end
       latency_sum += real'(latency);
     end
     $display("MEASURE latency_k16_cycles=%0d", latency_max);
+    $display("MEASURE latency_max_vector=%0d taken in cycle %0d, offered on m_out in cycle %0d",
+             latency_max_at, latency_max_in, u_out.offer_cycle[latency_max_at]);
+    $display("MEASURE latency_job_max_cycles=%s", job_latencies.substr(1, job_latencies.len() - 1));
     if (latency_limit != 0 && latency_max > latency_limit) begin
+      $display("MEASURE latency_over_limit_vectors=%0d", latency_over);
       $error("latency of %0d cycles exceeds the limit of %0d", latency_max, latency_limit);
       errors++;
     end
@@ -1790,6 +1912,7 @@ module tb_top #(
     void'($value$plusargs("interval_limit=%f", interval_limit));
     void'($value$plusargs("change_min=%d", change_min));
     stall_free  = $test$plusargs("stall_free");
+    samp_after_chan = $test$plusargs("samp_after_chan");
     chan_stall_free = $test$plusargs("chan_stall_free");
     void'($value$plusargs("case_layers_max=%d", case_layers_max));
     if (case_layers_max > LAYERS_MAX) $fatal(1, "+case_layers_max above LAYERS_MAX");
@@ -1838,6 +1961,7 @@ module tb_top #(
       report_measures();
     end
     if (change_min != 0) report_job_changes();
+    if (samp_after_chan) report_samp_after_chan();
     if (release_checks > 0) begin
       $display(
           "bank release: the FREE cycle fell between two reads %0d times and on a read %0d times",

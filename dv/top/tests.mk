@@ -2271,3 +2271,67 @@ top_review_k32_to_k16.seed     := 1233
 top_review_k32_to_k16.dut      := anp_top
 top_review_k32_to_k16.plusargs := +case=latency_k32_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_review_k32_to_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_k32_to_k16
+
+# a job whose channel is still arriving behind a 1-RE prior job, and the one-lane cases at K=16
+TESTS += top_review_prior_one_re_late_channel
+top_review_prior_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel.top      := tb_top
+top_review_prior_one_re_late_channel.seed     := 1234
+top_review_prior_one_re_late_channel.dut      := anp_top
+top_review_prior_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_one_re_late_channel.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_late_channel_one_lane
+top_review_prior_one_re_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel_one_lane.top      := tb_top
+top_review_prior_one_re_late_channel_one_lane.seed     := 1235
+top_review_prior_one_re_late_channel_one_lane.dut      := anp_top
+top_review_prior_one_re_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_one_re_late_channel_one_lane.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_l8_q1024_one_re_late_channel
+top_review_prior_l8_q1024_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_l8_q1024_one_re_late_channel.top      := tb_top
+top_review_prior_l8_q1024_one_re_late_channel.seed     := 1236
+top_review_prior_l8_q1024_one_re_late_channel.dut      := anp_top
+top_review_prior_l8_q1024_one_re_late_channel.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_review_prior_l8_q1024_one_re_late_channel.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=380 +samp_after_chan
+top_review_prior_l8_q1024_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_l8_q1024_one_re_random
+top_review_prior_l8_q1024_one_re_random.f        := dv/top/tb_top.f
+top_review_prior_l8_q1024_one_re_random.top      := tb_top
+top_review_prior_l8_q1024_one_re_random.seed     := 1237
+top_review_prior_l8_q1024_one_re_random.dut      := anp_top
+top_review_prior_l8_q1024_one_re_random.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_review_prior_l8_q1024_one_re_random.plusargs := +case=prior_l8_one_re_random +gap_pct=0 +ready_pct=100 +measure +latency_limit=380 +samp_after_chan
+top_review_prior_l8_q1024_one_re_random.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_one_re_random --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_review_one_lane_k12_to_k16_hard_no_qam256
+top_review_one_lane_k12_to_k16_hard_no_qam256.f        := dv/top/tb_top.f
+top_review_one_lane_k12_to_k16_hard_no_qam256.top      := tb_top
+top_review_one_lane_k12_to_k16_hard_no_qam256.seed     := 1238
+top_review_one_lane_k12_to_k16_hard_no_qam256.dut      := anp_top
+top_review_one_lane_k12_to_k16_hard_no_qam256.params   := NUM_LANES=1 SOFT_OUTPUT=0 QAM256=0
+top_review_one_lane_k12_to_k16_hard_no_qam256.plusargs := +case=latency_k12_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_review_one_lane_k12_to_k16_hard_no_qam256.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_k12_to_k16 --build NUM_LANES=1 --build SOFT_OUTPUT=0 --build QAM256=0
+
+TESTS += top_review_prior_one_lane_long_job
+top_review_prior_one_lane_long_job.f        := dv/top/tb_top.f
+top_review_prior_one_lane_long_job.top      := tb_top
+top_review_prior_one_lane_long_job.seed     := 1239
+top_review_prior_one_lane_long_job.dut      := anp_top
+top_review_prior_one_lane_long_job.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_one_lane_long_job.plusargs := +case=prior_long_job +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
+top_review_prior_one_lane_long_job.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_long_job --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_lane_long_job_without_priors
+top_review_prior_one_lane_long_job_without_priors.f        := dv/top/tb_top.f
+top_review_prior_one_lane_long_job_without_priors.top      := tb_top
+top_review_prior_one_lane_long_job_without_priors.seed     := 1240
+top_review_prior_one_lane_long_job_without_priors.dut      := anp_top
+top_review_prior_one_lane_long_job_without_priors.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_one_lane_long_job_without_priors.plusargs := +case=prior_long_job_without_priors +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
+top_review_prior_one_lane_long_job_without_priors.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_long_job_without_priors --build NUM_LANES=1 --build PRIOR_INPUT=1
