@@ -117,17 +117,13 @@ no ``tready`` depends on an input port.
      - 2 beats
      - The conditions above, where the vectors counted against the queue are
        those queued, a vector issued in cycle t-1 or in cycle t, and every
-       beat left in the stage after cycle t. The last beat left in the stage
-       then decides the job of the next beat. A beat waiting at the stage
-       output allows none behind it unless its job is open or starts in
-       cycle t and has its slot number. When it ends that job (last RE by
-       count or ``tlast``, or the only RE of a job that starts in cycle t), the
-       job counts as closed and the bank next after it must be READY. When
-       the RE that leaves the stage in cycle t is the last but one of the job
-       by count and a second beat waits behind it, the job counts as closed
-       in the same way. When the RE that leaves ends the job or is dropped,
-       the beat behind it starts the job of the next bank, which must be
-       READY, and if that job has one RE the bank after it must be READY too
+       beat left in the stage after cycle t. In a cycle in which a beat leaves
+       the stage with a second one behind it, the conditions do not hold. A
+       beat waiting at the stage output after cycle t allows one behind it
+       only when its job is open or starts in cycle t and the beat has the
+       job's slot number. When that beat ends the job (last RE by count or
+       ``tlast``, or the only RE of a job that starts in cycle t), the job
+       counts as closed and the bank next after it must be READY
    * - ``s_prior``
      - 2 beats
      - ``PRIOR_INPUT`` is 1 and ENABLE is 1
@@ -149,10 +145,9 @@ job, because the rotation unit reads the job's first group entry in between.
 The RE that ends a job by count or by ``tlast`` lowers ``s_samp_tready`` in
 the next cycle unless the next bank is READY, so the first sample of a job
 whose channel is still in the QR unit waits at the source. A sample that ends
-a job by its slot number waits in the stage while the pad RE is issued. In the
-a-priori input build a sample of the next job can still be accepted behind a
-job that ends by ``tlast`` before its count or by a slot change, and it waits
-in the stage.
+a job by its slot number waits in the stage while the pad RE is issued. It was
+accepted as a sample of the open job, so if its own bank is not READY it waits
+in the stage for its channel, and no sample is accepted behind it meanwhile.
 
 Because ``tready`` follows its conditions one cycle late, a port can accept
 one more beat in the cycle after a condition fails, and none after that. When

@@ -63,17 +63,15 @@ The a-priori input build keeps a second ``s_samp`` beat, so that neither
 stream waits while the other's beat of the RE is on its way. The rotation unit
 sees only the beat at the stage output and whether a second one waits behind
 it (``samp_rot_behind``). ``rot_samp_enable`` counts both, and a vector issued
-in the cycle, against the queue room (``queue_ahead``), and takes its decision
-from the last beat left in the stage. A beat left waiting at the output admits
-one behind it only when its job is open or starting (``head_unplaced``), and
-closes the job for the beat behind when it is that job's last RE by count or
-``tlast``, or the only RE of a job starting in the cycle (``head_ends``). A
-second beat left behind a leaving RE closes the job when the leaving RE is the
-last but one by count (``head_ends``), and when the leaving RE ends the job
-that beat starts the next bank's job, so a job of one RE there also needs the
-bank after it READY (``behind_ok``). A sample of the next job can still enter
-the stage behind a job that ends by ``tlast`` before its count or by a slot
-change, which the unit does not see on the beat behind.
+in the cycle, against the queue room (``queue_ahead``), and it is low in a
+cycle in which a beat leaves with a second behind it (``behind_moves``), so
+the decision is always taken from a beat that the unit sees. A beat left
+waiting at the output admits one behind it only when its job is open or
+starting and the slot number matches (``head_unplaced``), and closes the job
+for the beat behind when it is that job's last RE by count or ``tlast``, or
+the only RE of a job starting in the cycle (``head_ends``). The stage still
+takes at most one beat every 2 cycles, so the cycle lost after a departure
+with a beat behind costs no rate.
 
 The a-priori input build has a third stage on ``s_prior``, two beats deep like
 that build's ``s_samp`` stage. Both are built with ``SPACED`` set, which holds

@@ -150,14 +150,12 @@ module anp_rotate
   logic pop;
   logic free_last;
   logic job_open_next;
-  logic next_last_by_count;
   logic head_wait;
   logic start_one_re;
   logic head_last;
   logic head_unplaced;
   logic head_ends;
-  logic behind_next;
-  logic behind_ok;
+  logic behind_moves;
   logic job_open_after;
   logic bank_after;
   logic ready_after;
@@ -325,26 +323,19 @@ module anp_rotate
   // that samples offered ahead of their matrices or of queue room wait at the source.
   // The job state after this cycle's transfers is used, so that the ready falls as the
   // RE that ends a job leaves the stage unless the next bank is READY.
-  // The prior build's stage holds a second beat, so the rule looks at the last beat left in
-  // the stage. A waiting beat counts as taken and takes a beat behind it only when its job is
-  // known, the open one or the one that starts now; when it ends that job, the beat behind
-  // needs the bank after. A beat left behind a leaving one belongs to the open job, where it
-  // is the last when the leaving one is the last but one, or else to the next bank's job,
-  // where it is the only RE when that job has one.
+  // The prior build's stage holds a second beat, which this unit cannot see, so it takes no
+  // beat in a cycle in which a beat leaves with another behind it, and decides from the beat
+  // at the stage output in the next. A waiting beat counts as taken and admits one behind it
+  // only when its job is known, the open one or the one that starts now; when it ends that
+  // job, the beat behind needs the bank after.
   assign job_open_next = job_start || (job_open_q && !job_end);
-  assign next_last_by_count = symbol_end ?
-      ((last_subcarrier_q == '0) && (symbol_q + SYMB_W'(1) == last_symbol_q)) :
-      ((subcarrier_q + SUBC_W'(1) == last_subcarrier_q) && (symbol_q == last_symbol_q));
   assign start_one_re = (next_desc.cfg.subcarriers == SUBC_W'(1)) &&
       (next_desc.cfg.symbols == SYMB_W'(1));
   assign head_wait = PRIOR_INPUT && s_samp_tvalid && !beat_fire;
   assign head_last = job_open_q ? re_last : (start_one_re || s_samp_tlast);
   assign head_unplaced = head_wait && (job_open_q ? !job_slot_match : !job_start);
-  assign head_ends = PRIOR_INPUT && ((head_wait && head_last) ||
-      (issue_re && next_last_by_count && samp_rot_behind));
-  assign behind_next = PRIOR_INPUT && beat_fire && samp_rot_behind && !job_open_next;
-  assign behind_ok = !behind_next || !start_one_re ||
-      (store_bank_state[!next_bank_q] == BANK_READY);
+  assign head_ends = PRIOR_INPUT && head_wait && head_last;
+  assign behind_moves = PRIOR_INPUT && beat_fire && samp_rot_behind;
   assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
   assign ready_after = (store_bank_state[bank_after] == BANK_READY);
@@ -365,7 +356,7 @@ module anp_rotate
   // beats left in the stage or issued now
   assign queue_ahead = AHEAD_W'(ctx_count) + AHEAD_W'(issued_q) +
       (PRIOR_INPUT ? AHEAD_W'(issue) + AHEAD_W'(head_wait) + AHEAD_W'(samp_rot_behind) : '0);
-  assign rot_samp_enable = regs_rot_enable && !head_unplaced && behind_ok &&
+  assign rot_samp_enable = regs_rot_enable && !head_unplaced && !behind_moves &&
       (job_open_after || ready_after) && (queue_ahead < AHEAD_W'(queue_limit));
 
   assign beat_fire = s_samp_tvalid && s_samp_tready;

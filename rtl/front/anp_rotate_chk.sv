@@ -240,6 +240,9 @@ module anp_rotate_chk
     assert property (s_samp_tvalid && s_samp_tready && samp_rot_behind &&
         (!job_open_q || job_end) && next_one_re && !after_ready |-> !rot_samp_enable);
 
+    a_behind_moves_holds_stage :
+    assert property (s_samp_tvalid && s_samp_tready && samp_rot_behind |-> !rot_samp_enable);
+
     c_start_one_re :
     cover property (rot_store_start && next_one_re && head_waits);
 
