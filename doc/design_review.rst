@@ -240,7 +240,7 @@ was built, with the findings below.
    * - 35
      - A-priori input build: a 4-RE prior job, a 1-RE job with its bank READY, then a 96-RE job whose channel is still in the QR unit, ``s_samp`` offered every cycle and priors one every 8 cycles after 60. The 1-RE job's sample waits at the stage output before its job starts, so the closing rule of the open job does not see it, and the next job's first sample is taken into the stage, where it waits for its channel: 616 cycles from that sample to its output beat
      - medium
-     - The stage's rule looks at the last beat left in it: a waiting beat admits one behind it only when its job is open or starting, the only RE of a starting job closes it, and a beat left behind the RE that ends a job, when it is the only RE of the next job, needs the bank after it READY (Interface specification, Input stages)
+     - The stage's rule looks only at the beat the rotation unit sees: no beat is taken in a cycle in which one leaves with a second behind it, a waiting beat admits one behind it only when its job is open or starting and its slot number matches, and the only RE of a starting job closes it (Interface specification, Input stages)
      - ``top_review_prior_one_re_job``
    * - 36
      - One-lane build: a K=12 job of 240 REs, then a K=16 job of 4x8 64-QAM with its bank READY, samples every cycle. The queue limit follows the job that the rotation unit last started, so the first K=16 samples are admitted under the K=12 limit behind a fuller queue: 204 cycles on the first K=16 vector

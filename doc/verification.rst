@@ -419,7 +419,8 @@ unit has written its last group, which the ingest takes from the ``s_chan``
 stage in the cycle after that beat was taken at the earliest. READY shows from
 the cycle after the write, and ``s_samp_tready`` follows it one cycle late
 (interface specification, Input stages). Jobs are told apart by their slot
-numbers, so the check is set only in cases without framing errors. For each
+numbers, so the check is set only in cases whose channels are framed without
+error and whose jobs each have a slot number of their own. For each
 job the testbench prints the cycles in which its first and last ``s_chan``
 beats and its first sample were taken.
 
@@ -529,6 +530,122 @@ model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
      - one lane, a-priori input
      - The same job with PRIOR_EN = 0 and no ``s_prior`` beats, with the
        same limits
+   * - ``top_review_prior_two_one_re_late_channel``
+     - a-priori input
+     - Two 1-RE prior jobs with their banks READY, then a 96-RE prior job, all
+       of 4x8 256-QAM at K=16 in groups of 12. The third job's channel is sent
+       from the cycle in which the first sample is offered and waits for the
+       first job's bank, and samples and priors are offered in every cycle,
+       ``+latency_limit=200 +samp_after_chan``
+   * - ``top_review_prior_two_one_re_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same limits
+   * - ``top_review_prior_five_one_re_late_channel_behind1``
+     - a-priori input
+     - Prior jobs of 5 REs and 1 RE with their banks READY, then the 96-RE job.
+       Samples and priors are on a fixed schedule of one every 4 cycles with the
+       priors 1 cycle behind (``+samp_period=4 +prior_period=4 +samp_delay=0
+       +prior_delay=1``), so the 1-RE job's sample waits for its prior when the
+       next sample is offered, ``+latency_limit=200 +samp_after_chan``
+   * - ``top_review_prior_five_one_re_late_channel_behind2``
+     - a-priori input
+     - The same case with the priors 2 cycles behind
+   * - ``top_review_prior_five_one_re_late_channel_behind3``
+     - a-priori input
+     - The same case with the priors 3 cycles behind
+   * - ``top_review_prior_five_one_re_late_channel_behind3_one_lane``
+     - one lane, a-priori input
+     - The same case with one beat every 8 cycles and the priors 3 cycles
+       behind, with the same limits
+   * - ``top_review_prior_one_re_late_channel_samp_every2``
+     - a-priori input
+     - The case of ``top_review_prior_one_re_late_channel`` with each sample
+       offered 2 cycles after the one before was taken (``+samp_period=2``)
+       and the priors in every cycle, with the same limits
+   * - ``top_review_prior_one_re_late_channel_samp_every3``
+     - a-priori input
+     - The same case with ``+samp_period=3``
+   * - ``top_review_prior_one_re_late_channel_samp_every3_one_lane``
+     - one lane, a-priori input
+     - The same case with the same limits
+   * - ``top_review_prior_two_re_late_channel``
+     - a-priori input
+     - A 2-RE prior job with its bank READY, then the 96-RE job, so that the
+       job's first RE is also its last but one, ``+latency_limit=200
+       +samp_after_chan``
+   * - ``top_review_prior_two_re_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same limits
+   * - ``top_review_prior_three_re_late_channel``
+     - a-priori input
+     - The same case with a 3-RE job ahead
+   * - ``top_review_prior_three_re_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same limits
+   * - ``top_review_prior_two_three_re_late_channel``
+     - a-priori input
+     - Prior jobs of 2 and 3 REs ahead of the 96-RE job, with the same limits
+   * - ``top_review_prior_one_re_without_priors_late_channel``
+     - a-priori input
+     - A 1-RE job with PRIOR_EN = 0 and no ``s_prior`` beat, then the 96-RE
+       prior job, whose priors are offered from the start and wait in their
+       stage, ``+samp_after_chan``. Its vectors and ``s_prior`` beats do not
+       pair, so the latency is not measured
+   * - ``top_review_prior_one_re_without_priors_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same check
+   * - ``top_review_prior_one_re_late_channel_without_priors``
+     - a-priori input
+     - A 1-RE prior job, then the 96-RE job with PRIOR_EN = 0,
+       ``+samp_after_chan``, the latency not measured
+   * - ``top_review_prior_late_one_re_late_channel``
+     - a-priori input
+     - A 5-RE prior job with its bank READY, then a 1-RE job whose channel is
+       in the QR unit when the first sample is offered and the 96-RE job, whose
+       channel waits for the first job's bank, ``+latency_limit=200
+       +samp_after_chan``
+   * - ``top_review_prior_one_re_no_tlast_late_channel``
+     - a-priori input
+     - The case of ``top_review_prior_one_re_late_channel`` with the 1-RE
+       job's sample sent without tlast, so that it ends its job by count, and
+       its ``s_prior`` beat with tlast, with the same limits
+   * - ``top_review_prior_stale_sample_late_channel``
+     - a-priori input
+     - Prior jobs of 5 REs and 1 RE, then the 96-RE job, with the 5-RE job's
+       last sample sent twice. The copy is dropped by its slot number ahead of
+       the 1-RE job's sample, ``+samp_after_chan``. The dropped beat leaves the
+       samples and output beats unpaired, so the latency is not measured
+   * - ``top_review_prior_tlast_early_late_channel``
+     - a-priori input
+     - A 5-RE prior job ended after 2 REs by tlast on both streams, then the
+       96-RE job, ``+latency_limit=200 +samp_after_chan``
+   * - ``top_review_prior_tlast_early_one_re_late_channel``
+     - a-priori input
+     - The same 5-RE job ended by tlast, then a 1-RE job with its bank READY and
+       the 96-RE job, ``+latency_limit=200 +samp_after_chan``
+   * - ``top_review_prior_slot_change_late_channel``
+     - a-priori input
+     - The 5-RE job ended after 2 REs by the slot number of the 96-RE job's
+       first sample, neither stream carrying tlast, only the beats checked
+       against the model
+   * - ``top_review_prior_slot_change_one_re_late_channel``
+     - a-priori input
+     - The 5-RE job ended after 2 REs by the slot number of a 1-RE job with its
+       bank READY, then the 96-RE job, ``+samp_after_chan``. The pad RE leaves
+       the samples and output beats unpaired, so the latency is not measured
+   * - ``top_review_prior_slot_change_one_re_late_channel_one_lane``
+     - one lane, a-priori input
+     - The same case with the same check
+   * - ``top_review_prior_two_re_tlast_early_one_re_late_channel``
+     - a-priori input
+     - A 2-RE prior job ended after its first RE by tlast, then a 1-RE job with
+       its bank READY and the 96-RE job, ``+latency_limit=200
+       +samp_after_chan``
+   * - ``top_review_prior_two_re_slot_change_one_re_late_channel``
+     - a-priori input
+     - The 2-RE job ended after its first RE by the slot number of the 1-RE
+       job, then the 96-RE job, ``+samp_after_chan``, the latency not
+       measured
 
 Every reset is checked against the Reset section of the interface
 specification. ``s_chan_tready``, ``s_samp_tready``, ``m_out_tvalid``,

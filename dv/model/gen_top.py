@@ -4412,6 +4412,134 @@ def case_prior_long_job_without_priors(sc):
     long_prior_job(sc, 0)
 
 
+# Prior jobs of 4x8 256-QAM at K=16 in groups of 12, one symbol each. The channels of the settled
+# jobs pass the QR unit before any sample is listed. The late jobs are committed after the drain,
+# so their channels are sent from the cycle in which the first sample is offered.
+def late_cfg(sc, subcarriers, prior_en=1):
+    cfg = prior_throughput_cfg(sc, symbols=1)
+    cfg.update(subcarriers=subcarriers, prior_en=prior_en)
+    return cfg
+
+
+def behind_settled(sc, settled, late):
+    sc.start()
+    channels = []
+    for n, cfg in enumerate(settled + late):
+        if n == len(settled):
+            sc.run.do(('drain',))
+        sc.commit(cfg)
+        channels.append(sc.job_channels(cfg))
+        sc.send_chan(cfg, n + 1, channels[-1], noise_field(30, cfg['noise_exp']))
+    return [(n + 1, cfg, prior_res(sc, cfg, job, 30, 'gauss', prior_sigma(0.9)))
+            for n, (cfg, job) in enumerate(zip(settled + late, channels))]
+
+
+def send_jobs(sc, jobs):
+    for slot, cfg, res in jobs:
+        send_res(sc, slot, res, priors=bool(cfg['prior_en']))
+
+
+def late_behind(sc, sizes, late_sizes=(96,)):
+    require_prior(sc)
+    send_jobs(sc, behind_settled(sc, [late_cfg(sc, size) for size in sizes],
+                                 [late_cfg(sc, size) for size in late_sizes]))
+    sc.check()
+
+
+def case_prior_two_one_re_late_channel(sc):
+    late_behind(sc, (1, 1))
+
+
+def case_prior_five_one_re_late_channel(sc):
+    late_behind(sc, (5, 1))
+
+
+def case_prior_two_re_late_channel(sc):
+    late_behind(sc, (2,))
+
+
+def case_prior_three_re_late_channel(sc):
+    late_behind(sc, (3,))
+
+
+def case_prior_two_three_re_late_channel(sc):
+    late_behind(sc, (2, 3))
+
+
+# the 1-RE job's channel is also sent after the drain, and the 96-RE job's waits for the bank of
+# the 5-RE job
+def case_prior_late_one_re_late_channel(sc):
+    late_behind(sc, (5,), (1, 96))
+
+
+# one job of the pair without priors, which takes no s_prior beat
+def case_prior_one_re_without_priors_late_channel(sc):
+    require_prior(sc)
+    send_jobs(sc, behind_settled(sc, [late_cfg(sc, 1, prior_en=0)], [late_cfg(sc, 96)]))
+    sc.check()
+
+
+def case_prior_one_re_late_channel_without_priors(sc):
+    require_prior(sc)
+    send_jobs(sc, behind_settled(sc, [late_cfg(sc, 1)], [late_cfg(sc, 96, prior_en=0)]))
+    sc.check()
+
+
+# the 1-RE job ends by count, its sample without tlast and its s_prior beat with it
+def case_prior_one_re_no_tlast_late_channel(sc):
+    require_prior(sc)
+    jobs = behind_settled(sc, [late_cfg(sc, 1)], [late_cfg(sc, 96)])
+    y, codes, _ = jobs[0][2][0]
+    sc.run.do(('samp', y, 1, 0))
+    sc.run.do(('prior', codes, 1, 1))
+    send_jobs(sc, jobs[1:])
+    sc.check()
+
+
+# the last sample of the 5-RE job is sent twice, and the second copy is dropped by its slot number
+def case_prior_stale_sample_late_channel(sc):
+    require_prior(sc)
+    jobs = behind_settled(sc, [late_cfg(sc, 5), late_cfg(sc, 1)], [late_cfg(sc, 96)])
+    send_jobs(sc, jobs[:1])
+    sc.run.do(('samp', jobs[0][2][-1][0], 1, 1))
+    send_jobs(sc, jobs[1:])
+    sc.check()
+
+
+# The first job ends after the REs taken, by tlast on both streams or by the slot number of the
+# job behind it. Only the job behind such a job may have a sample taken early.
+def cut_job_behind(sc, sizes, taken, tlast):
+    require_prior(sc)
+    jobs = behind_settled(sc, [late_cfg(sc, size) for size in sizes], [late_cfg(sc, 96)])
+    send_res(sc, 1, jobs[0][2], count=taken, tlast_at=taken - 1 if tlast else -1)
+    send_jobs(sc, jobs[1:])
+    sc.check()
+
+
+def case_prior_tlast_early_late_channel(sc):
+    cut_job_behind(sc, (5,), 2, True)
+
+
+def case_prior_tlast_early_one_re_late_channel(sc):
+    cut_job_behind(sc, (5, 1), 2, True)
+
+
+def case_prior_slot_change_late_channel(sc):
+    cut_job_behind(sc, (5,), 2, False)
+
+
+def case_prior_slot_change_one_re_late_channel(sc):
+    cut_job_behind(sc, (5, 1), 2, False)
+
+
+def case_prior_two_re_tlast_early_one_re_late_channel(sc):
+    cut_job_behind(sc, (2, 1), 1, True)
+
+
+def case_prior_two_re_slot_change_one_re_late_channel(sc):
+    cut_job_behind(sc, (2, 1), 1, False)
+
+
 CASES = {name[5:]: func for name, func in sorted(globals().items()) if name.startswith('case_')}
 
 

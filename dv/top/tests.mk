@@ -2335,3 +2335,247 @@ top_review_prior_one_lane_long_job_without_priors.dut      := anp_top
 top_review_prior_one_lane_long_job_without_priors.params   := NUM_LANES=1 PRIOR_INPUT=1
 top_review_prior_one_lane_long_job_without_priors.plusargs := +case=prior_long_job_without_priors +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +interval_limit=8
 top_review_prior_one_lane_long_job_without_priors.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_long_job_without_priors --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+# samples of a job whose channel is still arriving, behind short, framed and cut prior jobs
+TESTS += top_review_prior_two_one_re_late_channel
+top_review_prior_two_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_two_one_re_late_channel.top      := tb_top
+top_review_prior_two_one_re_late_channel.seed     := 1250
+top_review_prior_two_one_re_late_channel.dut      := anp_top
+top_review_prior_two_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_two_one_re_late_channel.plusargs := +case=prior_two_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_one_re_late_channel_one_lane
+top_review_prior_two_one_re_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_two_one_re_late_channel_one_lane.top      := tb_top
+top_review_prior_two_one_re_late_channel_one_lane.seed     := 1251
+top_review_prior_two_one_re_late_channel_one_lane.dut      := anp_top
+top_review_prior_two_one_re_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_two_one_re_late_channel_one_lane.plusargs := +case=prior_two_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_one_re_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_one_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_five_one_re_late_channel_behind1
+top_review_prior_five_one_re_late_channel_behind1.f        := dv/top/tb_top.f
+top_review_prior_five_one_re_late_channel_behind1.top      := tb_top
+top_review_prior_five_one_re_late_channel_behind1.seed     := 1252
+top_review_prior_five_one_re_late_channel_behind1.dut      := anp_top
+top_review_prior_five_one_re_late_channel_behind1.params   := PRIOR_INPUT=1
+top_review_prior_five_one_re_late_channel_behind1.plusargs := +case=prior_five_one_re_late_channel +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_five_one_re_late_channel_behind1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_five_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_five_one_re_late_channel_behind2
+top_review_prior_five_one_re_late_channel_behind2.f        := dv/top/tb_top.f
+top_review_prior_five_one_re_late_channel_behind2.top      := tb_top
+top_review_prior_five_one_re_late_channel_behind2.seed     := 1253
+top_review_prior_five_one_re_late_channel_behind2.dut      := anp_top
+top_review_prior_five_one_re_late_channel_behind2.params   := PRIOR_INPUT=1
+top_review_prior_five_one_re_late_channel_behind2.plusargs := +case=prior_five_one_re_late_channel +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=2 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_five_one_re_late_channel_behind2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_five_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_five_one_re_late_channel_behind3
+top_review_prior_five_one_re_late_channel_behind3.f        := dv/top/tb_top.f
+top_review_prior_five_one_re_late_channel_behind3.top      := tb_top
+top_review_prior_five_one_re_late_channel_behind3.seed     := 1254
+top_review_prior_five_one_re_late_channel_behind3.dut      := anp_top
+top_review_prior_five_one_re_late_channel_behind3.params   := PRIOR_INPUT=1
+top_review_prior_five_one_re_late_channel_behind3.plusargs := +case=prior_five_one_re_late_channel +gap_pct=0 +samp_period=4 +prior_period=4 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_five_one_re_late_channel_behind3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_five_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_five_one_re_late_channel_behind3_one_lane
+top_review_prior_five_one_re_late_channel_behind3_one_lane.f        := dv/top/tb_top.f
+top_review_prior_five_one_re_late_channel_behind3_one_lane.top      := tb_top
+top_review_prior_five_one_re_late_channel_behind3_one_lane.seed     := 1255
+top_review_prior_five_one_re_late_channel_behind3_one_lane.dut      := anp_top
+top_review_prior_five_one_re_late_channel_behind3_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_five_one_re_late_channel_behind3_one_lane.plusargs := +case=prior_five_one_re_late_channel +gap_pct=0 +samp_period=8 +prior_period=8 +samp_delay=0 +prior_delay=3 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_five_one_re_late_channel_behind3_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_five_one_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_late_channel_samp_every2
+top_review_prior_one_re_late_channel_samp_every2.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel_samp_every2.top      := tb_top
+top_review_prior_one_re_late_channel_samp_every2.seed     := 1256
+top_review_prior_one_re_late_channel_samp_every2.dut      := anp_top
+top_review_prior_one_re_late_channel_samp_every2.params   := PRIOR_INPUT=1
+top_review_prior_one_re_late_channel_samp_every2.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +samp_period=2 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_late_channel_samp_every2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_late_channel_samp_every3
+top_review_prior_one_re_late_channel_samp_every3.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel_samp_every3.top      := tb_top
+top_review_prior_one_re_late_channel_samp_every3.seed     := 1257
+top_review_prior_one_re_late_channel_samp_every3.dut      := anp_top
+top_review_prior_one_re_late_channel_samp_every3.params   := PRIOR_INPUT=1
+top_review_prior_one_re_late_channel_samp_every3.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +samp_period=3 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_late_channel_samp_every3.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_late_channel_samp_every3_one_lane
+top_review_prior_one_re_late_channel_samp_every3_one_lane.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel_samp_every3_one_lane.top      := tb_top
+top_review_prior_one_re_late_channel_samp_every3_one_lane.seed     := 1258
+top_review_prior_one_re_late_channel_samp_every3_one_lane.dut      := anp_top
+top_review_prior_one_re_late_channel_samp_every3_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_one_re_late_channel_samp_every3_one_lane.plusargs := +case=prior_one_re_late_channel +gap_pct=0 +samp_period=3 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_late_channel_samp_every3_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_re_late_channel
+top_review_prior_two_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_two_re_late_channel.top      := tb_top
+top_review_prior_two_re_late_channel.seed     := 1259
+top_review_prior_two_re_late_channel.dut      := anp_top
+top_review_prior_two_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_two_re_late_channel.plusargs := +case=prior_two_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_re_late_channel_one_lane
+top_review_prior_two_re_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_two_re_late_channel_one_lane.top      := tb_top
+top_review_prior_two_re_late_channel_one_lane.seed     := 1260
+top_review_prior_two_re_late_channel_one_lane.dut      := anp_top
+top_review_prior_two_re_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_two_re_late_channel_one_lane.plusargs := +case=prior_two_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_re_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_three_re_late_channel
+top_review_prior_three_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_three_re_late_channel.top      := tb_top
+top_review_prior_three_re_late_channel.seed     := 1261
+top_review_prior_three_re_late_channel.dut      := anp_top
+top_review_prior_three_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_three_re_late_channel.plusargs := +case=prior_three_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_three_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_three_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_three_re_late_channel_one_lane
+top_review_prior_three_re_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_three_re_late_channel_one_lane.top      := tb_top
+top_review_prior_three_re_late_channel_one_lane.seed     := 1262
+top_review_prior_three_re_late_channel_one_lane.dut      := anp_top
+top_review_prior_three_re_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_three_re_late_channel_one_lane.plusargs := +case=prior_three_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_three_re_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_three_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_three_re_late_channel
+top_review_prior_two_three_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_two_three_re_late_channel.top      := tb_top
+top_review_prior_two_three_re_late_channel.seed     := 1263
+top_review_prior_two_three_re_late_channel.dut      := anp_top
+top_review_prior_two_three_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_two_three_re_late_channel.plusargs := +case=prior_two_three_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_three_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_three_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_without_priors_late_channel
+top_review_prior_one_re_without_priors_late_channel.f        := dv/top/tb_top.f
+top_review_prior_one_re_without_priors_late_channel.top      := tb_top
+top_review_prior_one_re_without_priors_late_channel.seed     := 1264
+top_review_prior_one_re_without_priors_late_channel.dut      := anp_top
+top_review_prior_one_re_without_priors_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_one_re_without_priors_late_channel.plusargs := +case=prior_one_re_without_priors_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_one_re_without_priors_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_without_priors_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_without_priors_late_channel_one_lane
+top_review_prior_one_re_without_priors_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_one_re_without_priors_late_channel_one_lane.top      := tb_top
+top_review_prior_one_re_without_priors_late_channel_one_lane.seed     := 1265
+top_review_prior_one_re_without_priors_late_channel_one_lane.dut      := anp_top
+top_review_prior_one_re_without_priors_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_one_re_without_priors_late_channel_one_lane.plusargs := +case=prior_one_re_without_priors_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_one_re_without_priors_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_without_priors_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_late_channel_without_priors
+top_review_prior_one_re_late_channel_without_priors.f        := dv/top/tb_top.f
+top_review_prior_one_re_late_channel_without_priors.top      := tb_top
+top_review_prior_one_re_late_channel_without_priors.seed     := 1266
+top_review_prior_one_re_late_channel_without_priors.dut      := anp_top
+top_review_prior_one_re_late_channel_without_priors.params   := PRIOR_INPUT=1
+top_review_prior_one_re_late_channel_without_priors.plusargs := +case=prior_one_re_late_channel_without_priors +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_one_re_late_channel_without_priors.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_late_channel_without_priors --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_late_one_re_late_channel
+top_review_prior_late_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_late_one_re_late_channel.top      := tb_top
+top_review_prior_late_one_re_late_channel.seed     := 1267
+top_review_prior_late_one_re_late_channel.dut      := anp_top
+top_review_prior_late_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_late_one_re_late_channel.plusargs := +case=prior_late_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_late_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_late_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_one_re_no_tlast_late_channel
+top_review_prior_one_re_no_tlast_late_channel.f        := dv/top/tb_top.f
+top_review_prior_one_re_no_tlast_late_channel.top      := tb_top
+top_review_prior_one_re_no_tlast_late_channel.seed     := 1268
+top_review_prior_one_re_no_tlast_late_channel.dut      := anp_top
+top_review_prior_one_re_no_tlast_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_one_re_no_tlast_late_channel.plusargs := +case=prior_one_re_no_tlast_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_one_re_no_tlast_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_no_tlast_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_stale_sample_late_channel
+top_review_prior_stale_sample_late_channel.f        := dv/top/tb_top.f
+top_review_prior_stale_sample_late_channel.top      := tb_top
+top_review_prior_stale_sample_late_channel.seed     := 1269
+top_review_prior_stale_sample_late_channel.dut      := anp_top
+top_review_prior_stale_sample_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_stale_sample_late_channel.plusargs := +case=prior_stale_sample_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_stale_sample_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_stale_sample_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_tlast_early_late_channel
+top_review_prior_tlast_early_late_channel.f        := dv/top/tb_top.f
+top_review_prior_tlast_early_late_channel.top      := tb_top
+top_review_prior_tlast_early_late_channel.seed     := 1270
+top_review_prior_tlast_early_late_channel.dut      := anp_top
+top_review_prior_tlast_early_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_tlast_early_late_channel.plusargs := +case=prior_tlast_early_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_tlast_early_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_tlast_early_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_tlast_early_one_re_late_channel
+top_review_prior_tlast_early_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_tlast_early_one_re_late_channel.top      := tb_top
+top_review_prior_tlast_early_one_re_late_channel.seed     := 1271
+top_review_prior_tlast_early_one_re_late_channel.dut      := anp_top
+top_review_prior_tlast_early_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_tlast_early_one_re_late_channel.plusargs := +case=prior_tlast_early_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_tlast_early_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_tlast_early_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_slot_change_late_channel
+top_review_prior_slot_change_late_channel.f        := dv/top/tb_top.f
+top_review_prior_slot_change_late_channel.top      := tb_top
+top_review_prior_slot_change_late_channel.seed     := 1272
+top_review_prior_slot_change_late_channel.dut      := anp_top
+top_review_prior_slot_change_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_slot_change_late_channel.plusargs := +case=prior_slot_change_late_channel +gap_pct=0 +ready_pct=100 +measure
+top_review_prior_slot_change_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_slot_change_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_slot_change_one_re_late_channel
+top_review_prior_slot_change_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_slot_change_one_re_late_channel.top      := tb_top
+top_review_prior_slot_change_one_re_late_channel.seed     := 1273
+top_review_prior_slot_change_one_re_late_channel.dut      := anp_top
+top_review_prior_slot_change_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_slot_change_one_re_late_channel.plusargs := +case=prior_slot_change_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_slot_change_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_slot_change_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_slot_change_one_re_late_channel_one_lane
+top_review_prior_slot_change_one_re_late_channel_one_lane.f        := dv/top/tb_top.f
+top_review_prior_slot_change_one_re_late_channel_one_lane.top      := tb_top
+top_review_prior_slot_change_one_re_late_channel_one_lane.seed     := 1274
+top_review_prior_slot_change_one_re_late_channel_one_lane.dut      := anp_top
+top_review_prior_slot_change_one_re_late_channel_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_review_prior_slot_change_one_re_late_channel_one_lane.plusargs := +case=prior_slot_change_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_slot_change_one_re_late_channel_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_slot_change_one_re_late_channel --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_re_tlast_early_one_re_late_channel
+top_review_prior_two_re_tlast_early_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_two_re_tlast_early_one_re_late_channel.top      := tb_top
+top_review_prior_two_re_tlast_early_one_re_late_channel.seed     := 1275
+top_review_prior_two_re_tlast_early_one_re_late_channel.dut      := anp_top
+top_review_prior_two_re_tlast_early_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_two_re_tlast_early_one_re_late_channel.plusargs := +case=prior_two_re_tlast_early_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +latency_limit=200 +samp_after_chan
+top_review_prior_two_re_tlast_early_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_re_tlast_early_one_re_late_channel --build PRIOR_INPUT=1
+
+TESTS += top_review_prior_two_re_slot_change_one_re_late_channel
+top_review_prior_two_re_slot_change_one_re_late_channel.f        := dv/top/tb_top.f
+top_review_prior_two_re_slot_change_one_re_late_channel.top      := tb_top
+top_review_prior_two_re_slot_change_one_re_late_channel.seed     := 1276
+top_review_prior_two_re_slot_change_one_re_late_channel.dut      := anp_top
+top_review_prior_two_re_slot_change_one_re_late_channel.params   := PRIOR_INPUT=1
+top_review_prior_two_re_slot_change_one_re_late_channel.plusargs := +case=prior_two_re_slot_change_one_re_late_channel +gap_pct=0 +ready_pct=100 +measure +samp_after_chan
+top_review_prior_two_re_slot_change_one_re_late_channel.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_two_re_slot_change_one_re_late_channel --build PRIOR_INPUT=1
