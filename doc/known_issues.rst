@@ -23,11 +23,11 @@ not yet run, with its reason.
    * - A job after a job of larger K waits for the lanes to drain
      - A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state. ``top_review_k32_to_k16`` (a K=32 job, then a K=16 job of 4x8 64-QAM) measures 420 to 436 cycles on the first six K=16 vectors and fails. The rule predates the a-priori input option and every beat matches the model (design review case 37)
    * - The sample stage of ``top_small`` is refused by the unit-by-unit check
-     - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Layouts of the result buffering and input stage changes). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
+     - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Netlist checks). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
    * - ``make formal-cover`` fails on the reorder cover
      - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
-   * - Release steps not made on the current RTL
-     - ``make coverage-full``, ``make lint-unread-full``, ``make mutants-equiv`` (m63's harness connects the new ``samp_rot_behind`` input to zero) and ``make formal-slow`` were not run on the current RTL, and ``rotate_q1024`` and ``rotate_l8`` were not laid out again, because their runs take from 30 minutes to over 2 hours each. The synthesis of the 1024-QAM build is from commit 580b7e6, whose later commits change only the one-lane and a-priori input builds
+   * - Release checks of the current RTL still open
+     - ``make formal-slow`` and the m50 row of ``make mutants-equiv`` were still running when these documents were written: the slow proofs had passed ``rank.prove_each`` and were on ``sorter.prove_prior_c4``, and 16 of the other 17 rows were proved, m63 (the rotation unit) among them. The m18 row's 1024-QAM miter ended with an error while the build machine was out of memory and is being run again. ``make coverage-full`` ran on the current RTL with every top-level test passing; one unit test's build failed when the disk filled and is being run again (README.rst, Running the tests)
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
@@ -37,9 +37,11 @@ not yet run, with its reason.
    * - ``model_llr_1024`` fails
      - At 45 dB, 131 of 28,557, 218 of 33,752, 31 of 22,972 and 3,195 of 15,535 unclipped LLRs are outside 1.5 natural units plus 1% of floating-point max-log (4x4 1024-QAM at K=16 and 32, 4x8 at K=16, 4x4 with two QPSK layers at K=16), in 25, 38, 20 and 1,116 of the 2,000 vectors of each case, and the largest errors are 4.2, 6.7, 7.9 and 18.5 natural units. Before t of the column steps had its two extra bits, the counts were 476, 616, 45 and 4,714. With ``--float-column-steps`` they are 2, 6, 27 and 2,779, and with the experiment ``--column-step-bits 2,2,2`` (two more bits in the working matrix and in q as well) 17, 43, 23 and 2,695, so on 4x4 channels the rest comes from the column steps' precision, mostly that of the working matrix and q. In the job with QPSK layers the exponent follows the QPSK columns, whose normalization constant is 18.5 times that of 1024-QAM, so q and R of the 1024-QAM columns keep about four bits fewer, and those deviations remain with floating-point column steps
    * - The QR unit of the 1024-QAM build synthesized alone misses 2.5 ns by 10 ps
-     - ``make synth TOP=anp_qr SYNTH_BUILD=QAM1024=1`` misses the clock by 10 ps by the layout estimate, on the sum stage of a column step (``prod_keep_q`` to ``sum_re_q``), whose logic the 1024-QAM option did not change. On the RTL before the default build's column steps took back the release's state it met the clock with 3 ps. Two attempts were made on the sum stage. A late select of the rounding constant missed by 14 ps. Masks of the keep flag in place of the select met the unit alone with 60 ps to spare, but the whole 1024-QAM build then missed by 38 ps, on a level element's path (``stage_params`` to ``mul_minus_rho_odd``) that the change does not touch, so it was taken out. The whole builds meet the clock (``make synth``, 28 ps, and ``make synth SYNTH_BUILD=QAM1024=1``, 40 ps), and the 1024-QAM column step layouts meet setup at WC (README.rst, Layouts)
+     - ``make synth TOP=anp_qr SYNTH_BUILD=QAM1024=1`` misses the clock by 10 ps by the layout estimate, on the sum stage of a column step (``prod_keep_q`` to ``sum_re_q``), whose logic the 1024-QAM option did not change. On the RTL before the default build's column steps took back the release's state it met the clock with 3 ps. Two attempts were made on the sum stage. A late select of the rounding constant missed by 14 ps. Masks of the keep flag in place of the select met the unit alone with 60 ps to spare, but the whole 1024-QAM build then missed by 38 ps, on a level element's path (``stage_params`` to ``mul_minus_rho_odd``) that the change does not touch, so it was taken out. The whole default build meets the clock (``make synth``, 24 ps), the whole 1024-QAM build misses it by 7 ps on a level element's path (row below), and the 1024-QAM column step layouts meet setup at WC (README.rst, Layouts)
+   * - The whole 1024-QAM build misses 2.5 ns by 7 ps by the layout estimate
+     - ``make synth SYNTH_BUILD=QAM1024=1`` on the current RTL gives -7 ps on level 1's element in the second lane (``stage_params`` to ``mul_minus_rho_odd``), a path whose RTL did not change; the previous run, on commit 580b7e6, gave +35 ps, and the rotation unit's rewrite since then maps the same logic of that build to a different netlist. One run was made on this RTL and no change was tried. The 1024-QAM level element layouts pass setup at WC (README.rst, Layouts), so the miss is one of the flat estimate
    * - The synthesis margins are a few tens of ps and move between commits
-     - ``make synth`` meets 2.5 ns with 27 ps to spare on the current RTL (39 ps on the release commit) and ``make synth SYNTH_BUILD=QAM1024=1`` with 40 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element (row above). The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
+     - ``make synth`` meets 2.5 ns with 24 ps to spare on the current RTL (39 ps on the release commit), the a-priori input build with 36 ps and the one-lane build with 5 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element, and the rotation unit's rewrite moved it from +35 to -7 ps on the same kind of path. The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
    * - The default build's units differ from release 1.0 by the layout of their ports
      - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are proved only against their synthesized netlists
