@@ -27,7 +27,7 @@ not yet run, with its reason.
    * - ``make formal-cover`` fails on the reorder cover
      - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
    * - Release checks of the current RTL still open
-     - ``make formal-slow`` and the m50 row of ``make mutants-equiv`` were still running when these documents were written: the slow proofs had passed ``rank.prove_each`` and were on ``sorter.prove_prior_c4``, and 16 of the other 17 rows were proved, m63 (the rotation unit) among them. The m18 row's 1024-QAM miter ended with an error while the build machine was out of memory and is being run again. ``make coverage-full`` ran on the current RTL with every top-level test passing; one unit test's build failed when the disk filled and is being run again (README.rst, Running the tests)
+     - ``make formal-slow`` and the m50 row of ``make mutants-equiv`` were still running when these documents were written: the slow proofs had passed ``rank.prove_each`` and were on ``sorter.prove_prior_c4``, and 16 of the other 17 rows were proved, m63 (the rotation unit) among them. The m18 row's 1024-QAM miter ended with an error while the build machine was out of memory and is being run again. ``make coverage-full`` passed on the current RTL after four unit tests were run again (README.rst, Running the tests)
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
