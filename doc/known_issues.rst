@@ -26,8 +26,8 @@ not yet run, with its reason.
      - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Netlist checks). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
    * - ``make formal-cover`` fails on the reorder cover
      - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
-   * - Release checks of the current RTL still open
-     - ``make formal-slow`` and the m50 row of ``make mutants-equiv`` were still running when these documents were written: the slow proofs had passed ``rank.prove_each`` and were on ``sorter.prove_prior_c4``, and 16 of the other 17 rows were proved, m63 (the rotation unit) among them. The m18 row's 1024-QAM miter ended with an error while the build machine was out of memory and is being run again. ``make coverage-full`` passed on the current RTL after four unit tests were run again (README.rst, Running the tests)
+   * - Release checks of the current RTL run beside other jobs
+     - On the current RTL ``make lint-unread-full`` and ``make formal-slow`` pass (``sorter.prove_prior_c4`` in 2 hours 45 minutes of a loaded machine) and ``make coverage-full`` passes after four unit tests were run again (README.rst, Running the tests). ``make mutants-equiv`` ended with an error: the disk filled during m50 and the 1024-QAM miter of m18 was stopped by a stray signal, so both rows were run again with ``python3 dv/mutants/mutants.py equiv`` and are proved, m50 but for the element tasks of the row below. Every other row, m63 of the rotation unit among them, was proved in the make run
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
@@ -97,4 +97,4 @@ not yet run, with its reason.
    * - The sorter of the a-priori input build with 4 children a parent is proved in parts
      - ``sorter.prove_prior`` (2 children a parent) passes in ``make formal``, and ``rank.prove`` proves the rank sort alone at the 8 entries of 4 children a parent over every input (``make formal``, 58 s; ``doc/verification.rst``, Proof of the rank sort). The whole sorter at 4 children a parent, ``sorter.prove_prior_c4`` (``make formal-slow``), has not finished: a run stopped by its budget of 2 hours had passed steps 0 to 14 of its 16-step base case, on one core shared with other runs, and its induction step did not start. The merge of the ranked block with the fed-back list is proved at 2 children a parent only, and the rank sort's checker assertions run in every sorter and lane test
    * - m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers
-     - m63 is proved in all four a-priori input builds, and m50 in the a-priori input build (lane miter and imaginary levels 1, 3, 5 and 7). In the prior 1024-QAM and prior 8-layer builds only m50's lane miter is proved: its element proof of level 1 gave no answer after 2 hours 32 minutes and 22 minutes, because the two element copies are not merged before the proof in a prior build, and the prior 8-layer 1024-QAM build was not run. ``make mutants-equiv`` reports those element tasks as not proved (``doc/verification.rst``, Mutants)
+     - m63 is proved in all four a-priori input builds, and m50 in the a-priori input build (lane miter and imaginary levels 1, 3, 5 and 7). In the prior 1024-QAM, prior 8-layer and prior 8-layer 1024-QAM builds m50's lane miter is proved, and of its element proofs only level 3 of the prior 1024-QAM build: the others gave no answer (level 1 after 2 hours 32 minutes and 22 minutes on an earlier RTL, levels 1 and 5 of the prior 1024-QAM build after 46 minutes on the current one) or were not reached, because the two element copies are not merged before the proof in a prior build. ``make mutants-equiv`` reports those element tasks as not proved (``doc/verification.rst``, Mutants)
