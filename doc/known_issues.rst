@@ -27,7 +27,7 @@ not yet run, with its reason.
    * - ``make formal-cover`` fails on the reorder cover
      - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
    * - Release checks of the current RTL run beside other jobs
-     - On the current RTL ``make lint-unread-full`` and ``make formal-slow`` pass (``sorter.prove_prior_c4`` in 2 hours 45 minutes of a loaded machine) and ``make coverage-full`` passes after four unit tests were run again (README.rst, Running the tests). ``make mutants-equiv`` ended with an error: the disk filled during m50 and the 1024-QAM miter of m18 was stopped by a stray signal, so both rows were run again with ``python3 dv/mutants/mutants.py equiv`` and are proved, m50 but for the element tasks of the row below. Every other row, m63 of the rotation unit among them, was proved in the make run
+     - On the current RTL ``make lint-unread-full`` and ``make formal-slow`` pass (``sorter.prove_prior_c4`` in 2 hours 45 minutes of a loaded machine) and ``make coverage-full`` passes after four unit tests were run again (README.rst, Running the tests). ``make mutants-equiv`` ended with an error: the disk filled during m50 and the 1024-QAM miter of m18 was stopped by a stray signal, so both rows were run again with ``python3 dv/mutants/mutants.py equiv`` and are proved, m50 but for the element tasks listed under "m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers". Every other row, m63 of the rotation unit among them, was proved in the make run
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
