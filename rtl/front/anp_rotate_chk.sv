@@ -205,11 +205,11 @@ module anp_rotate_chk
       int'(last_subcarrier_q) - int'(subcarrier_q);
   assign head_waits = s_samp_tvalid && !s_samp_tready;
 
-  // The prior build's stage holds a second beat behind the one offered here, so the job
-  // counts as closed for the beat behind once the offered beat ends the job, or the RE that
-  // leaves is the last but one by count with the last waiting behind it. A waiting beat whose
-  // job is neither open nor starting takes no beat behind it, and a job of one RE, at its
-  // start or left behind the RE that ends the job before, needs the bank after it READY.
+  // The prior build's stage holds a second beat behind the one offered here, which the
+  // unit cannot see, so no beat is taken as one leaves with another behind it. The job
+  // counts as closed for the beat behind once the offered beat ends it, a waiting beat whose
+  // job is neither open nor starting takes no beat behind it, and a starting job of one RE
+  // needs the bank after it READY.
   if (PRIOR_INPUT) begin : g_prior_stage
     logic next_one_re;
     logic after_ready;
@@ -222,10 +222,6 @@ module anp_rotate_chk
     assert property (job_open_q && head_waits && (res_left == 0 || s_samp_tlast) &&
         (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
 
-    a_next_last_holds_stage :
-    assert property (issue_re && res_left == 1 && samp_rot_behind &&
-        (store_bank_state[next_bank_q] != BANK_READY) |-> !rot_samp_enable);
-
     a_other_slot_holds_stage :
     assert property (job_open_q && head_waits && s_samp_tuser != job_desc_q.slot |->
         !rot_samp_enable);
@@ -235,10 +231,6 @@ module anp_rotate_chk
 
     a_start_one_holds_stage :
     assert property (rot_store_start && next_one_re && !after_ready |-> !rot_samp_enable);
-
-    a_behind_one_holds_stage :
-    assert property (s_samp_tvalid && s_samp_tready && samp_rot_behind &&
-        (!job_open_q || job_end) && next_one_re && !after_ready |-> !rot_samp_enable);
 
     a_behind_moves_holds_stage :
     assert property (s_samp_tvalid && s_samp_tready && samp_rot_behind |-> !rot_samp_enable);
