@@ -404,7 +404,10 @@ stall cycles and the latency from each sample's handshake to its output beat.
 the vectors exceeds N cycles by more than the window's resolution (the
 largest gap over the number of gaps measured, printed as
 ``issue_interval_resolution_cycles``), and ``+stall_free`` when ``s_samp`` is refused
-after the first eighth of its beats. A case with a limit fails when it has too
+after the first eighth of its beats. When every sample of a case has its
+``s_prior`` beat, an RE counts as taken with the later of its two beats, and
+``+interval_limit`` holds for the mean interval of these REs as well (printed
+as ``prior_re_interval_cycles``). A case with a limit fails when it has too
 few vectors to be measured. The testbench also prints the vector with the
 largest latency, with the cycles in which it was taken and offered on
 ``m_out``, the largest latency of each job and, where a limit is exceeded, the
@@ -425,9 +428,10 @@ job the testbench prints the cycles in which its first and last ``s_chan``
 beats and its first sample were taken.
 
 The tests below check the issue interval against max(2, ceil(K/2)/NUM_LANES)
-and the latency at K=16 against 200 cycles. In each, ``s_samp`` is offered in
-every cycle, ``m_out`` is always ready and every beat is checked against the
-model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
+and the latency at K=16 against 200 cycles, and the prior jobs against one RE
+every 2 cycles. Unless a row says otherwise, ``s_samp`` is offered in every
+cycle. In each, ``m_out`` is always ready and every beat is checked against
+the model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
 6 and 7 cycles on either side of the queue limit at K above 12.
 
 .. list-table::
@@ -473,6 +477,29 @@ model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 5,
    * - ``top_rate_k14_one_lane``
      - one lane
      - The same job at K=14, ``+interval_limit=7``
+   * - ``top_rate_k2_prior_input``, ``top_rate_k8_prior_input``
+     - a-priori input
+     - The same job at K=2 and K=8, ``+interval_limit=2``
+   * - ``top_rate_k2_one_lane_prior_input``, ``top_rate_k4_one_lane_prior_input``
+     - a-priori input, one lane
+     - The same job at K=2 and K=4, ``+interval_limit=2``
+   * - ``top_rate_k2_l8_q1024_prior_input``
+     - a-priori input, 8 layers, 1024-QAM
+     - The same job at K=2, ``+interval_limit=2``
+   * - ``top_rate_prior_k2``
+     - a-priori input
+     - The same job at K=2 with Gaussian priors (I_A 0.9) and LLR_SCALE 16,
+       its bank READY before the first sample, ``s_prior`` also offered in
+       every cycle, ``+interval_limit=2``
+   * - ``top_rate_prior_k2_even``, ``_behind1``, ``_ahead1``
+     - a-priori input
+     - The prior job with both streams on a schedule of one beat every 2
+       cycles, the priors offered in the cycle of their sample, 1 cycle
+       behind it or 1 cycle ahead, ``+interval_limit=2 +stall_free``
+   * - ``top_rate_prior_k2_one_lane``, ``top_rate_prior_k2_even_one_lane``,
+       ``_behind1_one_lane``, ``_ahead1_one_lane``
+     - a-priori input, one lane
+     - The four prior tests above with ``NUM_LANES=1``
    * - ``top_latency_one_lane``
      - one lane
      - 960 REs of 4x8 64-QAM at K=16 in groups of 12, ``+latency_limit=200 +interval_limit=8``

@@ -4282,6 +4282,21 @@ def case_rate_k14(sc):
     rate_job(sc, 14)
 
 
+# The job of rate_k2 with priors. The drain lets its channel through the QR unit, so the bank is
+# READY when the first sample and its priors are listed, and paced streams keep their phase.
+def case_prior_rate_k2(sc):
+    require_prior(sc)
+    cfg = pcfg(layers=2, antennas=4, modulation=[1] * 4, k=2, group_size=12, subcarriers=120, symbols=2,
+               llr_scale=16, llr_clip=llr_clip_max(sc))
+    sc.start()
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20))
+    sc.run.do(('drain',))
+    send_res(sc, 1, prior_res(sc, cfg, channels, 20, 'gauss', prior_sigma(0.9)))
+    sc.check()
+
+
 # 4x8 64-QAM at K=16, alone and behind a 4-RE job while its channel is in the QR unit
 
 def qam64_cfg(**fields):

@@ -1857,6 +1857,32 @@ module tb_top #(
     end
   endfunction
 
+  // an RE of a prior job is taken with the later of its s_samp and s_prior beats
+  task automatic report_re_interval(input int first);
+    int total = prior_accept_cycle.size();
+    longint unsigned taken[$];
+    int gap_max = 0;
+    real interval;
+    real resolution;
+    for (int n = 0; n < total; n++) begin
+      longint unsigned last_in = samp_accept_cycle[n];
+      if (prior_accept_cycle[n] > last_in) last_in = prior_accept_cycle[n];
+      taken.push_back(last_in);
+    end
+    for (int n = first + 1; n < total; n++) begin
+      int gap = int'(taken[n] - taken[n-1]);
+      if (gap > gap_max) gap_max = gap;
+    end
+    interval   = real'(taken[total-1] - taken[first]) / real'(total - 1 - first);
+    resolution = real'(gap_max) / real'(total - 1 - first);
+    $display("MEASURE prior_re_interval_cycles=%0.3f", interval);
+    if (interval_limit != 0.0 && interval > interval_limit + resolution) begin
+      $error("prior RE interval of %0.3f cycles exceeds the limit of %0.2f by more than %0.3f",
+             interval, interval_limit, resolution);
+      errors++;
+    end
+  endtask
+
   // s_prior over the vectors of the steady state, in the same share as s_samp
   task automatic report_prior_stalls();
     int total = prior_accept_cycle.size();
@@ -1885,6 +1911,7 @@ module tb_top #(
       $display("MEASURE prior_lead_first_cycles=%0d",
                longint'(samp_accept_cycle[0]) - longint'(prior_accept_cycle[0]));
       $display("MEASURE prior_lead_steady_cycles=%0d..%0d", lead_min, lead_max);
+      report_re_interval(first);
     end
     if (stall_free && stalls != 0) begin
       $error("s_prior stalled in steady state");

@@ -2217,6 +2217,124 @@ top_rate_k14_one_lane.params   := NUM_LANES=1
 top_rate_k14_one_lane.plusargs := +case=rate_k14 +gap_pct=0 +ready_pct=100 +measure +interval_limit=7
 top_rate_k14_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k14 --build NUM_LANES=1
 
+# issue rate below K=16 in the a-priori input builds, with and without priors
+TESTS += top_rate_k2_prior_input
+top_rate_k2_prior_input.f        := dv/top/tb_top.f
+top_rate_k2_prior_input.top      := tb_top
+top_rate_k2_prior_input.seed     := 1280
+top_rate_k2_prior_input.dut      := anp_top
+top_rate_k2_prior_input.params   := PRIOR_INPUT=1
+top_rate_k2_prior_input.plusargs := +case=rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k2_prior_input.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_k8_prior_input
+top_rate_k8_prior_input.f        := dv/top/tb_top.f
+top_rate_k8_prior_input.top      := tb_top
+top_rate_k8_prior_input.seed     := 1281
+top_rate_k8_prior_input.dut      := anp_top
+top_rate_k8_prior_input.params   := PRIOR_INPUT=1
+top_rate_k8_prior_input.plusargs := +case=rate_k8 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k8_prior_input.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k8 --build PRIOR_INPUT=1
+
+TESTS += top_rate_k2_one_lane_prior_input
+top_rate_k2_one_lane_prior_input.f        := dv/top/tb_top.f
+top_rate_k2_one_lane_prior_input.top      := tb_top
+top_rate_k2_one_lane_prior_input.seed     := 1282
+top_rate_k2_one_lane_prior_input.dut      := anp_top
+top_rate_k2_one_lane_prior_input.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_k2_one_lane_prior_input.plusargs := +case=rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k2_one_lane_prior_input.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_k4_one_lane_prior_input
+top_rate_k4_one_lane_prior_input.f        := dv/top/tb_top.f
+top_rate_k4_one_lane_prior_input.top      := tb_top
+top_rate_k4_one_lane_prior_input.seed     := 1283
+top_rate_k4_one_lane_prior_input.dut      := anp_top
+top_rate_k4_one_lane_prior_input.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_k4_one_lane_prior_input.plusargs := +case=rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k4_one_lane_prior_input.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k4 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_k2_l8_q1024_prior_input
+top_rate_k2_l8_q1024_prior_input.f        := dv/top/tb_top.f
+top_rate_k2_l8_q1024_prior_input.top      := tb_top
+top_rate_k2_l8_q1024_prior_input.seed     := 1284
+top_rate_k2_l8_q1024_prior_input.dut      := anp_top
+top_rate_k2_l8_q1024_prior_input.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_rate_k2_l8_q1024_prior_input.plusargs := +case=rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_k2_l8_q1024_prior_input.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case rate_k2 --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2
+top_rate_prior_k2.f        := dv/top/tb_top.f
+top_rate_prior_k2.top      := tb_top
+top_rate_prior_k2.seed     := 1285
+top_rate_prior_k2.dut      := anp_top
+top_rate_prior_k2.params   := PRIOR_INPUT=1
+top_rate_prior_k2.plusargs := +case=prior_rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_prior_k2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_even
+top_rate_prior_k2_even.f        := dv/top/tb_top.f
+top_rate_prior_k2_even.top      := tb_top
+top_rate_prior_k2_even.seed     := 1286
+top_rate_prior_k2_even.dut      := anp_top
+top_rate_prior_k2_even.params   := PRIOR_INPUT=1
+top_rate_prior_k2_even.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_even.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_behind1
+top_rate_prior_k2_behind1.f        := dv/top/tb_top.f
+top_rate_prior_k2_behind1.top      := tb_top
+top_rate_prior_k2_behind1.seed     := 1287
+top_rate_prior_k2_behind1.dut      := anp_top
+top_rate_prior_k2_behind1.params   := PRIOR_INPUT=1
+top_rate_prior_k2_behind1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_ahead1
+top_rate_prior_k2_ahead1.f        := dv/top/tb_top.f
+top_rate_prior_k2_ahead1.top      := tb_top
+top_rate_prior_k2_ahead1.seed     := 1288
+top_rate_prior_k2_ahead1.dut      := anp_top
+top_rate_prior_k2_ahead1.params   := PRIOR_INPUT=1
+top_rate_prior_k2_ahead1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_ahead1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_one_lane
+top_rate_prior_k2_one_lane.f        := dv/top/tb_top.f
+top_rate_prior_k2_one_lane.top      := tb_top
+top_rate_prior_k2_one_lane.seed     := 1289
+top_rate_prior_k2_one_lane.dut      := anp_top
+top_rate_prior_k2_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_prior_k2_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_rate_prior_k2_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_even_one_lane
+top_rate_prior_k2_even_one_lane.f        := dv/top/tb_top.f
+top_rate_prior_k2_even_one_lane.top      := tb_top
+top_rate_prior_k2_even_one_lane.seed     := 1290
+top_rate_prior_k2_even_one_lane.dut      := anp_top
+top_rate_prior_k2_even_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_prior_k2_even_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_even_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_behind1_one_lane
+top_rate_prior_k2_behind1_one_lane.f        := dv/top/tb_top.f
+top_rate_prior_k2_behind1_one_lane.top      := tb_top
+top_rate_prior_k2_behind1_one_lane.seed     := 1291
+top_rate_prior_k2_behind1_one_lane.dut      := anp_top
+top_rate_prior_k2_behind1_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_prior_k2_behind1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind1_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_ahead1_one_lane
+top_rate_prior_k2_ahead1_one_lane.f        := dv/top/tb_top.f
+top_rate_prior_k2_ahead1_one_lane.top      := tb_top
+top_rate_prior_k2_ahead1_one_lane.seed     := 1292
+top_rate_prior_k2_ahead1_one_lane.dut      := anp_top
+top_rate_prior_k2_ahead1_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_prior_k2_ahead1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_ahead1_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
 # 4x8 64-QAM at K=16 on one lane, alone and with the next channel in the QR unit
 TESTS += top_latency_one_lane
 top_latency_one_lane.f        := dv/top/tb_top.f
