@@ -116,8 +116,8 @@ no ``tready`` depends on an input port.
    * - ``s_samp``, a-priori input build
      - 2 beats
      - The conditions above, where the vectors counted against the queue are
-       those queued, a vector issued in cycle t-1 or in cycle t, and every
-       beat left in the stage after cycle t. In a cycle in which a beat leaves
+       those queued, a vector issued in cycle t-1, and a beat left waiting at
+       the stage output after cycle t. In a cycle in which a beat leaves
        the stage with a second one behind it, the conditions do not hold. A
        beat waiting at the stage output after cycle t allows one behind it
        only when its job is open or starts in cycle t and the beat has the

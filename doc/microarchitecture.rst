@@ -62,8 +62,10 @@ earlier job's queue has drained to one vector.
 The a-priori input build keeps a second ``s_samp`` beat, so that neither
 stream waits while the other's beat of the RE is on its way. The rotation unit
 sees only the beat at the stage output and whether a second one waits behind
-it (``samp_rot_behind``). ``rot_samp_enable`` counts both, and a vector issued
-in the cycle, against the queue room (``queue_ahead``), and it is low in a
+it (``samp_rot_behind``). ``rot_samp_enable`` counts a beat left waiting at
+the output against the queue room (``queue_ahead``) beside the queued vectors
+and one issued in the cycle before, as the build without the option does; a
+beat behind it fills the stage, which then takes none. The enable is low in a
 cycle in which a beat leaves with a second behind it (``behind_moves``), so
 the decision is always taken from a beat that the unit sees. A beat left
 waiting at the output admits one behind it only when its job is open or

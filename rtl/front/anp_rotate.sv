@@ -334,7 +334,7 @@ module anp_rotate
   assign head_wait = PRIOR_INPUT && s_samp_tvalid && !beat_fire;
   assign head_last = job_open_q ? re_last : (start_one_re || s_samp_tlast);
   assign head_unplaced = head_wait && (job_open_q ? !job_slot_match : !job_start);
-  assign head_ends = PRIOR_INPUT && head_wait && head_last;
+  assign head_ends = head_wait && head_last;
   assign behind_moves = PRIOR_INPUT && beat_fire && samp_rot_behind;
   assign job_open_after = job_open_next && !head_ends;
   assign bank_after = (job_start || skip) ? !next_bank_q : next_bank_q;
@@ -352,10 +352,10 @@ module anp_rotate
   end
   assign queue_limit = (NUM_LANES == 1 && k_after > K_W'(SLOW_K)) ?
       COUNT_W'(FIFO_DEPTH - 4) : COUNT_W'(FIFO_DEPTH - 1);
-  // vectors ahead of the next beat: queued, issued, and in the prior build those of the
-  // beats left in the stage or issued now
+  // vectors ahead of the next beat: queued, issued in the cycle before, and in the prior
+  // build the one of a beat left waiting at the stage output
   assign queue_ahead = AHEAD_W'(ctx_count) + AHEAD_W'(issued_q) +
-      (PRIOR_INPUT ? AHEAD_W'(issue) + AHEAD_W'(head_wait) + AHEAD_W'(samp_rot_behind) : '0);
+      (PRIOR_INPUT ? AHEAD_W'(head_wait) : '0);
   assign rot_samp_enable = regs_rot_enable && !head_unplaced && !behind_moves &&
       (job_open_after || ready_after) && (queue_ahead < AHEAD_W'(queue_limit));
 

@@ -314,6 +314,16 @@ module anp_rotate_chk
   assert property (rot_samp_enable |-> 32'(track_count_q) + 32'(PRIOR_INPUT && head_waits) <
       QUEUE_DEPTH - 1);
 
+  // and with that room it is enabled for a beat of the open job that neither ends the job
+  // nor leaves with a beat behind it
+  a_room_enables :
+  assert property (regs_rot_enable && job_open_q && !job_end &&
+      !(s_samp_tvalid && s_samp_tready && samp_rot_behind) &&
+      !(head_waits && (s_samp_tuser != job_desc_q.slot || res_left == 0 || s_samp_tlast)) &&
+      (NUM_LANES > 1 || int'(job_desc_q.cfg.k) <= SLOW_K) &&
+      32'(track_count_q) + 32'(PRIOR_INPUT && head_waits) < QUEUE_DEPTH - 1 |->
+      rot_samp_enable);
+
   if (NUM_LANES == 1) begin : g_one_lane
     a_slow_room_open :
     assert property (rot_samp_enable && job_open_q && !s_samp_tvalid &&
