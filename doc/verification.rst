@@ -404,10 +404,7 @@ stall cycles and the latency from each sample's handshake to its output beat.
 the vectors exceeds N cycles by more than the window's resolution (the
 largest gap over the number of gaps measured, printed as
 ``issue_interval_resolution_cycles``), and ``+stall_free`` when ``s_samp`` is refused
-after the first eighth of its beats. When every sample of a case has its
-``s_prior`` beat, an RE counts as taken with the later of its two beats, and
-``+interval_limit`` holds for the mean interval of these REs as well (printed
-as ``prior_re_interval_cycles``). A case with a limit fails when it has too
+after the first eighth of its beats. A case with a limit fails when it has too
 few vectors to be measured. The testbench also prints the vector with the
 largest latency, with the cycles in which it was taken and offered on
 ``m_out``, the largest latency of each job and, where a limit is exceeded, the
@@ -491,15 +488,16 @@ the model. The one-lane rows at K=10, 12 and 14 give the interval its limits of 
      - The same job at K=2 with Gaussian priors (I_A 0.9) and LLR_SCALE 16,
        its bank READY before the first sample, ``s_prior`` also offered in
        every cycle, ``+interval_limit=2``
-   * - ``top_rate_prior_k2_even``, ``_behind1``, ``_ahead1``
+   * - ``top_rate_prior_k2_even``, ``_behind1``, ``_behind2``, ``_ahead1``
      - a-priori input
      - The prior job with both streams on a schedule of one beat every 2
-       cycles, the priors offered in the cycle of their sample, 1 cycle
-       behind it or 1 cycle ahead, ``+interval_limit=2 +stall_free``
+       cycles, the first priors offered in the cycle of their sample, 1 or 2
+       cycles behind it or 1 cycle ahead, ``+schedule_slip +interval_limit=2
+       +stall_free``
    * - ``top_rate_prior_k2_one_lane``, ``top_rate_prior_k2_even_one_lane``,
-       ``_behind1_one_lane``, ``_ahead1_one_lane``
+       ``_behind1_one_lane``, ``_behind2_one_lane``, ``_ahead1_one_lane``
      - a-priori input, one lane
-     - The four prior tests above with ``NUM_LANES=1``
+     - The five prior tests above with ``NUM_LANES=1``
    * - ``top_latency_one_lane``
      - one lane
      - 960 REs of 4x8 64-QAM at K=16 in groups of 12, ``+latency_limit=200 +interval_limit=8``
@@ -2038,12 +2036,20 @@ tests of every build, the last one in the tests with ``+reg_check``.
 
 With ``+measure`` a vector of a prior job counts as taken when the later of
 its ``s_samp`` and ``s_prior`` beats is taken, so its latency runs from that
-beat. The testbench also prints the ``s_prior`` stall cycles, and
+beat. When every sample of a case has its ``s_prior`` beat, ``+interval_limit``
+also holds for the mean interval of these REs (``prior_re_interval_cycles``).
+The testbench also prints the ``s_prior`` stall cycles, and
 ``+stall_free`` fails the test when either stream is refused after the first
 eighth of its beats. ``+samp_delay=N`` and ``+prior_delay=N`` put each stream
 on a fixed schedule of one beat every ``+samp_period`` or ``+prior_period``
 cycles from its first beat, which is held back N cycles, so that a refused
 beat does not move the beats behind it and the two streams keep their phase.
+With ``+schedule_slip`` each cycle in which a beat is refused moves the rest of
+its stream's schedule back by one cycle instead. A stream paced at the rate of
+its stage (one beat every 2 cycles) needs this, because a beat refused at the
+job start would otherwise leave it late for the rest of the job, and a late
+stream offers its beats in consecutive cycles, which the stage refuses every
+other time.
 The testbench then prints how many cycles each RE's ``s_prior`` beat was taken
 ahead of its ``s_samp`` beat (``prior_lead``). The ``Y`` line of a reset in
 traffic also waits for a given number of ``s_prior`` beats.

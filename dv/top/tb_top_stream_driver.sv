@@ -29,8 +29,10 @@ module tb_top_stream_driver #(
   int unsigned since_accept;
   int unsigned start_delay;
   bit scheduled;
+  bit slip;
   bit started;
   int slot_wait;
+  int unsigned refused;
   int unsigned accepted;
   bit present_next;
   bit taken;
@@ -74,11 +76,13 @@ module tb_top_stream_driver #(
     start_delay = 0;
     started = 1'b0;
     slot_wait = 0;
+    refused = 0;
     // a stream with a gap argument of its own falls back to the common one
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs(GAP_ARG, gap_pct));
     void'($value$plusargs(PERIOD_ARG, period));
     scheduled = DELAY_ARG != "" && $value$plusargs(DELAY_ARG, start_delay);
+    slip = $test$plusargs("schedule_slip");
     forever begin
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin
@@ -88,9 +92,11 @@ module tb_top_stream_driver #(
           beat.last = tlast;
           beats.push_front(beat);
         end
+        refused = 0;
         tvalid <= 1'b0;
       end else begin
         taken = tvalid && tready;
+        if (tvalid && !tready) refused++;
         if (taken) begin
           accepted++;
           since_accept = 0;
@@ -114,7 +120,12 @@ module tb_top_stream_driver #(
           end else begin
             slot_wait = 0;
           end
+          // With +schedule_slip every refused cycle moves the rest of the schedule back by one
+          // cycle, so a source at the block's full rate is not left late for good by a
+          // refusal at a job start.
+          if (slip && taken) slot_wait += int'(refused);
         end
+        if (taken) refused = 0;
 
         // drive after the edge, so that a ready with a path from these inputs moves mid-cycle
         #(DRIVE_DELAY);

@@ -2278,7 +2278,7 @@ top_rate_prior_k2_even.top      := tb_top
 top_rate_prior_k2_even.seed     := 1286
 top_rate_prior_k2_even.dut      := anp_top
 top_rate_prior_k2_even.params   := PRIOR_INPUT=1
-top_rate_prior_k2_even.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_even.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_even.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
 
 TESTS += top_rate_prior_k2_behind1
@@ -2287,22 +2287,31 @@ top_rate_prior_k2_behind1.top      := tb_top
 top_rate_prior_k2_behind1.seed     := 1287
 top_rate_prior_k2_behind1.dut      := anp_top
 top_rate_prior_k2_behind1.params   := PRIOR_INPUT=1
-top_rate_prior_k2_behind1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_behind1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_behind2
+top_rate_prior_k2_behind2.f        := dv/top/tb_top.f
+top_rate_prior_k2_behind2.top      := tb_top
+top_rate_prior_k2_behind2.seed     := 1288
+top_rate_prior_k2_behind2.dut      := anp_top
+top_rate_prior_k2_behind2.params   := PRIOR_INPUT=1
+top_rate_prior_k2_behind2.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=2 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind2.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
 
 TESTS += top_rate_prior_k2_ahead1
 top_rate_prior_k2_ahead1.f        := dv/top/tb_top.f
 top_rate_prior_k2_ahead1.top      := tb_top
-top_rate_prior_k2_ahead1.seed     := 1288
+top_rate_prior_k2_ahead1.seed     := 1289
 top_rate_prior_k2_ahead1.dut      := anp_top
 top_rate_prior_k2_ahead1.params   := PRIOR_INPUT=1
-top_rate_prior_k2_ahead1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_ahead1.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_ahead1.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build PRIOR_INPUT=1
 
 TESTS += top_rate_prior_k2_one_lane
 top_rate_prior_k2_one_lane.f        := dv/top/tb_top.f
 top_rate_prior_k2_one_lane.top      := tb_top
-top_rate_prior_k2_one_lane.seed     := 1289
+top_rate_prior_k2_one_lane.seed     := 1290
 top_rate_prior_k2_one_lane.dut      := anp_top
 top_rate_prior_k2_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
 top_rate_prior_k2_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
@@ -2311,28 +2320,37 @@ top_rate_prior_k2_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --
 TESTS += top_rate_prior_k2_even_one_lane
 top_rate_prior_k2_even_one_lane.f        := dv/top/tb_top.f
 top_rate_prior_k2_even_one_lane.top      := tb_top
-top_rate_prior_k2_even_one_lane.seed     := 1290
+top_rate_prior_k2_even_one_lane.seed     := 1291
 top_rate_prior_k2_even_one_lane.dut      := anp_top
 top_rate_prior_k2_even_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
-top_rate_prior_k2_even_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_even_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_even_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
 
 TESTS += top_rate_prior_k2_behind1_one_lane
 top_rate_prior_k2_behind1_one_lane.f        := dv/top/tb_top.f
 top_rate_prior_k2_behind1_one_lane.top      := tb_top
-top_rate_prior_k2_behind1_one_lane.seed     := 1291
+top_rate_prior_k2_behind1_one_lane.seed     := 1292
 top_rate_prior_k2_behind1_one_lane.dut      := anp_top
 top_rate_prior_k2_behind1_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
-top_rate_prior_k2_behind1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=1 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_behind1_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
+
+TESTS += top_rate_prior_k2_behind2_one_lane
+top_rate_prior_k2_behind2_one_lane.f        := dv/top/tb_top.f
+top_rate_prior_k2_behind2_one_lane.top      := tb_top
+top_rate_prior_k2_behind2_one_lane.seed     := 1293
+top_rate_prior_k2_behind2_one_lane.dut      := anp_top
+top_rate_prior_k2_behind2_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
+top_rate_prior_k2_behind2_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=0 +prior_delay=2 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_behind2_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
 
 TESTS += top_rate_prior_k2_ahead1_one_lane
 top_rate_prior_k2_ahead1_one_lane.f        := dv/top/tb_top.f
 top_rate_prior_k2_ahead1_one_lane.top      := tb_top
-top_rate_prior_k2_ahead1_one_lane.seed     := 1292
+top_rate_prior_k2_ahead1_one_lane.seed     := 1294
 top_rate_prior_k2_ahead1_one_lane.dut      := anp_top
 top_rate_prior_k2_ahead1_one_lane.params   := NUM_LANES=1 PRIOR_INPUT=1
-top_rate_prior_k2_ahead1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
+top_rate_prior_k2_ahead1_one_lane.plusargs := +case=prior_rate_k2 +gap_pct=0 +samp_period=2 +prior_period=2 +schedule_slip +samp_delay=1 +prior_delay=0 +ready_pct=100 +measure +interval_limit=2 +stall_free
 top_rate_prior_k2_ahead1_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_rate_k2 --build NUM_LANES=1 --build PRIOR_INPUT=1
 
 # 4x8 64-QAM at K=16 on one lane, alone and with the next channel in the QR unit
