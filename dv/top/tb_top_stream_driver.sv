@@ -120,7 +120,7 @@ module tb_top_stream_driver #(
           end else begin
             slot_wait = 0;
           end
-          // With +schedule_slip every refused cycle moves the rest of the schedule back by one
+          // with +schedule_slip each refused cycle moves the rest of the schedule back by one
           // cycle, so a source at the block's full rate is not left late for good by a
           // refusal at a job start.
           if (slip && taken) slot_wait += int'(refused);
