@@ -4297,6 +4297,34 @@ def case_prior_rate_k2(sc):
     sc.check()
 
 
+# one 768-RE job of 8 layers at K=8 with its bank READY, long enough that a gap every 128
+# vectors stands above the window's resolution
+def case_l8_rate_k8(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    cfg = l8_cfg([top_modulation(sc)] * 8, k=8, group_size=12, subcarriers=96, symbols=8)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(l8_snr(cfg), cfg['noise_exp']))
+    sc.run.do(('drain',))
+    sc.send_samp(cfg, 1, channels, l8_snr(cfg))
+    sc.check()
+
+
+def case_prior_l8_rate_k8(sc):
+    require_layers_max(sc, 8)
+    cfg = prior_throughput_cfg(sc, layers=8)
+    cfg.update(k=8)
+    snr_db = 32 + 6 * int(cfg['noise_exp'] != 0)
+    sc.start()
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(snr_db, cfg['noise_exp']))
+    sc.run.do(('drain',))
+    send_res(sc, 1, prior_res(sc, cfg, channels, snr_db, 'gauss', prior_sigma(0.9)))
+    sc.check()
+
+
 # 4x8 64-QAM at K=16, alone and behind a 4-RE job while its channel is in the QR unit
 
 def qam64_cfg(**fields):
@@ -4425,6 +4453,24 @@ def case_prior_long_job(sc):
 
 def case_prior_long_job_without_priors(sc):
     long_prior_job(sc, 0)
+
+
+# a 1-RE prior job at K=32, then a 96-RE prior job at K=16, both banks READY
+def case_prior_one_re_k32_to_k16(sc):
+    require_prior(sc)
+    single = prior_throughput_cfg(sc, symbols=1)
+    single.update(subcarriers=1, k=32)
+    jobs = []
+    sc.start()
+    for slot, cfg in enumerate((single, prior_throughput_cfg(sc, symbols=1)), start=1):
+        sc.commit(cfg)
+        channels = sc.job_channels(cfg)
+        sc.send_chan(cfg, slot, channels, noise_field(30, cfg['noise_exp']))
+        jobs.append((slot, cfg, channels))
+    sc.run.do(('drain',))
+    for slot, cfg, channels in jobs:
+        send_res(sc, slot, prior_res(sc, cfg, channels, 30, 'gauss', prior_sigma(0.9)))
+    sc.check()
 
 
 # Prior jobs of 4x8 256-QAM at K=16 in groups of 12, one symbol each. The channels of the settled

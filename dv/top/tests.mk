@@ -1280,6 +1280,34 @@ top_l8_full_rate_k4.params   := LAYERS_MAX=8
 top_l8_full_rate_k4.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
 top_l8_full_rate_k4.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k4 --build LAYERS_MAX=8
 
+# K=8 on two lanes and K=4 on one lane in the 8-layer builds
+TESTS += top_l8_rate_k8
+top_l8_rate_k8.f        := dv/top/tb_top.f
+top_l8_rate_k8.top      := tb_top
+top_l8_rate_k8.seed     := 1301
+top_l8_rate_k8.dut      := anp_top
+top_l8_rate_k8.params   := LAYERS_MAX=8
+top_l8_rate_k8.plusargs := +case=l8_rate_k8 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_l8_rate_k8.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_rate_k8 --build LAYERS_MAX=8
+
+TESTS += top_prior_l8_q1024_rate_k8
+top_prior_l8_q1024_rate_k8.f        := dv/top/tb_top.f
+top_prior_l8_q1024_rate_k8.top      := tb_top
+top_prior_l8_q1024_rate_k8.seed     := 1302
+top_prior_l8_q1024_rate_k8.dut      := anp_top
+top_prior_l8_q1024_rate_k8.params   := QAM1024=1 LAYERS_MAX=8 PRIOR_INPUT=1
+top_prior_l8_q1024_rate_k8.plusargs := +case=prior_l8_rate_k8 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_prior_l8_q1024_rate_k8.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_l8_rate_k8 --build QAM1024=1 --build LAYERS_MAX=8 --build PRIOR_INPUT=1
+
+TESTS += top_l8_full_rate_k4_one_lane
+top_l8_full_rate_k4_one_lane.f        := dv/top/tb_top.f
+top_l8_full_rate_k4_one_lane.top      := tb_top
+top_l8_full_rate_k4_one_lane.seed     := 1303
+top_l8_full_rate_k4_one_lane.dut      := anp_top
+top_l8_full_rate_k4_one_lane.params   := NUM_LANES=1 LAYERS_MAX=8
+top_l8_full_rate_k4_one_lane.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_l8_full_rate_k4_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k4 --build NUM_LANES=1 --build LAYERS_MAX=8
+
 # 8 layers of 256-QAM at K=16 with one RE offered every 4 cycles, and a 4-layer job in the same build
 TESTS += top_l8_throughput_paced
 top_l8_throughput_paced.f        := dv/top/tb_top.f
@@ -2407,6 +2435,15 @@ top_review_k32_to_k16.seed     := 1233
 top_review_k32_to_k16.dut      := anp_top
 top_review_k32_to_k16.plusargs := +case=latency_k32_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
 top_review_k32_to_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case latency_k32_to_k16
+
+TESTS += top_review_prior_one_re_k32_to_k16
+top_review_prior_one_re_k32_to_k16.f        := dv/top/tb_top.f
+top_review_prior_one_re_k32_to_k16.top      := tb_top
+top_review_prior_one_re_k32_to_k16.seed     := 1304
+top_review_prior_one_re_k32_to_k16.dut      := anp_top
+top_review_prior_one_re_k32_to_k16.params   := PRIOR_INPUT=1
+top_review_prior_one_re_k32_to_k16.plusargs := +case=prior_one_re_k32_to_k16 +gap_pct=0 +ready_pct=100 +measure +latency_limit=200
+top_review_prior_one_re_k32_to_k16.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case prior_one_re_k32_to_k16 --build PRIOR_INPUT=1
 
 # a job whose channel is still arriving behind a 1-RE prior job, and the one-lane cases at K=16
 TESTS += top_review_prior_one_re_late_channel
