@@ -29,7 +29,7 @@ not yet run, with its reason.
    * - ``make formal-cover`` fails on the reorder cover
      - ``reorder.cover`` does not reach ``c_slow_watch`` within the task's depth of 40, on the current RTL and on the RTL before the 64-entry result buffers alike. The cover tasks are outside ``make formal``, whose proofs pass, and the depth was not raised
    * - Release checks of the current RTL run beside other jobs
-     - On the current RTL (commit 9eb84c2) ``make lint-unread-full`` is clean, and of ``make formal-slow`` ``rank.prove_each`` passes. ``sorter.prove_prior_c4`` was still in its base case at step 14 after 3 hours 15 minutes beside the layouts when the runs were stopped; it passed in 2 hours 45 minutes on commit 6407139, whose sorter RTL is the current one. ``make mutants-equiv`` was started and stopped unfinished; m63, the row of the rotation unit, whose RTL is the only RTL that changed since commit 6407139, was run alone (``python3 dv/mutants/mutants.py equiv m63``) and is proved in every build it lists. On commit 6407139 every other row was proved, m50 but for the element tasks listed under "m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers". ``make coverage-full`` was started and stopped at 182 of 616 runs to leave memory to the layout of ``top_small_prior``; its last complete result is on commit 6407139 (README.rst, Running the tests)
+     - On the current RTL (commit 9eb84c2) ``make lint-unread-full`` is clean, and of ``make formal-slow`` ``rank.prove_each`` passes. ``sorter.prove_prior_c4`` was still in its base case at step 14 after 3 hours 15 minutes beside the layouts when the runs were stopped; it passed in 2 hours 45 minutes on commit 6407139, whose sorter RTL is the current one. ``make mutants-equiv`` was started and stopped unfinished; m63, the row of the rotation unit, whose RTL is the only RTL that changed since commit 6407139, was run alone (``python3 dv/mutants/mutants.py equiv m63``) and is proved in every build it lists. On commit 6407139 every other row was proved, m50 but for the element tasks listed under "m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers". ``make coverage-full`` passes on the current RTL with the same figures as on commit 6407139, run in four parts with ``dv/coverage/coverage.py --only`` and merged with ``--report-only`` (README.rst, Running the tests)
    * - The search lane's own logic in ``top_small_prior`` differs at input bits that the level element does not read
      - ``make equiv-top_small_prior`` on the layout of commit 9eb84c2 finds the search lane's own logic, with the level elements and sorters as boxes, not equivalent at ``g_level[4].u_level_pe.lane_pe_ctx[446]`` (and at bit 442 once that bit is held). The router's repair moved the seven loads of an inverter's output net onto a new buffered net and left the kept port of level element 4 on the old net, which now carries the complement. Level 4 reads no bit of ``lane_pe_ctx`` from 507 to 433 (``make lint-unread-full``), so no output changes, and a hand-made copy of the check that holds each element's unread prior half at zero proves the part equal with all 13,820 points compared; the synthesized netlist's part proves equal as it stands. The check frees only bits that the routed netlist leaves without a driver, so the make target fails. The same repair could reach a bit that is read in another layout; the part was proved on the layout of commit 6407139. The rotation multiplier (1,196 s), QR column steps 0 to 2 and the eight level elements gave no answer in the time given beside other runs (README.rst, Netlist checks)
    * - The issue interval check allows one gap of the measured window
