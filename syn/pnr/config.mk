@@ -52,10 +52,11 @@ export SKIP_CTS_REPAIR_TIMING = 1
 ifneq ($(filter $(DESIGN_NICKNAME),matrix_store_full matrix_store_full_q1024 matrix_store_full_prior),)
 export CORE_UTILIZATION = 60
 endif
-# The dispatchers have 9,408 pins (9,600 with 1024-QAM), since the vector type
-# carries the prior fields in every build, more than every track of the edges
-# of their die at 45% holds, so their die is grown.
-ifneq ($(filter $(DESIGN_NICKNAME),dispatch dispatch_q1024 dispatch_prior),)
+# The dispatchers have 9,408 pins (9,600 with 1024-QAM and 10,176 with 8
+# layers), since the vector type carries the prior fields in every build, more
+# than every track of the edges of their die at 45% holds, so their die is
+# grown.
+ifneq ($(filter $(DESIGN_NICKNAME),dispatch dispatch_q1024 dispatch_prior dispatch_l8),)
 export CORE_UTILIZATION = 25
 endif
 export CORE_UTILIZATION ?= 45
@@ -63,8 +64,10 @@ export PLACE_DENSITY ?= 0.62
 
 # The 8-layer dispatcher and QR column steps, and the dispatchers and rotation
 # units of the 4-layer builds, have more ports than every second track of their
-# die edges holds, so their pins may sit on every track.
-ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8 qr_step0_l8 qr_step7_l8 dispatch dispatch_q1024 dispatch_prior rotate rotate_q1024 rotate_prior),)
+# die edges holds, so their pins may sit on every track. The 8-layer rotation
+# unit's 8,536 pins fill 97% of every second track, which leaves the pin
+# placer no room, so it takes every track as well.
+ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8 qr_step0_l8 qr_step7_l8 dispatch dispatch_q1024 dispatch_prior rotate rotate_q1024 rotate_prior rotate_l8),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
