@@ -55,12 +55,16 @@ pnr-$(1): pnr-synth-$(1)
 	  > $$(pnr_dir.$(1))/flow.log 2>&1 \
 	  || { tail -30 $$(pnr_dir.$(1))/flow.log; exit 1; }
 	@cat $$(pnr_dir.$(1))/time.txt
+	@python3 syn/pnr/report.py --build $(abspath $(BUILD))/pnr $(1) \
+	  || { echo "layout $(1): misses the sign-off checks"; exit 1; }
 endef
 
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_rules,$(layout))))
 
 .PHONY: pnr pnr-synth pnr-report
+# every layout, then the table of all of them
 pnr: $(addprefix pnr-,$(PNR_LAYOUTS))
+	python3 syn/pnr/report.py --build $(BUILD)/pnr $(PNR_LAYOUTS)
 pnr-synth: $(addprefix pnr-synth-,$(PNR_LAYOUTS))
 pnr-report:
 	python3 syn/pnr/report.py --build $(BUILD)/pnr $(PNR_LAYOUTS)
