@@ -62,13 +62,19 @@ endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.62
 
-# The 8-layer dispatcher and QR column steps, and the dispatchers and rotation
-# units of the 4-layer builds, have more ports than every second track of their
-# die edges holds, so their pins may sit on every track. The 8-layer rotation
-# unit's 8,536 pins fill 97% of every second track, which leaves the pin
-# placer no room, so it takes every track as well.
-ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8 qr_step0_l8 qr_step7_l8 dispatch dispatch_q1024 dispatch_prior rotate rotate_q1024 rotate_prior rotate_l8),)
+# The 8-layer QR column steps, and the dispatchers and rotation units of the
+# 4-layer builds, have more ports than every second track of their die edges
+# holds, so their pins may sit on every track.
+ifneq ($(filter $(DESIGN_NICKNAME),qr_step0_l8 qr_step7_l8 dispatch dispatch_q1024 dispatch_prior rotate rotate_q1024 rotate_prior),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+# The 8-layer dispatcher's 10,176 pins on every track of M4 and M5 left 522
+# V3 cut spacing violations between neighbouring pins at the die edge, and the
+# 8-layer rotation unit's 8,536 pins fill 97% of every second track. Both put
+# their pins on every second track of two layers in each direction.
+ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8 rotate_l8),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 
 # hold margin in ps
