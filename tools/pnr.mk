@@ -7,6 +7,10 @@ PNR_SDC := $(CURDIR)/syn/anp.sdc
 PNR_CORES ?= 4
 PNR_ROUTER := $(shell command -v laypnr)
 PNR_FLOW_TARGET ?= finish
+# a passed layout keeps its final results and drops the databases of the
+# stages before them, which take 20 GB for a reduced top; PNR_KEEP_STAGES=1 keeps them
+PNR_KEEP_STAGES ?=
+PNR_STAGE_FILES := [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide
 
 layout_field = $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$1 == "$(1)" { $(2) }' $(PNR_LAYOUTS_FILE))
 PNR_LAYOUTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(PNR_LAYOUTS_FILE))
@@ -57,6 +61,7 @@ pnr-$(1): pnr-synth-$(1)
 	@cat $$(pnr_dir.$(1))/time.txt
 	@python3 syn/pnr/report.py --build $(abspath $(BUILD))/pnr $(1) \
 	  || { echo "layout $(1): misses the sign-off checks"; exit 1; }
+	@$$(if $$(PNR_KEEP_STAGES),true,rm -f $$(addprefix $$(pnr_dir.$(1))/results/asap7/$(1)/base/,$$(PNR_STAGE_FILES)))
 endef
 
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_rules,$(layout))))
