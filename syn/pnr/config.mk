@@ -44,6 +44,14 @@ endif
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # floorplan and placement
+# The 8-layer store's 120 macros of 256 x 256 bits, with the default 2 um
+# halo, left channels whose global route still overflowed on 166,000 gcell
+# edges after 30 iterations. A 4 um halo gives the wires between the macros
+# room and routes at 45%. A 30% die with the same halo routed as well but
+# missed setup at WC, from the longer wires.
+ifneq ($(filter $(DESIGN_NICKNAME),matrix_store_full_l8),)
+export MACRO_PLACE_HALO = 4 4
+endif
 # The default-size matrix store (both entry widths) is almost all macros, and at 45% its die of
 # 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
 # ideal clock and 50 ps of hold uncertainty, an input path then missed setup
