@@ -47,7 +47,7 @@ not yet run, with its reason.
    * - The synthesis margins are a few tens of ps and move between commits
      - ``make synth`` meets 2.5 ns with 24 ps to spare on the current RTL (39 ps on the release commit), the a-priori input build with 36 ps and the one-lane build with 5 ps. The QR unit alone keeps 44 ps in the default build and the search lane alone 10 ps in the default build and 42 ps in the 1024-QAM build. The estimate of these paths moves by tens of ps with changes elsewhere in the design: a change of the QR column steps' sum stage moved the whole 1024-QAM build's estimate from +40 to -38 ps on a path in a level element, and the rotation unit's rewrite moved it from +35 to -7 ps on the same kind of path. The 1024-QAM column steps synthesized alone (``make synth TOP=anp_qr_step SYNTH_BUILD="STEP=0 QAM1024=1"``, and ``STEP=3``) missed the clock by 4 and 7 ps at their ports' input delays, and their layouts meet setup at WC
    * - The default build's units differ from release 1.0 by the layout of their ports
-     - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 61,391 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
+     - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 48,384 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are proved only against their synthesized netlists
      - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC, and the first step of ``make equiv-two-step-NAME`` proves each routed netlist equal to the layout's synthesized netlist, register by register, in 4 to 8 s. The second step, that netlist against the RTL, has given no answer on the current RTL. It was run one layout at a time with 3,600 s and 6 GB, from the reset, with the RTL registers that the reset leaves unset taking values picked after the reset (``EQUIV_UNSET_REGISTERS``, ``tools/README.rst``). Because the element's reset sets only its 6 to 9 stage valid bits, even a pass would claim less than a start in any state. None compared a compare point. The top and cancelling levels reached the end of the budget (3,596 and 3,590 s, peaks of 3.7 and 3.3 GB), and the imaginary level ended after 3,495 s (3.5 GB) with no proof, because the checker could not write its certificate (its merges had closed a loop). Other work loaded the same cores (a load of 24 to 80 on 8 cores during the first two, 3 to 24 during the third). On the RTL before the current one, ``make equiv-NAME`` gave no answer in 3,600 and 5,400 s, the second step with the reset but without the setting found no relation between the registers in 1,000 and 2,400 s, and with the setting the top level was proved in 816 s. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved by ``make equiv-NAME`` in about 140 s. Next steps: the second step on a machine with nothing else running, or hints that name the registers synthesis removed
    * - The proof of mutant m50 starts the lane's own registers from zero
@@ -56,8 +56,8 @@ not yet run, with its reason.
      - They need 3,276, 1,638 or 1,092 groups, more than the 1,024 entries of a bank. The requirements fix both numbers, so such a commit is refused with a COMMIT_ERR reason
    * - The build with 65,536 groups a bank is not synthesized
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
-   * - The QR unit and the top are laid out at a reduced size
-     - The full QR unit (219,591 cells, ``make synth TOP=anp_qr``) is laid out as its scaling stage and its first and last column steps. The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small``), which still synthesizes to 726,540 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The default build as a whole has not been laid out
+   * - The top and the search lane are laid out at a reduced size or by parts
+     - The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small`` and ``top_small_prior``), which still synthesizes to 735,867 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The search lane (751,027 cells) is laid out by its level elements and sorters, and whole only at KMAX 4 inside the reduced tops. The QR unit is laid out whole in the default and a-priori input builds, and by its scaling stage and first and last column steps in the default, 1024-QAM and 8-layer builds. The default build as a whole has not been laid out (README.rst, Layouts)
    * - The routed netlists of the reduced tops are proved only in parts
      - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL the layouts of both reduced tops are checked again with shorter budgets, and their level elements give no answer as before (README.rst, Netlist checks, which lists every part). The first layouts of the final RTL left constant outputs of the matrix store and the search lane without a driver, which the check of the top's own logic refused; the reduced tops are now laid out without the floorplan's tie fanout repair, and the own logic of both tops is proved. In ``top_small`` the check of the search lane's own logic is refused for the narrow flag at level element 5's input, which that element's netlist does not read and the routed netlist leaves without a source, while its RTL reads it at every level, so the unread-input list cannot name it. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
