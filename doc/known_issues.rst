@@ -49,7 +49,7 @@ not yet run, with its reason.
    * - The default build's units differ from release 1.0 by the layout of their ports
      - ``make synth`` of the default build gives 424,856 um2 and 309,926 registers against 425,046 um2 and 309,922 on the release commit. Synthesized alone, every unit keeps the release's registers except the register file (CFG3 and BUILD1, which the specification decodes in every build), the QR scaling stage (the weak-matrix mark) and the search lane (one bit fewer), and the QR column steps give the release's netlists. The other units differ by a few tenths of a percent in cells and area (README.rst, Default build against release 1.0) because the package types carry the 1024-QAM fields at full width in every build. In the default build those bits are zero or sign copies and the units that receive them do not read them, but the fields sit at other bit positions. Sizing those types by build would take parameterized ports through every unit and was not done. The default matrix store layout (``make pnr-matrix_store_full``) has 48,384 cells against 44,463 on the release commit at almost the same area, from the tap and end cells of another placement of its macros (README.rst, Layouts), so its cell count and hold slack move with any change of the store's netlist
    * - The routed level elements of the 1024-QAM build are proved only against their synthesized netlists
-     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC, and the first step of ``make equiv-two-step-NAME`` proves each routed netlist equal to the layout's synthesized netlist, register by register, in 4 to 8 s. The second step, that netlist against the RTL, has given no answer on the current RTL. It was run one layout at a time with 3,600 s and 6 GB, from the reset, with the RTL registers that the reset leaves unset taking values picked after the reset (``EQUIV_UNSET_REGISTERS``, ``tools/README.rst``). Because the element's reset sets only its 6 to 9 stage valid bits, even a pass would claim less than a start in any state. None compared a compare point. The top and cancelling levels reached the end of the budget (3,596 and 3,590 s, peaks of 3.7 and 3.3 GB), and the imaginary level ended after 3,495 s (3.5 GB) with no proof, because the checker could not write its certificate (its merges had closed a loop). Other work loaded the same cores (a load of 24 to 80 on 8 cores during the first two, 3 to 24 during the third). On the RTL before the current one, ``make equiv-NAME`` gave no answer in 3,600 and 5,400 s, the second step with the reset but without the setting found no relation between the registers in 1,000 and 2,400 s, and with the setting the top level was proved in 816 s. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved by ``make equiv-NAME`` in about 140 s. Next steps: the second step on a machine with nothing else running, or hints that name the registers synthesis removed
+     - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC. The current layouts (52,461, 68,215 and 56,679 cells) were not checked. On their earlier layouts (52,116, 68,162 and 56,295 cells) the first step of ``make equiv-two-step-NAME`` proved each routed netlist equal to the layout's synthesized netlist, register by register, in 4 to 8 s, and the second step, that netlist against the RTL, gave no answer. It was run one layout at a time with 3,600 s and 6 GB, from the reset, with the RTL registers that the reset leaves unset taking values picked after the reset (``EQUIV_UNSET_REGISTERS``, ``tools/README.rst``). Because the element's reset sets only its 6 to 9 stage valid bits, even a pass would claim less than a start in any state. None compared a compare point. The top and cancelling levels reached the end of the budget (3,596 and 3,590 s, peaks of 3.7 and 3.3 GB), and the imaginary level ended after 3,495 s (3.5 GB) with no proof, because the checker could not write its certificate (its merges had closed a loop). Other work loaded the same cores (a load of 24 to 80 on 8 cores during the first two, 3 to 24 during the third). On the RTL before the current one, ``make equiv-NAME`` gave no answer in 3,600 and 5,400 s, the second step with the reset but without the setting found no relation between the registers in 1,000 and 2,400 s, and with the setting the top level was proved in 816 s. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved by ``make equiv-NAME`` in about 140 s. Next steps: the second step on a machine with nothing else running, or hints that name the registers synthesis removed
    * - The proof of mutant m50 starts the lane's own registers from zero
      - ``make mutants-equiv`` proves m50 equivalent in every build, but the registers that its two miters model (those of the search lane itself and of the imaginary level elements) start from zero in both copies, because the merge and the signal correspondence that close the proofs need a common start value. A common start state other than zero is covered only for the cut FIFOs, sorters and real level elements (``doc/verification.rst``, Mutants). A whole-lane proof at KMAX 4 did not finish partitioning in 13 minutes
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
@@ -61,7 +61,7 @@ not yet run, with its reason.
    * - The pins of six layouts fill over 90% of the positions on their die edges
      - Pin placement (``3_2_place_iop.log``) puts 9,408 pins on 9,424 positions in ``dispatch`` (99.8%), 9,600 on 10,204 in ``dispatch_q1024``, 4,646 on 5,056 in ``qr_step0``, 4,654 on 5,132 in ``qr_step0_q1024``, 11,264 on 12,216 in ``qr_step0_l8`` and 10,176 on 11,156 in ``dispatch_l8``, and ``qr_step3`` and ``qr_step3_q1024`` fill 84% and 83%. Each passes, but a few more ports would stop it at pin placement, as they stopped ``dispatch_l8`` before its die was grown. The settings that ``dispatch_l8`` and ``rotate_l8`` take (pins on M4 and M6 and on M5 and M7) would add positions; they were not tried on these layouts, which pass as they are
    * - The routed netlists of the reduced tops are proved only in parts
-     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 90 to 187 s with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL the layouts of both reduced tops are checked again with shorter budgets, and their level elements give no answer as before (README.rst, Netlist checks, which lists every part). The first layouts of the final RTL left constant outputs of the matrix store and the search lane without a driver, which the check of the top's own logic refused; the reduced tops are now laid out without the floorplan's tie fanout repair, and the own logic of both tops is proved. In ``top_small`` the check of the search lane's own logic is refused for the narrow flag at level element 5's input, which that element's netlist does not read and the routed netlist leaves without a source, while its RTL reads it at every level, so the unread-input list cannot name it. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
+     - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 80 to 239 s on the current layouts, with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL the layouts of both reduced tops are checked again with shorter budgets, and their level elements give no answer as before (README.rst, Netlist checks, which lists every part). The first layouts of the final RTL left constant outputs of the matrix store and the search lane without a driver, which the check of the top's own logic refused; the reduced tops are now laid out without the floorplan's tie fanout repair, and the own logic of both tops is proved. In ``top_small`` the check of the search lane's own logic is refused for the narrow flag at level element 5's input, which that element's netlist does not read and the routed netlist leaves without a source, while its RTL reads it at every level, so the unread-input list cannot name it. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
      - ``make gate-equiv`` proves a separately synthesized netlist of the reduced top unit by unit. It was last run on an earlier RTL, where the level elements and most sorters gave no answer or were not reached. On the release RTL the routed netlist of ``top_small`` is proved instead (see the row above), and ``make gate-test`` runs on the netlist that the layout started from
    * - The gate-level test runs reduced builds, one case each and no delays
@@ -86,8 +86,8 @@ not yet run, with its reason.
      - ``top_reset_access_traffic`` cuts accesses while both lanes hold vectors behind a held ``m_out``, ``top_reset_access_qr`` while a job's last group is past the ``s_chan`` stage and not yet in the store, ``top_reset_access_chan_stage`` while two beats wait in the full ``s_chan`` stage for a bank, and ``top_reset_access_enable_held`` while a beat waits in each input stage after a clear of ENABLE. No case cuts an access at a job start, while a pad RE is issued or while a statistics entry is pushed. The output of the jobs cut is checked as a prefix only, as in the other ``top_reset_*`` cases
    * - Outputs are checked at one time step after ``rst_n`` falls and at clock edges
      - The simulation has no delays, so the check after assertion shows that the reset path is asynchronous but says nothing about its delay
-   * - The rotation unit synthesized alone misses 2.5 ns by 5 ps
-     - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) misses the clock by 5 ps by the layout estimate, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 117.6 ps to spare at WC, and every full build meets the clock
+   * - The rotation unit synthesized alone meets 2.5 ns with 2 ps to spare
+     - ``make pnr-synth-rotate`` (the layout's own synthesis of ``anp_rotate``) meets the clock with 2 ps to spare by the layout estimate on the current RTL, and missed it by 5 ps on the release RTL, from the input port ``store_rot_rd_entry`` at its 750 ps input delay to the first multiplier stage. That port is a register of the matrix store in the block, the rotation layout meets setup with 131.2 ps to spare at WC, and every full build meets the clock
    * - The search lane synthesized alone meets 2.5 ns with no room, and its figure moves between commits
      - On the current RTL the default lane keeps 10 ps and the 1024-QAM lane 42 ps (``make synth TOP=anp_search_lane``, with ``SYNTH_BUILD=QAM1024=1``), and the a-priori input lane 1 ps (``SYNTH_BUILD=PRIOR_INPUT=1``), on the grid-bias product of level 7 that the default build shares. On the release commit ``make synth TOP=anp_search_lane`` meets the clock with 0 ps to spare and ``SYNTH_BUILD=QAM256=0`` with 15 ps, both on the product ``w = v0 * r`` of a level element. On the commit before the unit boundaries were narrowed the same product logic left the no-256-QAM lane 137 ps short and the default lane with 8 ps to spare, so the lane's estimate moves by more than 100 ps with changes elsewhere in the lane. Four attempts were made on that product: the square of the child error split into three parts (the latest path moved to the output stage, 95 ps short), the two clamps merged (the path moved to the multiply), copies of ``r_diag`` marked ``keep`` for the two products (222 ps short, from the copy to ``mul_w``), and radix-4 digits of ``r_diag`` coded a stage early into a register that feeds only the products (114 ps short, but the default lane then missed by 57 ps, so it was taken out). Register copies of ``mul_w`` made the multiply into the copies the latest path. The full builds hold the same lanes and meet the clock, and the level elements laid out alone meet it with over 230 ps at WC. A product split over two stages would add a cycle to every level, which the lane's 156-cycle budget has no room for
    * - The equivalent mutants are proved in chosen builds and at chosen levels
