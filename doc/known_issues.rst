@@ -31,7 +31,7 @@ not yet run, with its reason.
    * - Release checks of the current RTL run beside other jobs
      - On the current RTL (commit 9eb84c2) ``make lint-unread-full`` is clean, and of ``make formal-slow`` ``rank.prove_each`` passes. ``sorter.prove_prior_c4`` was still in its base case at step 14 after 3 hours 15 minutes beside the layouts when the runs were stopped; it passed in 2 hours 45 minutes on commit 6407139, whose sorter RTL is the current one. ``make mutants-equiv`` was started and stopped unfinished; m63, the row of the rotation unit, whose RTL is the only RTL that changed since commit 6407139, was run alone (``python3 dv/mutants/mutants.py equiv m63``) and is proved in every build it lists. On commit 6407139 every other row was proved, m50 but for the element tasks listed under "m50 is proved in part in the a-priori input builds with 1024-QAM or 8 layers". ``make coverage-full`` passes on the current RTL with the same figures as on commit 6407139, run in four parts with ``dv/coverage/coverage.py --only`` and merged with ``--report-only`` (README.rst, Running the tests)
    * - The search lane's own logic in ``top_small_prior`` differs at input bits that the level element does not read
-     - ``make equiv-top_small_prior`` on the layout of commit 9eb84c2 finds the search lane's own logic, with the level elements and sorters as boxes, not equivalent at ``g_level[4].u_level_pe.lane_pe_ctx[446]`` (and at bit 442 once that bit is held). The router's repair moved the seven loads of an inverter's output net onto a new buffered net and left the kept port of level element 4 on the old net, which now carries the complement. Level 4 reads no bit of ``lane_pe_ctx`` from 507 to 433 (``make lint-unread-full``), so no output changes, and a hand-made copy of the check that holds each element's unread prior half at zero proves the part equal with all 13,820 points compared; the synthesized netlist's part proves equal as it stands. The check frees only bits that the routed netlist leaves without a driver, so the make target fails. The same repair could reach a bit that is read in another layout; the part was proved on the layout of commit 6407139. The rotation multiplier (1,196 s), QR column steps 0 to 2 and the eight level elements gave no answer in the time given beside other runs (README.rst, Netlist checks)
+     - ``make equiv-top_small_prior`` on the layout of commit 9eb84c2, and again on the current layout, which repeats its cells and slacks, finds the search lane's own logic, with the level elements and sorters as boxes, not equivalent at ``g_level[4].u_level_pe.lane_pe_ctx[446]`` (and at bit 442 once that bit is held). The router's repair moved the seven loads of an inverter's output net onto a new buffered net and left the kept port of level element 4 on the old net, which now carries the complement. Level 4 reads no bit of ``lane_pe_ctx`` from 507 to 433 (``make lint-unread-full``), so no output changes, and a hand-made copy of the check that holds each element's unread prior half at zero proves the part equal with all 13,820 points compared; the synthesized netlist's part proves equal as it stands. The check frees only bits that the routed netlist leaves without a driver, so the make target fails. The same repair could reach a bit that is read in another layout; the part was proved on the layout of commit 6407139. The rotation multiplier (1,196 s), QR column steps 0 to 2 and the eight level elements gave no answer in the time given beside other runs (README.rst, Netlist checks)
    * - The issue interval check allows one gap of the measured window
      - A window that starts and ends on arbitrary acceptances is off by up to one gap, so the testbench fails a case only when its mean interval exceeds the limit by more than the largest gap over the number of gaps (``doc/verification.rst``, Top-level tests). Where acceptances alternate between gaps of 2 and 6 cycles (``top_throughput``, ``top_prior_throughput``) the exact mean lies a few thousandths above or below 4 depending on where the window falls. The allowance is 0.01 to 0.07 cycles in the rate cases, so a lane that is slower by less than that, or a case with one long gap at a job change, is not caught by the interval alone
    * - The per-landing coverage counts the default build only
