@@ -51,7 +51,7 @@ not yet run, with its reason.
    * - The routed level elements of the 1024-QAM build are proved only against their synthesized netlists
      - The layouts ``level_pe_top_q1024``, ``level_pe_cancel_q1024`` and ``level_pe_imag_q1024`` pass at WC and BC. On the current layouts (52,461, 68,215 and 56,679 cells) the first step proves each routed netlist equal to its synthesized netlist in 9 to 10 s, and the second step, without the reset and register settings below, gave no answer in 1,200 s with two threads. On their earlier layouts (52,116, 68,162 and 56,295 cells) the first step of ``make equiv-two-step-NAME`` proved each routed netlist equal to the layout's synthesized netlist, register by register, in 4 to 8 s, and the second step, that netlist against the RTL, gave no answer. It was run one layout at a time with 3,600 s and 6 GB, from the reset, with the RTL registers that the reset leaves unset taking values picked after the reset (``EQUIV_UNSET_REGISTERS``, ``tools/README.rst``). Because the element's reset sets only its 6 to 9 stage valid bits, even a pass would claim less than a start in any state. None compared a compare point. The top and cancelling levels reached the end of the budget (3,596 and 3,590 s, peaks of 3.7 and 3.3 GB), and the imaginary level ended after 3,495 s (3.5 GB) with no proof, because the checker could not write its certificate (its merges had closed a loop). Other work loaded the same cores (a load of 24 to 80 on 8 cores during the first two, 3 to 24 during the third). On the RTL before the current one, ``make equiv-NAME`` gave no answer in 3,600 and 5,400 s, the second step with the reset but without the setting found no relation between the registers in 1,000 and 2,400 s, and with the setting the top level was proved in 816 s. The RTL holds 9,621, 9,599 and 7,647 register bits where the netlists hold 6,250, 8,805 and 6,626. The default elements, with about 30,000 instances, are proved by ``make equiv-NAME`` in about 140 s. Next steps: the second step on a machine with nothing else running, or hints that name the registers synthesis removed
    * - The routed imaginary level element of the 8-layer 1024-QAM build is not proved
-     - ``make equiv-level_pe_imag_q1024_l8`` on the current layout (57,900 instances) gave no answer in its budget of 3,600 s with one, two and three threads (3,588, 3,589 and 3,592 s, peaks of 2.3 to 3.6 GB), and a run with four threads had not finished when the runs were stopped. The other two 1024-QAM elements of that build were proved with four threads in 412 and 308 s, and the same element without 1024-QAM (``level_pe_imag_l8``) in 171 s with one thread. Next step: the check with four or more threads on a machine with nothing else running
+     - ``make equiv-level_pe_imag_q1024_l8`` on the current layout (57,900 instances) gave no answer in its budget of 3,600 s with one, two, three and four threads (3,588 to 3,593 s, peaks of 2.3 to 3.6 GB), the last two side by side with little else running. The other two 1024-QAM elements of that build were proved with four threads in 412 and 308 s, and the same element without 1024-QAM (``level_pe_imag_l8``) in 171 s with one thread. Next step: a longer budget, or the two-step check with hints that name the registers synthesis removed
    * - The proof of mutant m50 starts the lane's own registers from zero
      - ``make mutants-equiv`` proves m50 equivalent in every build, but the registers that its two miters model (those of the search lane itself and of the imaginary level elements) start from zero in both copies, because the merge and the signal correspondence that close the proofs need a common start value. A common start state other than zero is covered only for the cut FIFOs, sorters and real level elements (``doc/verification.rst``, Mutants). A whole-lane proof at KMAX 4 did not finish partitioning in 13 minutes
    * - Group sizes 1 to 3 at 3,276 subcarriers are refused
