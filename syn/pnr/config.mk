@@ -20,7 +20,6 @@ PNR_MACROS = fakeram_32x46 fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_6
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 
 # the macros have no GDS of their own, so their cells stay empty in the merged GDS
 export GDS_ALLOW_EMPTY = fake.*
@@ -52,6 +51,7 @@ export SKIP_CTS_REPAIR_TIMING = 1
 ifneq ($(filter $(DESIGN_NICKNAME),matrix_store_full_l8),)
 export MACRO_PLACE_HALO = 4 4
 endif
+export MACRO_PLACE_HALO ?= 2 2
 # The default-size matrix store (both entry widths) is almost all macros, and at 45% its die of
 # 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
 # ideal clock and 50 ps of hold uncertainty, an input path then missed setup
