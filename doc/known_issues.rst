@@ -59,7 +59,7 @@ not yet run, with its reason.
    * - The build with 65,536 groups a bank is not synthesized
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
    * - The top and the search lane are laid out at a reduced size or by parts
-     - The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small`` and ``top_small_prior``), which still synthesizes to 735,867 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The search lane (751,027 cells) is laid out by its level elements and sorters, and whole only at KMAX 4 inside the reduced tops. The QR unit is laid out whole in the default and a-priori input builds, and by its scaling stage and first and last column steps in the default, 1024-QAM and 8-layer builds. The default build as a whole has not been laid out (README.rst, Layouts)
+     - The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small`` and ``top_small_prior``), which still synthesizes to 735,867 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The search lane (742,886 cells, ``make synth TOP=anp_search_lane``) is laid out by its level elements and sorters, and whole only at KMAX 4 inside the reduced tops. The QR unit is laid out whole in the default and a-priori input builds, and by its scaling stage and first and last column steps in the default, 1024-QAM and 8-layer builds. The default build as a whole has not been laid out (README.rst, Layouts)
    * - The pins of six layouts fill over 90% of the positions on their die edges
      - Pin placement (``3_2_place_iop.log``) puts 9,408 pins on 9,424 positions in ``dispatch`` (99.8%), 9,600 on 10,204 in ``dispatch_q1024``, 4,646 on 5,056 in ``qr_step0``, 4,654 on 5,132 in ``qr_step0_q1024``, 11,264 on 12,216 in ``qr_step0_l8`` and 10,176 on 11,156 in ``dispatch_l8``, and ``qr_step3`` and ``qr_step3_q1024`` fill 84% and 83%. Each passes, but a few more ports would stop it at pin placement, as they stopped ``dispatch_l8`` before its die was grown. The settings that ``dispatch_l8`` and ``rotate_l8`` take (pins on M4 and M6 and on M5 and M7) would add positions; they were not tried on these layouts, which pass as they are
    * - The routed netlists of the reduced tops are proved only in parts
