@@ -5,7 +5,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked concrete cases through it. A second review of the plan added
 cases 14 and 15, a review of the registered input stages added cases 16 to
 18, and a review of the two-beat input stages of the a-priori input build, the
-one-lane queue limit and the 64 result entries a lane added cases 35 to 37. Each row gives the failing case, its severity, the fix now in the design,
+one-lane queue limit and the result entries of a lane added cases 35 to 37. Each row gives the failing case, its severity, the fix now in the design,
 and the test or run that covers it. A covering test named here is declared in
 the test lists and runs in ``make test`` unless the known-issues list says
 otherwise.

@@ -1229,10 +1229,10 @@ one vector every ``max(2, ceil(K/2)/NUM_LANES)`` cycles while samples are
 offered that often, which with two lanes is every 4 cycles at K=16. The
 rotation unit can deliver one vector every 2 cycles. The target latency from
 the last sample of a vector to its output beat is at most 200 cycles at K=16.
-The dispatcher gives each lane 64 result entries and dispatches a vector only
-to a lane with a free entry, so while ``m_out`` is held at most 64 vectors a
-lane are held between dispatch and ``m_out``, besides the rotation unit's
-queue and the input stages.
+The dispatcher gives each lane 64 result entries (256 in the 8-layer builds)
+and dispatches a vector only to a lane with a free entry, so while ``m_out``
+is held at most that many vectors a lane are held between dispatch and
+``m_out``, besides the rotation unit's queue and the input stages.
 
 In the 1024-QAM build the same figures hold: one vector every 4 cycles at K=16
 with 4 layers, 8 antennas and 1024-QAM, and at most 200 cycles from a vector's

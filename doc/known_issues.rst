@@ -22,8 +22,6 @@ not yet run, with its reason.
      - Columns 1 to 7 of ``top_l8_correlated`` and ``top_l8_q1024_correlated`` are turned by -45 degrees against column 0 with a correlation of 0.9, not 1, because exactly aligned columns make the noise-free channel rank one, where no detector finds the sent vector. The case writer stops unless the first rotated sample needs 23 bits (24 with 1024-QAM), the model and a floating-point detector both decide the sent vectors, and the search with one bit fewer misses them
    * - A job after a job of larger K waits for the lanes to drain
      - A vector whose K is below the previous vector's waits until its lane is empty (Arnprior-MIMO microarchitecture, Dispatch), which the interface specification does not state. ``top_review_k32_to_k16`` (a K=32 job, then a K=16 job of 4x8 64-QAM) measures 420 to 436 cycles on the first six K=16 vectors and fails. The rule predates the a-priori input option and every beat matches the model (design review case 37). One vector ahead is enough: ``top_review_prior_one_re_k32_to_k16`` (a 1-RE prior job at K=32, then a 96-RE prior job at K=16 of 4x8 256-QAM, both banks READY) measures 254 cycles on the K=16 job and fails
-   * - The 8-layer builds miss the stated issue rate at small K
-     - A lane dispatches a vector only with one of its 64 result entries free, in every build (Arnprior-MIMO microarchitecture, Dispatch, lanes and reorder). The 8-layer search takes 224 to 280 cycles from a vector's sample to its output beat at K=1 to 8, so at one vector every 2 cycles more vectors are in flight than the entries hold, and the rotation unit waits for a free entry. On two lanes this shows at K=7 and 8: ``top_l8_rate_k8`` measures 2.048 cycles and ``top_prior_l8_q1024_rate_k8`` 2.040 against 2, with one gap of 7 to 10 cycles every 128 vectors. On one lane it shows at every K that was run up to 8 (1, 4 and 8): ``top_l8_full_rate_k4_one_lane`` measures 3.445 cycles against 2, with one gap of about 100 cycles every 64 vectors, and single 384-RE jobs gave 3.23 cycles at K=1 and 4.09 at K=8 (limit 4). The three tests fail. Runs with and without the a-priori input and 1024-QAM options, and with 4-layer jobs in those builds, gave the same figures. K=5 and 6 on two lanes and K=16 on either keep the stated rate. The entries or the specification's rate for the 8-layer builds would have to change
    * - The sample stage of ``top_small`` is refused by the unit-by-unit check
      - The stage's ``out_behind`` output is constant zero in a build without the a-priori input option, and the routed netlist leaves the pin unconnected where the rotation unit's ``samp_rot_behind`` input has a net without a driver. The unread-input list frees the input side but cannot hold the unconnected output, so ``make equiv-top_small`` refuses that part (README.rst, Netlist checks). The same stage is proved in ``top_small_prior``, where the output is live. A change to the unit-check script or a constant driver kept by the router would close it
    * - ``make formal-cover`` fails on the reorder cover

@@ -511,11 +511,13 @@ Dispatch, lanes and reorder
 ``max(ceil(K/2), 2)`` cycles after the previous vector, K being the previous
 vector's. A vector whose K is smaller than the K of the last vector sent to a
 lane waits for ``lane_disp_empty`` of that lane. Each lane has a result FIFO
-of ``RESULT_DEPTH`` = 64 entries in every build, so that at small K enough
-vectors stay in flight for the block to issue one every
+of ``result_depth(LAYERS_MAX)`` entries, ``RESULT_DEPTH`` = 64 in the 4-layer
+builds and ``RESULT_DEPTH_L8`` = 256 in the 8-layer builds, so that at small
+K enough vectors stay in flight for the block to issue one every
 ``max(2, ceil(K/2)/NUM_LANES)`` cycles. A vector is sent only with a free
-credit. The lane number of each vector enters a lane-order queue of 128
-entries, enough for both lanes, and results leave in that order to the
+credit. The lane number of each vector enters a lane-order queue of twice a
+lane's entries (128, or 512 in the 8-layer builds), enough for both lanes,
+and results leave in that order to the
 packer as ``result_t`` and ``disp_pack_llr`` with valid and ready. A FIFO
 entry holds only what the build can fill: the LLRs at ``LLR_W`` bits, no LLRs
 or clip count in the hard-only build, and no slots ``8l+6`` and ``8l+7``
@@ -535,22 +537,26 @@ each lane's FIFO with six 64 x 64 register-file macros instead of five. The
 lane choice, credits and lane order do not depend on the build.
 
 In the 8-layer build a vector spends about 330 cycles in a lane and its LLR
-generator at K=16, which is about 41 vector slots of 8 cycles, within the 64
-credits of a lane. An entry keeps 64 slots (80 with 1024-QAM) and a 7-bit
-clip count, which makes 594 bits at 8-bit LLRs (738 with 1024-QAM, 75 in the
-hard-only build). With RAM macros the wrapper tiles each lane's FIFO with ten
-64 x 64 register-file macros (twelve with 1024-QAM). The entry sizes come
-from ``LAYERS_MAX`` through generate, so the default build keeps its entry of
-305 bits and its 6-bit clip count.
+generator at K=16, which is about 41 vector slots of 8 cycles. At K=1 to 8
+the 16 levels keep a vector about 220 to 290 cycles from its sample to its
+output beat, so a lane that takes a vector every 2 cycles has up to about 140
+in flight and one that takes a vector every 4 cycles about 70, which the 256
+entries of a lane cover; 64 entries would stop the lane for credits. An entry
+keeps 64 slots (80 with 1024-QAM) and a 7-bit clip count, which makes 594 bits
+at 8-bit LLRs (738 with 1024-QAM, 75 in the hard-only build). With RAM macros
+the wrapper tiles each lane's FIFO with twenty 128 x 64 register-file macros,
+two rows of ten (24 with 1024-QAM, 4 in the hard-only build). The entry sizes
+and the depth come from ``LAYERS_MAX`` through generate, so the default build
+keeps its 64 entries of 305 bits and its 6-bit clip count.
 
 In the a-priori input build each lane also has a prior FIFO, a RAM wrapper of
-``RESULT_DEPTH`` words that holds the clipped codes of each vector sent to
+as many words as the lane's result entries that holds the clipped codes of each vector sent to
 the lane at ``LLR_W`` bits for each slot that the build fills. It is
 written at dispatch and read once per vector by the lane's LLR generator. At
 8-bit LLRs a word is 256 bits (320 with 1024-QAM, 512 and 640 in the 8-layer
 builds), and with RAM macros the wrapper tiles it with four 64 x 64
-register-file macros (five with 1024-QAM, eight and ten in the 8-layer
-builds). The result FIFO, the credits and the lane order are those of
+register-file macros (five with 1024-QAM), and in the 8-layer builds, at 256
+words, with 16 and 20 of 128 x 64. The result FIFO, the credits and the lane order are those of
 the build without the option.
 
 Search lane

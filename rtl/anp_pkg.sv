@@ -93,6 +93,7 @@ package anp_pkg;
   localparam int unsigned STAT_CNT_W_MAX = 27;
   localparam int unsigned STATS_DEPTH = 8;
   localparam int unsigned RESULT_DEPTH = 64;
+  localparam int unsigned RESULT_DEPTH_L8 = 256;
   // a-priori input
   localparam int unsigned LLR_W_MAX = 8;
   localparam int unsigned AXIS_BITS_MAX = 5;
@@ -368,6 +369,11 @@ package anp_pkg;
 
   function automatic int unsigned out_bits(input bit qam1024, input int unsigned layers_max = 4);
     return layers_max * layer_bits(qam1024);
+  endfunction
+
+  // result entries a lane, enough for the vectors in flight at small k
+  function automatic int unsigned result_depth(input int unsigned layers_max);
+    return (layers_max > 4) ? RESULT_DEPTH_L8 : RESULT_DEPTH;
   endfunction
 
   // survivor entry as the levels store it, the surv_t fields with narrowed symbols

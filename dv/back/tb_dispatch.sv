@@ -18,7 +18,8 @@ module tb_dispatch #(
   localparam int WATCHDOG = 400000;
   localparam int SEQ_W = 32;
   localparam int OUT_BITS = out_bits(QAM1024, LAYERS_MAX);
-  localparam int DEPTH = RESULT_DEPTH;
+  // result entries a lane, interface specification
+  localparam int DEPTH = (LAYERS_MAX > 4) ? 256 : 64;
   localparam logic [NUM_BITS_MAX-1:0] SLOT_MASK = slot_mask(QAM256, QAM1024, LAYERS_MAX);
 
   typedef logic [OUT_BITS-1:0][LLR_W-1:0] llr_t;

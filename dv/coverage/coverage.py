@@ -39,9 +39,6 @@ L8_OPTION_REASON = ('it needs a coverage build of the 8-layer top of its own, ab
 REVIEW_LATENCY_REASON = ('it is listed in dv/known_failing.txt, because one of its vectors exceeds '
                          'the latency target. Its beats match the model, and the same units and '
                          'job changes are counted by the other top-level cases')
-RATE_REASON = ('it is listed in dv/known_failing.txt, because its issue interval exceeds the stated '
-               'rate. Its beats match the model, and the same units are counted by the other '
-               'top-level cases of its build')
 # tests that the simulator runs but the coverage run leaves out, with the reason
 SKIPPED = {
     'top_stat_clip_saturation':
@@ -58,8 +55,6 @@ SKIPPED = {
         'without priors. top_prior_zero runs the same kind of jobs against the model',
     'top_review_k32_to_k16': REVIEW_LATENCY_REASON,
     'top_review_prior_one_re_k32_to_k16': REVIEW_LATENCY_REASON,
-    'top_l8_rate_k8': RATE_REASON,
-    'top_prior_l8_q1024_rate_k8': RATE_REASON,
     'top_l8_full_rate_k4_one_lane': L8_OPTION_REASON,
 }
 # unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;

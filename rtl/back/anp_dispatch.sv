@@ -8,7 +8,7 @@ module anp_dispatch
     parameter int unsigned LLR_W = LLR_W_DEF,
     parameter int unsigned LAYERS_MAX = LAYERS_MAX_DEF,
     parameter bit PRIOR_INPUT = PRIOR_INPUT_DEF,
-    parameter int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH,
+    parameter int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
     localparam int unsigned OUT_BITS = out_bits(QAM1024, LAYERS_MAX)
 ) (
     input  logic                                             clk,

@@ -7,7 +7,7 @@ module anp_dispatch_chk
     parameter  int unsigned LAYERS_MAX        = LAYERS_MAX_DEF,
     parameter  bit          QAM256            = QAM256_DEF,
     parameter  bit          PRIOR_INPUT       = PRIOR_INPUT_DEF,
-    parameter  int unsigned RESULT_FIFO_DEPTH = RESULT_DEPTH,
+    parameter  int unsigned RESULT_FIFO_DEPTH = result_depth(LAYERS_MAX),
     localparam int unsigned CREDIT_W          = $clog2(RESULT_FIFO_DEPTH + 1),
     localparam int unsigned OUT_BITS          = out_bits(QAM1024, LAYERS_MAX)
 ) (
