@@ -106,7 +106,7 @@ otherwise than the simulator, mended since.
    * - ``formal``
      - The prove and bounded tasks of the proofs below, in parallel. ``make formal-cover`` runs their reachability covers, which are not part of the per-landing run
    * - ``coverage``
-     - The tests of the default build run in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. These are the top-level tests without parameters (``dv/top/tb_top.f`` and ``dv/top/tb_top_macros.f``) and the unit tests that set no build option away from its default (``BUILD_DEFAULTS`` in ``dv/coverage/coverage.mk``). The tests of the 1024-QAM, 8-layer and other builds are not counted, and so the lines and branches that only those builds elaborate, among them the 8-layer arms, are not in the figure. ``make coverage-full`` counts every build, and its figure stands beside this one in ``README.rst``. A unit test that does not build or pass in Verilator is listed in the report and left out of the merge; unless it is one of the three simulation forms of the proofs, whose checkers Verilator refuses, or a test of ``dv/known_failing.txt``, it fails the target, so that a build lost to the machine's memory does not lower the figure unseen. A failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) run only in the simulator in ``make coverage-full`` too, because each would need a coverage build of the 8-layer top of its own, about 5 CPU minutes of compiling, for lines that other builds count. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``top_prior_zero_equal`` runs only in the simulator too, because it is listed in ``dv/known_failing.txt`` and a failing top-level test fails the target, and so does ``top_review_prior_one_re_k32_to_k16`` for the same reason. ``top_l8_full_rate_k4_one_lane`` runs only in the simulator as well, for the reason of the five 8-layer tests above. ``top_prior_zero`` counts the same kind of jobs. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Each coverage run is limited to 15 minutes of its own processor time, so that the load of the machine does not decide a verdict, and to an hour of wall-clock time. Lines and branches of the synthesizable RTL must reach 90% in both targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
+     - The tests of the default build run in Verilator with line, branch and cover-point counting, and the counts of the runs that pass are merged. These are the top-level tests without parameters (``dv/top/tb_top.f`` and ``dv/top/tb_top_macros.f``) and the unit tests that set no build option away from its default (``BUILD_DEFAULTS`` in ``dv/coverage/coverage.mk``). The tests of the 1024-QAM, 8-layer and other builds are not counted, and so the lines and branches that only those builds elaborate, among them the 8-layer arms, are not in the figure. ``make coverage-full`` counts every build, and its figure stands beside this one in ``README.rst``. A unit test that does not build or pass in Verilator is listed in the report and left out of the merge; unless it is one of the three simulation forms of the proofs, whose checkers Verilator refuses, or a test of ``dv/known_failing.txt``, it fails the target, so that a build lost to the machine's memory does not lower the figure unseen. A failing top-level test fails the target. ``top_stat_clip_saturation`` runs only in the simulator, because its 1.09 million cycles ran past the 15-minute run limit in the unoptimized coverage build of the top. The report lists it with that reason, and the counter saturation it reaches is counted by ``back_out_pack_saturate``. The five top-level tests of the 8-layer build with one other option (``top_l8_basic_one_lane``, ``_hard``, ``_no_qam256``, ``_llr_w4`` and ``_kmax4``) run only in the simulator in ``make coverage-full`` too, because each would need a coverage build of the 8-layer top of its own, about 5 CPU minutes of compiling, for lines that other builds count. Their 8-layer lines are counted by the ``LAYERS_MAX=8`` and 1024-QAM 8-layer builds, and the lines of their option by the 4-layer build of that option. ``top_prior_zero_equal`` runs only in the simulator too, because it is listed in ``dv/known_failing.txt`` and a failing top-level test fails the target, and so does ``top_review_prior_one_re_k32_to_k16`` for the same reason. ``top_l8_full_rate_k4_one_lane`` and ``top_l8_rate_k2_one_lane`` run only in the simulator as well, for the reason of the five 8-layer tests above. ``top_prior_zero`` counts the same kind of jobs. ``back_out_pack_saturate`` and ``back_out_pack_l8_saturate`` are built with C++ optimization because of their length. Each coverage run is limited to 15 minutes of its own processor time, so that the load of the machine does not decide a verdict, and to an hour of wall-clock time. Lines and branches of the synthesizable RTL must reach 90% in both targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt``
    * - ``mutants``
      - Every row of ``dv/mutants/mutants.tsv`` with status ``ci`` is applied to a copy of the tree and run against its tests. A mutant counts as killed only when a test fails in simulation. A build error or a wall-clock time-out is not a kill. Rows marked equivalent are proved by ``make mutants-equiv``, which is not part of the per-landing run. Its rows were last proved in separate runs of ``python3 dv/mutants/mutants.py equiv`` on the loaded build machine, each row within two hours (Mutants below). ``python3 dv/mutants/mutants.py equiv ID`` proves one row
    * - ``test``
@@ -1636,6 +1636,10 @@ and without a refusal the interval comes out at 64 cycles.
    * - ``top_l8_full_rate_k4_one_lane``
      - 8-layer, one lane
      - ``l8_full_rate_k4``, ``+interval_limit=2``
+   * - ``top_l8_rate_k2_one_lane``
+     - 8-layer, one lane
+     - One 480-RE job of 2x4 16-QAM at K=2 in groups of 12 with LLR_SCALE 16
+       and its bank READY, ``+interval_limit=2``
    * - ``top_l8_rate_k8``
      - 8-layer
      - One 768-RE job of 8x8 256-QAM at K=8 in groups of 12 with its bank

@@ -56,6 +56,7 @@ SKIPPED = {
     'top_review_k32_to_k16': REVIEW_LATENCY_REASON,
     'top_review_prior_one_re_k32_to_k16': REVIEW_LATENCY_REASON,
     'top_l8_full_rate_k4_one_lane': L8_OPTION_REASON,
+    'top_l8_rate_k2_one_lane': L8_OPTION_REASON,
 }
 # unit tests that the merge may leave out, with the reason, beside dv/known_failing.txt;
 # any other unit test that does not pass in Verilator fails the target

@@ -4311,6 +4311,19 @@ def case_l8_rate_k8(sc):
     sc.check()
 
 
+# one 480-RE 2x4 16-QAM job at K=2 with its bank READY
+def case_l8_rate_k2(sc):
+    require_layers_max(sc, 8)
+    sc.start()
+    cfg = l8_cfg([1, 1], antennas=4, k=2, group_size=12, subcarriers=120, symbols=4, llr_scale=16)
+    sc.commit(cfg)
+    channels = sc.job_channels(cfg)
+    sc.send_chan(cfg, 1, channels, noise_field(20, cfg['noise_exp']))
+    sc.run.do(('drain',))
+    sc.send_samp(cfg, 1, channels, 20)
+    sc.check()
+
+
 def case_prior_l8_rate_k8(sc):
     require_layers_max(sc, 8)
     cfg = prior_throughput_cfg(sc, layers=8)

@@ -1308,6 +1308,15 @@ top_l8_full_rate_k4_one_lane.params   := NUM_LANES=1 LAYERS_MAX=8
 top_l8_full_rate_k4_one_lane.plusargs := +case=l8_full_rate_k4 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
 top_l8_full_rate_k4_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_full_rate_k4 --build NUM_LANES=1 --build LAYERS_MAX=8
 
+TESTS += top_l8_rate_k2_one_lane
+top_l8_rate_k2_one_lane.f        := dv/top/tb_top.f
+top_l8_rate_k2_one_lane.top      := tb_top
+top_l8_rate_k2_one_lane.seed     := 1305
+top_l8_rate_k2_one_lane.dut      := anp_top
+top_l8_rate_k2_one_lane.params   := NUM_LANES=1 LAYERS_MAX=8
+top_l8_rate_k2_one_lane.plusargs := +case=l8_rate_k2 +gap_pct=0 +ready_pct=100 +measure +interval_limit=2
+top_l8_rate_k2_one_lane.gen       = python3 dv/top/gen_case.py $(TEST_DIR) --case l8_rate_k2 --build NUM_LANES=1 --build LAYERS_MAX=8
+
 # 8 layers of 256-QAM at K=16 with one RE offered every 4 cycles, and a 4-layer job in the same build
 TESTS += top_l8_throughput_paced
 top_l8_throughput_paced.f        := dv/top/tb_top.f
