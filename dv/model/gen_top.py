@@ -3026,7 +3026,8 @@ def case_l8_reset_samp(sc):
     for slot in (1, 2):
         clean_job(sc, slot, small)
     sc.check()
-    cfg = l8_cfg([1] * 8, k=32, subcarriers=12, symbols=20)
+    # longer than the result entries of both lanes, so the block fills behind the held m_out
+    cfg = l8_cfg([1] * 8, k=32, subcarriers=12, symbols=60)
     sc.commit(cfg)
     start = listed_beats(sc)
     running = sc.job_channels(cfg)
