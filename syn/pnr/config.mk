@@ -52,6 +52,14 @@ ifneq ($(filter $(DESIGN_NICKNAME),matrix_store_full_l8),)
 export MACRO_PLACE_HALO = 4 4
 endif
 export MACRO_PLACE_HALO ?= 2 2
+# The 8-layer dispatcher's 40 macros of 128 x 64 bits have their pins on
+# every M4 track of one edge. The macro placer set pin edges face to face
+# across 5 um and off the M5 tracks, which left 3,596 DRC violations after
+# routing, and a 4 or 6 um halo or a 20% die 5,000 to 6,000. A fixed grid
+# with every pin edge facing open channel routes clean.
+ifneq ($(filter $(DESIGN_NICKNAME),dispatch_l8),)
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/dispatch_l8_macros.tcl
+endif
 # The default-size matrix store (both entry widths) is almost all macros, and at 45% its die of
 # 594 um gave a clock tree of up to 0.81 ns. With the ports timed from the
 # ideal clock and 50 ps of hold uncertainty, an input path then missed setup
