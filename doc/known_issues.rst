@@ -11,7 +11,7 @@ not yet run, with its reason.
    * - Item
      - Reason
    * - The whole 8-layer builds are synthesized by units, not flat
-     - ``make synth SYNTH_BUILD=LAYERS_MAX=8`` ran out of the build machine's 23 GB four times, flat at 19.6 GB and with parts kept whole at 17.3, 15.4 and 12.3 GB, beside other jobs. ``make synth-stitched`` synthesizes each unit alone, the search lanes by level elements and sorters as they are laid out, and times the stitched netlist whole, with every path between units, in at most 5.5 GB a run (``tools/README.rst``). The 8-layer build (5,309,256 cells) and the 8-layer 1024-QAM build (6,540,300 cells) meet 2.5 ns by their units' layout estimates, with 0 and 1 ps to spare, and their latest paths between units have +385 and +531 ps (README.rst, Synthesis). That timing takes the clock as ideal, the pin loads alone and a tree of buffers on every net of more than 16 loads, and reduces the level elements, sorters, QR unit and rotation unit to the logic at their ports, so it is no layout estimate of the whole. The stitched default build is 4.2% larger than the flat one, because no logic is removed across a unit's ports, so the 8-layer figures are larger than a flat run would give. Every run shared the machine with other jobs, and a run with nothing else running was not made
+     - ``make synth SYNTH_BUILD=LAYERS_MAX=8`` ran out of the build machine's 23 GB four times, flat at 19.6 GB and with parts kept whole at 17.3, 15.4 and 12.3 GB, beside other jobs. ``make synth-stitched`` synthesizes each unit alone, the search lanes by level elements and sorters as they are laid out, and times the stitched netlist whole, with every path between units, in at most 5.5 GB a run (``tools/README.rst``). The 8-layer build (5,310,060 cells) and the 8-layer 1024-QAM build (6,545,971 cells) meet 2.5 ns by their units' layout estimates, with 0 and 1 ps to spare, and their latest paths between units have +441 and +556 ps (README.rst, Synthesis). That timing takes the clock as ideal, the pin loads alone and a tree of buffers on every net of more than 16 loads, and reduces the level elements, sorters, QR unit and rotation unit to the logic at their ports, so it is no layout estimate of the whole. The stitched default build is 4.2% larger than the flat one, because no logic is removed across a unit's ports, so the 8-layer figures are larger than a flat run would give. Every run shared the machine with other jobs, and a run with nothing else running was not made
    * - The flat 8-layer 1024-QAM search lane misses 2.5 ns by 253 ps
      - ``make synth TOP=anp_search_lane SYNTH_BUILD="LAYERS_MAX=8 QAM1024=1"`` gives 2.9 million cells and misses the clock by 253 ps by the layout estimate, on the grid-bias product of level 2 (``mul_beta`` to ``grid_bias``), which that estimate times with the wires of a die of the whole lane. Synthesized by units as the lane is laid out (``make synth-stitched TOP=anp_search_lane SYNTH_BUILD="LAYERS_MAX=8 QAM1024=1"``), every element and sorter meets the clock, level 2's element with 30 ps on the same product, and the latest path between units has +1,192 ps with pin loads alone, so the figure by units stands and no RTL change was made (README.rst, Synthesis). The product lies inside one element, and the lane is laid out element by element
    * - The whole 8-layer build is not laid out
