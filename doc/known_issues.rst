@@ -58,8 +58,8 @@ not yet run, with its reason.
      - It passes lint and elaboration and runs ``top_build_limits_groups_max`` in the simulator. Its matrix store is 64 times that of the default build, about 3,600 macros, so no synthesis or layout was tried
    * - The top and the search lane are laid out at a reduced size or by parts
      - The top is laid out at ``NUM_LANES=1 KMAX=4 GROUPS_PER_BANK=64`` (``top_small`` and ``top_small_prior``), which still synthesizes to 735,867 cells with its unit boundaries kept (``make pnr-synth-top_small``) because the QR unit does not shrink with the build. The search lane (742,886 cells, ``make synth TOP=anp_search_lane``) is laid out by its level elements and sorters, and whole only at KMAX 4 inside the reduced tops. The QR unit is laid out whole in the default and a-priori input builds, and by its scaling stage and first and last column steps in the default, 1024-QAM and 8-layer builds. The default build as a whole has not been laid out (README.rst, Layouts)
-   * - The pins of six layouts fill over 90% of the positions on their die edges
-     - Pin placement (``3_2_place_iop.log``) puts 9,408 pins on 9,424 positions in ``dispatch`` (99.8%), 9,600 on 10,204 in ``dispatch_q1024``, 4,646 on 5,056 in ``qr_step0``, 4,654 on 5,132 in ``qr_step0_q1024``, 11,264 on 12,216 in ``qr_step0_l8`` and 10,176 on 11,156 in ``dispatch_l8``, and ``qr_step3`` and ``qr_step3_q1024`` fill 84% and 83%. Each passes, but a few more ports would stop it at pin placement, as they stopped ``dispatch_l8`` before its die was grown. The settings that ``dispatch_l8`` and ``rotate_l8`` take (pins on M4 and M6 and on M5 and M7) would add positions; they were not tried on these layouts, which pass as they are
+   * - The pins of five layouts fill over 90% of the positions on their die edges
+     - Pin placement (``3_2_place_iop.log``) puts 9,408 pins on 9,424 positions in ``dispatch`` (99.8%), 9,600 on 10,204 in ``dispatch_q1024``, 4,646 on 5,056 in ``qr_step0``, 4,654 on 5,132 in ``qr_step0_q1024`` and 11,264 on 12,216 in ``qr_step0_l8``, and ``qr_step3`` and ``qr_step3_q1024`` fill 84% and 83%. Each passes, but a few more ports would stop it at pin placement, as they stopped ``dispatch_l8`` before its die was grown. ``dispatch_l8``, whose 40 macros now set its die, puts its 10,176 pins on 16,488 positions (62%). The settings that ``dispatch_l8`` and ``rotate_l8`` take (pins on M4 and M6 and on M5 and M7) would add positions; they were not tried on these layouts, which pass as they are
    * - The routed netlists of the reduced tops are proved only in parts
      - ``make equiv-top_small`` on the release layout proves the top's own logic, every unit instance outside the QR unit, the rotation unit and the search lane, the own logic of those three, the QR unit's second column step and the sorters that ran, with the unread input bits of ``lint/unread_inputs.txt`` that the router cuts left uncompared (``tools/README.rst``). Column steps 0, 2 and 3 of the QR unit gave no answer in about 900 s, level elements 0 to 2 in 891 to 1,196 s (one or two threads, 3 to 4 GB), and the whole rotation unit in 1,195 s; the unit layouts of the same modules are proved in 80 to 239 s on the current layouts, with the stages of their own synthesis as hints, which the top's flat stages cannot give. The QR scaling stage, the rotation multiplier and level elements 3 to 5 were still running when the runs were stopped, and levels 6 and 7 and sorters 5 to 7 were not reached. On the final RTL the layouts of both reduced tops are checked again with shorter budgets, and their level elements give no answer as before (README.rst, Netlist checks, which lists every part). The first layouts of the final RTL left constant outputs of the matrix store and the search lane without a driver, which the check of the top's own logic refused; the reduced tops are now laid out without the floorplan's tie fanout repair, and the own logic of both tops is proved. In ``top_small`` the check of the search lane's own logic is refused for the narrow flag at level element 5's input, which that element's netlist does not read and the routed netlist leaves without a source, while its RTL reads it at every level, so the unread-input list cannot name it. Tried before: the flat check (no answer in 45 minutes and 10 GB), and unit checks without the reset. Next steps: hints from a synthesis of each kept module on its own, or more time and threads a part
    * - The synthesized netlist of the reduced top is not proved on the release RTL
