@@ -129,9 +129,9 @@ clean:
 # proofs, one make target per task so that they run in parallel
 FORMAL_TASKS := sorter.prove sorter.prove_c4 sorter.prove_prior rank.prove reorder.prove config.prove config.prove_read \
   config.prove_fill config.bmc
-# the sorter with 4 children a parent stays out of the per-landing checks, its base case reached step 15 of 16
-# in 2 hours, and so does the rank sort's proof with the checker's count of each output entry, which takes
-# about 23 minutes; rank.prove proves the rank sort of 4 children a parent alone
+# the prior sorter with 4 children a parent stays out of the per-landing checks, its base case takes about
+# 1.6 hours, and so does the rank sort's proof with the checker's count of each output entry, which takes
+# about 43 minutes; rank.prove proves the rank sort of 4 children a parent alone
 FORMAL_SLOW_TASKS := sorter.prove_prior_c4 rank.prove_each
 FORMAL_COVER_TASKS := sorter.cover rank.cover reorder.cover config.cover
 

@@ -2352,12 +2352,9 @@ those of the ``sorter`` proof (KMAX 4, 4-bit key).
        in about 5 CPU minutes
    * - ``sorter.prove_prior_c4``
      - ``make formal-slow``
-     - Not proved. Run for 4 children a parent, it passed the induction
-       step, and its base case had reached step 10 of 16 after 35 minutes
-       when the run was stopped. A second run, held to one core and stopped
-       by its budget of 2 hours, passed steps 0 to 14 of the base case and
-       was checking step 15. The prover took one job at a time on that
-       core, so its induction step did not start
+     - Proved for 4 children a parent, base case to depth 16 in 97 minutes
+       and induction in 6 minutes, on the current RTL with three solver
+       jobs on a loaded machine
 
 The rank sort is also proved alone at 8 entries, the block that the sorter
 of 4 children a parent gives it (``ENTRIES`` 8, 4-bit key, 2 payload bits and
